@@ -1,0 +1,84 @@
+#!/usr/bin/env bash
+# =============================================================================
+# synth.sh
+# Synthesizes one unit with gatesyn at the ASAP7 slow corner
+# =============================================================================
+#
+# usage: synth.sh UNIT SOURCE_LIST OUTDIR [NAME=VALUE..]
+
+set -euo pipefail
+
+if [ $# -lt 3 ]; then
+  echo "usage: $0 UNIT SOURCE_LIST OUTDIR [NAME=VALUE..]" >&2
+  exit 2
+fi
+
+unit=$1
+sources=$2
+out=$3
+shift 3
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+library_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
+constraints=$root/syn/constraints.sdc
+
+# Slow corner, regular threshold voltage
+libraries=(
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+)
+
+mkdir -p "$out/lib"
+for library in "${libraries[@]}"; do
+  source_file=$library_dir/$library
+  plain=$out/lib/${library%.gz}
+  if [ ! -f "$source_file" ]; then
+    echo "synth.sh: missing library $source_file" >&2
+    exit 1
+  fi
+  if [ ! -s "$plain" ]; then
+    case $library in
+      *.gz) gunzip -c "$source_file" > "$plain" ;;
+      *) cp "$source_file" "$plain" ;;
+    esac
+  fi
+done
+
+rm -f "$out/run.json" "$out/worst_slack.txt"
+status=0
+gatesyn --run-record "$out/run.json" "$root/tools/synth.tcl" \
+  "$unit" "$root/$sources" "$constraints" "$out" "$@" > "$out/synth.log" 2>&1 || status=$?
+
+verdict=$(python3 - "$out/run.json" "$status" <<'PYTHON'
+import json, sys
+try:
+    record = json.load(open(sys.argv[1]))
+except (OSError, ValueError) as error:
+    print(f"unreadable run record: {error}")
+    sys.exit(0)
+if record.get("exit_code") != int(sys.argv[2]) or record.get("end") != "pass":
+    reasons = "; ".join(f"{r.get('code')} {r.get('detail')}" for r in record.get("reasons", []))
+    print(f"end {record.get('end')}, exit {record.get('exit_code')}: {reasons}")
+elif any(code.startswith("SDC-") for code in record.get("counts", {}).get("warnings_by_code", {})):
+    print("a constraint was not applied (SDC warnings in the log)")
+else:
+    print("pass")
+PYTHON
+)
+if [ "$verdict" != pass ]; then
+  tail -n 30 "$out/synth.log" >&2
+  echo "synth.sh: $unit failed: $verdict (log in $out/synth.log)" >&2
+  exit 1
+fi
+
+# The report holds one line: "worst slack <ps>"
+worst=$(awk '$1 == "worst" && $2 == "slack" { print $3 }' "$out/worst_slack.txt" 2>/dev/null || true)
+if ! [[ $worst =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+  echo "synth.sh: no worst slack in $out/worst_slack.txt" >&2
+  exit 1
+fi
+grep -E '^(cells|registers|area) ' "$out/results.txt" || true
+echo "WNS $worst"
