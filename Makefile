@@ -1,0 +1,110 @@
+# =============================================================================
+# Makefile
+# Lint, tests, elaboration and mutant runs
+# =============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+MAKEFLAGS     += --no-print-directory
+
+PYTHON ?= python3
+JOBS   ?= $(shell nproc)
+BUILD  := build
+
+TOP           := jk_cabac
+TOP_SOURCE    ?= rtl/$(TOP).v
+RTL_LIST      := rtl/jk_cabac.f
+BUILD_LIST    := rtl/builds.list
+UNIT_LIST     := rtl/units.list
+VLT_WAIVERS   := rtl/lint_waivers.vlt
+SLANG_WAIVERS := rtl/lint_waivers_slang.f
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(VLT_WAIVERS) -f $(RTL_LIST)
+SLANG_LINT     := slang --quiet -Wextra -Werror -f $(SLANG_WAIVERS) -f $(RTL_LIST)
+
+include tools/tools.mk
+
+# -----------------------------------------------------------------------------
+# Check lists
+# -----------------------------------------------------------------------------
+# Each line reads "name top NAME=VALUE..": the shipped builds of the top once
+# its source exists, and every unit of rtl/units.list under its own name.
+strip_comments = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d'
+top_builds     = $(if $(wildcard $(TOP_SOURCE)),$(strip_comments) $(BUILD_LIST),true)
+unit_builds    = $(strip_comments) $(UNIT_LIST) | awk '{ print $$1, $$0 }'
+
+$(BUILD)/checks:
+	@mkdir -p $@
+
+.PHONY: check-lists
+check-lists: | $(BUILD)/checks
+	@{ $(top_builds); $(unit_builds); } > $(BUILD)/checks/lint.txt
+	@if [ -f $(TOP_SOURCE) ]; then $(top_builds); else $(unit_builds); fi \
+	  > $(BUILD)/checks/elab.txt
+
+# -----------------------------------------------------------------------------
+# CI targets
+# -----------------------------------------------------------------------------
+.PHONY: ci lint test elab mutants
+
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) mutants
+
+lint: check-lists
+	@mkdir -p $(BUILD)/lint
+	@for tool in verilator slang; do \
+	  command -v $$tool > /dev/null || { echo "lint: $$tool is not on PATH"; exit 1; }; \
+	done
+	$(PYTHON) sw/gen_regs.py --check
+	@clean=0; failed=0; \
+	while read -r name top parameters; do \
+	  overrides=""; \
+	  for parameter in $$parameters; do overrides+=" -G$$parameter"; done; \
+	  log=$(BUILD)/lint/$$name.log; \
+	  status=0; \
+	  $(VERILATOR_LINT) --top-module $$top $$overrides < /dev/null > $$log 2>&1 || status=1; \
+	  $(SLANG_LINT) --top $$top $$overrides < /dev/null >> $$log 2>&1 || status=1; \
+	  if [ $$status -eq 0 ]; then \
+	    echo "lint clean   $$name"; clean=$$((clean + 1)); \
+	  else \
+	    cat $$log; echo "lint FAILED  $$name (log in $$log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done < $(BUILD)/checks/lint.txt; \
+	if [ $$((clean + failed)) -eq 0 ]; then \
+	  echo "lint: no top or unit to lint yet ($(UNIT_LIST) lists none, $(TOP_SOURCE) is absent)"; \
+	fi; \
+	echo "lint: $$clean clean, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --simulator $(SIM_NAME)=$(SIM_RUNNER)
+
+elab: check-lists
+	$(ELAB) --checks $(BUILD)/checks/elab.txt --sources $(RTL_LIST) --out $(BUILD)/elab
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --joined --jobs $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Outside CI
+# -----------------------------------------------------------------------------
+.PHONY: synth-unit regs clean
+
+# Parameters come from the unit's line in rtl/units.list unless PARAMS is given
+synth-unit:
+	@if [ -z "$(UNIT)" ]; then echo "usage: make synth-unit UNIT=jk_ad [PARAMS='NAME=VALUE ..']"; exit 2; fi
+	@parameters="$(PARAMS)"; \
+	if [ -z "$$parameters" ]; then \
+	  parameters=$$($(strip_comments) $(UNIT_LIST) | awk '$$1 == "$(UNIT)" { $$1 = ""; print }'); \
+	fi; \
+	$(SYNTH_UNIT) $(UNIT) $(RTL_LIST) $(BUILD)/synth/$(UNIT) $$parameters
+
+regs:
+	$(PYTHON) sw/gen_regs.py
+
+clean:
+	rm -rf $(BUILD)

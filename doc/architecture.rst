@@ -1,0 +1,220 @@
+.. ============================================================================
+.. architecture.rst
+.. Jackstay-CABAC design description
+.. ============================================================================
+
+=============================
+Jackstay-CABAC Design
+=============================
+
+1. Design
+=========
+
+Jackstay-CABAC decodes frames of the bitstream format into 64-bit syntax
+records. Host software places frames, context images and descriptors in
+memory and rings a doorbell. The block fetches each descriptor, allocates an
+aligned gang of slice engines, decodes the frame's slices in parallel and
+writes the records and a completion entry into the channel's output ring.
+All memory traffic uses one AXI4 manager port, and software configures the
+block through one AXI4-Lite subordinate port.
+
+A frame of S slices runs on S engines whose first index is a multiple of S.
+Each engine decodes the CTU rows of its slice. Inside an engine the five
+partitions of the slice run concurrently on different CTUs, each with its
+own arithmetic decoder, context bank and substream. Engines of one gang pass
+the neighbor properties of each committed CTU to the engine of the next row.
+
+The units are listed below in data-flow order.
+
+.. table:: Units
+
+   ==================  =====================  ==========================================
+   Unit                Instances              Role
+   ==================  =====================  ==========================================
+   jk_regs             1                      register file, doorbells, counters, interrupt
+   jk_sched            1                      descriptor fetch and checks, admission, gang
+                                              allocation, frame control, completion order
+   jk_gang             1                      neighbor routing inside every gang
+   jk_se               NUM_ENGINES            slice engine
+   jk_bsfe             1 per engine           header checks, five prefetch streams
+   jk_ctx              1 per engine           five context banks and the image loader
+   jk_pe_modes         1 per engine           partition 0, tree and modes
+   jk_pe_prediction    1 per engine           partition 1, prediction and CU records
+   jk_pe_transform     1 per engine           partition 2, transform tree and last position
+   jk_pe_significance  1 per engine           partition 3, significance
+   jk_pe_lvl           1 per engine           partition 4, levels and signs
+   jk_ad               5 per engine           arithmetic decoder
+   jk_rec              1                      record lanes, slice regions, completion entries
+   jk_memif            1                      AXI4 manager, read slots, write combining,
+                                              window checks
+   ==================  =====================  ==========================================
+
+jk_pe_tree wraps partitions 0 and 1, and jk_pe_tu wraps partitions 2 and 3.
+RAM arrays sit behind jk_ram_1r1w and FIFOs behind jk_fifo. Shared widths and
+encodings are in rtl/include/jk_defs.vh.
+
+2. Clock and Reset
+==================
+
+The block has one clock, 533 MHz at the ASAP7 slow corner, and one
+synchronous active-low reset. Reset disables every channel, frees every
+engine and clears all control state. RAM contents are not cleared, so every
+RAM word is qualified by reset state before it is read.
+
+3. Partition Pipeline
+=====================
+
+3.1 Context Modeler and Decoder
+-------------------------------
+
+Each partition is a two-stage pipeline. In the first stage the partition's
+FSM forms the next request (a context bin with its context index, a group of
+up to four bypass bins, a terminate bin or the initialization) and jk_ad
+reads the context bank. The bank's read register separates this stage from
+the decoder stage, in which jk_ad decodes the bins, renormalizes and writes
+the context back. A request accepted in cycle t returns its result in cycle
+t + 2. A request whose context does not depend on the bin in flight is
+issued in t + 1, so a partition sustains one context bin per cycle. A
+request that branches on a result is issued in t + 2, one bubble later.
+
+3.2 Arithmetic Decoder
+----------------------
+
+jk_ad keeps the 9-bit range and offset. The LPS subinterval is the product of
+six range bits and five probability bits, placed at the bottom of the range,
+so the compare of the offset with rLPS runs beside the subtraction from the
+range. The renormalization shift of an LPS comes from a lookup beside the
+product rather than a priority encoder after it, the range is shifted early,
+and the offset shift is applied at the start of the next cycle. While a bin
+decodes, jk_ad computes the updated estimates for both bin values and the
+sums of their high bits, so a following bin on the same context only selects
+between them. Bypass requests take up to four bins per cycle. A terminate
+bin of 1 is checked against the partition's declared length.
+
+3.3 Context Store
+-----------------
+
+jk_ctx holds one bank per partition, each a jk_ram_1r1w of up to 128 words.
+The loader issues the sixteen 64-byte reads of a context image once per
+gang, and every engine of the gang takes the returning beats. Each bank takes
+one context per cycle from a staging buffer. Partition 3's bank holds 94
+contexts and is built as even and odd halves, so it takes two per cycle and
+the load stays within 300 cycles of the first request at a 200-cycle read
+latency.
+
+4. Slice Engine
+===============
+
+4.1 Data Flow
+-------------
+
+Partition 0 walks each CTU's quadtree and pushes one CU descriptor per CU
+into two FIFOs of 256 entries, one for partition 1 and one for partition 2.
+A CTU of 64 8x8 CUs fills 64 entries, so the FIFOs hold four worst-case CTUs,
+and partition 0 may start CTU n only after CTU n - 4 has committed. Partition
+2 passes TU descriptors, each carrying its TU record, through a FIFO to
+partition 3, which passes them with the coefficient-group maps to partition
+4. End-of-CTU tokens travel the same chain, so each partition knows the CTU
+boundaries without a side channel.
+
+4.2 Record Assembly and Commit
+------------------------------
+
+The assembler takes, for each CTU, partition 1's records up to its end
+marker and then partition 4's records up to its end marker, and passes one
+record per cycle to the engine's lane in jk_rec. Partitions 1 and 4 depend
+on partition 0 only, and the CU FIFOs hold four worst-case CTUs, so neither
+can block the other through the assembler.
+
+A CTU commits when all five partitions have reported it finished (for the
+slice's last CTU, after its terminate bins), the assembler has passed its
+last record, its records fit the slice's region, and it lies before the
+frame's earliest error. The engine keeps its byte and CTU counts at the last
+commit and at the start of its current row.
+
+4.3 Neighbors and Wavefront
+---------------------------
+
+Partition 0 produces the properties of each CTU's bottom 8x8 row. They are
+staged until the CTU commits and then passed through jk_gang to the engine of
+the next row. The first engine of a gang writes what it receives from the
+gang's last engine into its line buffer, a jk_ram_1r1w of
+ceil(MAX_WIDTH / 64) words of eight 8-bit entries. Every other engine takes
+its top neighbors from a small FIFO fed by the engine before it. A gang of
+one engine feeds its own line buffer. Partition 0 may start CTU (r, x) when
+CTU (r - 1, x + 1) has committed, or row r - 1 has ended.
+
+4.4 Errors and Stop
+-------------------
+
+A partition that finds an error reports its CTU and stops. The engine keeps
+its earliest error in raster order (row, column, then partition, with
+BUDGET ranked after all partitions) and reports it to jk_sched, which keeps
+the earliest across the gang and broadcasts it. Each partition compares its
+current CTU and its own index with the earliest known error, and works on a
+CTU only while it lies before that point. Lower partitions therefore finish
+the erroneous CTU and higher ones the CTU before it, which gives the
+specification's result. A stopped partition keeps taking and discarding its
+inputs, so no other partition or engine is blocked by it.
+
+4.5 Limits
+----------
+
+Each partition counts its bins in the current CTU and raises BINCAP instead
+of decoding bin number cap + 1. The watchdog counts consecutive cycles in
+which the engine has work and nothing advances, and raises WATCHDOG at the
+programmed limit.
+
+5. Memory Interface
+===================
+
+jk_memif issues reads of one or two 32-byte beats over 16 IDs, with at most
+32 outstanding. A read takes a free ID, or one with a single read
+outstanding, and per-ID FIFOs of slot numbers steer the returning beats.
+Every requester issues a read only when it has landing space reserved for
+the data, so returned data always drains at once and no waiting requester
+can hold the slots that another needs. Context loads own 16 slots and are
+served one at a time. All other reads share the other 16 slots. The arbiter
+serves the context load first, then header and descriptor reads, then the
+prefetch streams round-robin. Every request is checked against its channel's
+window. A refused read returns poisoned data and a refused write fails.
+Record writes of one lane are combined into 64-byte bursts.
+
+6. Interfaces Between Units
+===========================
+
+The main internal interfaces are given below. Valid and ready pairs follow
+the AXI stream rules.
+
+.. table:: Internal interfaces
+
+   ==========================  ==============================================
+   Interface                   Signals
+   ==========================  ==============================================
+   Read request (per           m_read_valid, m_read_ready, m_read_address,
+   requester to jk_memif)      m_read_beats, m_read_channel (and the gang
+                               mask for context reads)
+   Read return (jk_memif to    return_valid, return_kind, return_engine_mask,
+   all requesters)             return_data, return_poison,
+                               return_poison_window
+   Record lane (jk_se to       m_lane_valid, m_lane_ready, m_lane_data,
+   jk_rec)                     m_lane_end
+   Write lane (jk_rec to       write_valid, write_ready, write_address,
+   jk_memif)                   write_data, write_channel, write_flush,
+                               lane_idle, lane_failed, lane_clear
+   Engine start (jk_sched to   start_valid with channel, frame address and
+   jk_se)                      length, slices, slice index, rows, bin cap,
+                               region size, gang mask and first flag
+   Engine status (jk_se to     header_done, header_error, error_valid with
+   jk_sched)                   status, row, column and rank, slice_done,
+                               committed_bytes, committed_ctus
+   Frame stop (jk_sched to     frame_stop_valid, frame_stop_row,
+   jk_se)                      frame_stop_column, frame_stop_rank
+   Bin request (partition to   s_bin_valid, s_bin_ready, s_bin_kind,
+   jk_ad)                      s_bin_context, s_bin_count
+   Bin result (jk_ad to        m_bin_valid, m_bin_values, m_bin_count,
+   partition)                  m_bin_error, m_bin_status
+   Bits (jk_bsfe to jk_ad)     bits_window, bits_valid, bits_past_end,
+                               bits_poison_window, bits_poison_read,
+                               bits_length_zero, bits_at_end, bits_consume
+   ==========================  ==============================================

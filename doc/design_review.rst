@@ -1,0 +1,186 @@
+.. ============================================================================
+.. design_review.rst
+.. Faults found in the plan and their cover
+.. ============================================================================
+
+=====================
+Design Review Results
+=====================
+
+1. Scope
+========
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan. A second review of the plan and the
+requirements followed. Each fault below was shown with a concrete failing
+case. The table gives the case, its severity, the fix taken into the design
+and the test or run that covers it. Where the covering test does not exist
+yet, the last column says so, and the fault is listed in the known issues.
+
+2. First Review
+===============
+
+The faults of the first review are given below.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A CTU of 64 8x8 CUs with about 190 coded TUs deadlocks the record
+       assembler if it drains partition 2's TU records before partition 4's
+       records.
+     - high
+     - TU records travel with the TU descriptors from partition 2 through
+       partitions 3 and 4, and partition 4 emits each ahead of its
+       run-level records. The assembler drains partition 1, then partition
+       4, per CTU.
+     - Slice-engine test, dense CTU case with the lane stalled. Top-level
+       case not built yet.
+   * - 2
+     - An even split of the frame budget fails legal frames (2160p in four
+       slices has 9, 9, 8 and 8 rows).
+     - high
+     - The descriptor declares a budget per CTU row, and slice s gets
+       ceil((R - s) / S) rows of it.
+     - Top-level test at the exact budget: not built yet.
+   * - 3
+     - A context load needs about 1,600 cycles with one ID and two reads
+       per ID.
+     - high
+     - Context loads own 16 return slots, reads complete in any order, the
+       context set is at most 256 words, and a bank of more than 64
+       contexts is written as even and odd halves.
+     - Context store unit test, load time measured at 200-cycle latency.
+       Two gangs loading together: not built yet.
+   * - 4
+     - Fairness read as 5 % of the total lets a weight-1 channel starve.
+     - high
+     - 5 % is relative to the channel's weighted share over every window
+       of 100 frames of the channel.
+     - Fairness test: not built yet (deficit accounting is later work).
+   * - 5
+     - The 2,000-cycle retire bound cannot hold from the first error flag
+       when a row above still has to finish.
+     - high
+     - The exact raster-order result is kept, and the bound starts when
+       the frame's first error in raster order becomes final. The interval
+       from the first flag is reported, and the reading is an open
+       question.
+     - Isolation test: not built yet.
+   * - 6
+     - Update, mean, product and compare on one context in one cycle take
+       about twice the clock period.
+     - medium
+     - Both next states and the high bits of their mean are computed while
+       the bin decodes, and the bin selects one. The product uses six bits
+       of range and five bits of probability.
+     - Timing run of the arithmetic decoder alone, and back-to-back
+       same-context bins in its unit test.
+   * - 7
+     - A 64-byte prefetch buffer with space reserved at issue gives about
+       1.3 bits per cycle per partition at 400-cycle latency.
+     - medium
+     - Replaced by fault 2.1 of the second review. Reads are issued only
+       with landing space reserved, in 32-byte units, so the buffer keeps
+       two reads in flight. The per-partition figure is measured.
+     - Bit-stream front-end unit test (bits per cycle at 200-cycle
+       latency) and the slice-engine test's stall counts.
+   * - 8
+     - The committed counts of a WRITE or WATCHDOG frame depended on
+       response timing.
+     - medium
+     - Both report zero committed CTUs and bytes with the failing slice as
+       the location.
+     - Top-level tests with SLVERR on record and completion writes, and a
+       memory that stops answering: not built yet.
+   * - 9
+     - A reservation larger than the output ring could never be admitted.
+     - medium
+     - The descriptor check fails such a frame with DESC.
+     - Scheduler unit test, and a top-level test followed by a good frame:
+       not built yet.
+   * - 10
+     - The wavefront rule within a row allowed one CTU in the engine at a
+       time.
+     - medium
+     - The wavefront applies across rows only. Partition 0 runs up to four
+       CTUs ahead of the last commit.
+     - Slice-engine test checking the four-CTU lead.
+   * - 11
+     - The line buffer is one word short when MAX_WIDTH is not a multiple
+       of 64.
+     - low
+     - Depth and column counters are ceil(MAX_WIDTH / 64).
+     - Slice-engine test in the MAX_WIDTH = 2000 build with a 2000-wide
+       frame over several rows.
+
+3. Second Review
+================
+
+The faults of the second review are given below. All six held for the plan.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 2.1
+     - Streams of engines waiting on the wavefront hold all 32 read slots
+       with data they cannot drain, and the engine they wait on starves.
+     - high
+     - Every read is issued only with landing space reserved at its
+       requester, so a returned slot always drains. Context loads own 16
+       slots and all other reads share the other 16.
+     - Memory-interface unit test and an 8-slice top-level case: not
+       built yet.
+   * - 2.2
+     - An 8-slice frame that fails early idles a reservation for many
+       cycles and is charged almost nothing, starving a narrow channel.
+     - high
+     - The engine-cycles that a reservation holds idle are charged to the
+       waiting frame's channel.
+     - Not built yet (deficit accounting and the reservation are later
+       work). The rule is in the interface specification.
+   * - 2.3
+     - Disabling the channel that holds the reservation leaves the
+       reservation in place and stops every other channel.
+     - high
+     - Disable cancels the reservation and discards the head slot and any
+       descriptor read in flight. The consumer index advances only at
+       admission or DESC retirement.
+     - Scheduler unit test for the head slot. Reservation part not built
+       yet.
+   * - 2.4
+     - A CTU commits before a slower partition reports a TERMINATE error
+       in it, so the result depends on memory timing.
+     - high
+     - A CTU commits only after all five partitions report it finished,
+       the terminate bin included. BUDGET is decided at the same point and
+       ranks after every partition error.
+     - Slice-engine test with an error in the slice's last CTU.
+   * - 2.5
+     - A failed completion write lets the host read a stale entry as
+       valid.
+     - high
+     - The producer index never passes an unwritten entry. After a bounded
+       retry the channel stops, and its registers give the tag and WRITE
+       status with an error interrupt.
+     - Top-level test with SLVERR on a completion write: not built yet.
+   * - 2.6
+     - A backlogged channel loses its credit while its next descriptor is
+       being fetched, so weights 4 and 1 share 1 to 1.
+     - medium
+     - For credit, a channel counts as eligible while its next descriptor
+       is queued or being fetched.
+     - Not built yet (deficit accounting is later work). The rule is in
+       the interface specification.

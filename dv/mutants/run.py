@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py
+# Applies each mutant to a copy of rtl/ and runs its test
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+COLUMNS = ["id", "unit", "file", "line", "operator", "old_text", "new_text", "test", "status"]
+
+
+def read_table(path):
+    with open(path, newline="") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    reader = csv.DictReader(lines)
+    if reader.fieldnames != COLUMNS:
+        raise SystemExit(f"{path}: columns must be {','.join(COLUMNS)}")
+    return list(reader)
+
+
+def apply_mutant(row, source_rtl, copy_rtl):
+    """Copies the RTL and changes one line; returns an error text if the line is gone."""
+    shutil.rmtree(copy_rtl, ignore_errors=True)
+    shutil.copytree(source_rtl, copy_rtl)
+    try:
+        target = copy_rtl / (ROOT / row["file"]).resolve().relative_to(source_rtl)
+    except ValueError:
+        return "line gone (file outside the source folder)"
+    if not target.is_file():
+        return "line gone (file removed)"
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old_text"].strip():
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new_text"].strip()
+    target.write_text("\n".join(lines))
+    return ""
+
+
+def run_test(test, work_dir, remap, timeout, build_jobs):
+    """Runs one test in Verilator against the RTL that remap points to."""
+    try:
+        failure = run_tests.prepare(test, work_dir, timeout)
+        if failure:
+            return failure
+        filelist = run_tests.write_filelist(test.filelist, work_dir / "files.f", remap)
+        return run_tests.run_verilator(test, work_dir, filelist, timeout, build_jobs)
+    except OSError as error:
+        return run_tests.Outcome("failed", f"could not run: {error}")
+
+
+def verdict(outcome):
+    """Only a failed check or watchdog kills a mutant."""
+    if outcome.status == "passed":
+        return "survived"
+    if outcome.status == "failed" and outcome.checked:
+        return "killed"
+    if outcome.status in ("build_error", "timeout"):
+        return f"not killed ({outcome.status.replace('_', ' ')})"
+    return f"not killed ({outcome.status}: {outcome.detail})"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Runs the mutants of dv/mutants/table.csv.")
+    parser.add_argument("--table", default="dv/mutants/table.csv")
+    parser.add_argument("--tests", default="dv/tests.list")
+    parser.add_argument("--rtl", default="rtl", help="source folder that the mutants change")
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--joined", action="store_true", help="only rows whose status is joined")
+    parser.add_argument("--id", action="append", default=[], help="one row (repeatable)")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=run_tests.DEFAULT_TIMEOUT)
+    args = parser.parse_args()
+
+    rows = read_table(ROOT / args.table)
+    tests = {test.name: test for test in run_tests.read_test_list(ROOT / args.tests)}
+    source_rtl = (ROOT / args.rtl).resolve()
+    out_dir = ROOT / args.out
+
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    elif args.joined:
+        rows = [row for row in rows if row["status"].strip().lower().startswith("joined")]
+    else:
+        rows = [row for row in rows if row["test"].strip()]
+
+    problems = []
+    for row in rows:
+        if not row["test"].strip():
+            problems.append(f"{row['id']}: joined without a test")
+        elif row["test"] not in tests:
+            problems.append(f"{row['id']}: test {row['test']} is not in {args.tests}")
+    if problems:
+        for problem in problems:
+            print(f"mutants: {problem}")
+        return 1
+    if not rows:
+        print(f"mutants: no {'joined ' if args.joined else ''}rows in {args.table}")
+        print("mutants: 0 killed, 0 not killed")
+        return 0
+
+    out_dir.mkdir(parents=True, exist_ok=True)
+    jobs = max(1, args.jobs)
+    build_jobs = max(1, jobs // min(jobs, len(rows)))
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        # Each test must pass on the unchanged RTL first, or a kill means nothing
+        baselines = {}
+        for name in sorted({row["test"] for row in rows}):
+            work_dir = out_dir / "baseline" / name
+            baselines[name] = pool.submit(run_test, tests[name], work_dir, [], args.timeout, build_jobs)
+
+        futures = {}
+        for row in rows:
+            copy_rtl = out_dir / row["id"] / "rtl"
+            gone = apply_mutant(row, source_rtl, copy_rtl)
+            if gone:
+                results[row["id"]] = gone
+                continue
+            work_dir = out_dir / row["id"] / "test"
+            futures[row["id"]] = pool.submit(run_test, tests[row["test"]], work_dir,
+                                             [(source_rtl, copy_rtl.resolve())], args.timeout, build_jobs)
+
+        baseline_failures = {}
+        for name, future in baselines.items():
+            outcome = future.result()
+            if outcome.status != "passed":
+                baseline_failures[name] = f"{outcome.status}: {outcome.detail}"
+                print(f"mutants: test {name} fails on the unchanged RTL ({baseline_failures[name]})")
+
+        for row in rows:
+            if row["id"] in futures:
+                outcome = futures[row["id"]].result()
+                if row["test"] in baseline_failures:
+                    results[row["id"]] = "not killed (test fails without the fault)"
+                else:
+                    results[row["id"]] = verdict(outcome)
+
+    killed = 0
+    with open(out_dir / "results.csv", "w", newline="") as handle:
+        writer = csv.writer(handle)
+        writer.writerow(["id", "unit", "file", "line", "test", "result"])
+        for row in rows:
+            result = results[row["id"]]
+            killed += result == "killed"
+            writer.writerow([row["id"], row["unit"], row["file"], row["line"], row["test"], result])
+            print(f"{row['id']}  {row['unit']:<12} {row['file']}:{row['line']:<5} "
+                  f"{row['operator']:<19} {row['test']:<20} {result}")
+    print(f"mutants: {killed} killed, {len(rows) - killed} not killed")
+    return 0 if killed == len(rows) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

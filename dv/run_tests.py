@@ -1,0 +1,389 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py
+# Runs the test list in Verilator and the team simulator
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import dataclasses
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+VERILATOR_BUILD = [
+    "verilator", "--binary", "--timing", "--assert",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+VERILATOR_SEED = 1
+
+# A line that reports an error, after an optional "[time] " stamp
+ERROR_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(%Error|%Fatal|Error|ERROR|FATAL|Fatal)\b")
+PASS_LINE = "TEST PASSED"
+
+# An error of $error, $fatal or a failed assertion in Verilator, as opposed to
+# a crash or a model that did not converge
+CHECK_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?%(Error|Fatal): .*Assertion failed in ")
+
+DEFAULT_TIMEOUT = int(os.environ.get("JK_TEST_TIMEOUT", "900"))
+
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+@dataclasses.dataclass
+class Test:
+    name: str
+    top: str
+    filelist: str
+    generator: str = ""
+    xfail: str = ""
+
+
+def read_test_list(path):
+    tests = []
+    names = set()
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        xfail = ""
+        if "xfail:" in line:
+            line, xfail = line.split("xfail:", 1)
+            xfail = xfail.strip() or "no reason given"
+        words = line.split()
+        if len(words) not in (3, 4):
+            raise SystemExit(f"{path}:{number}: expected 'name top filelist [gen] [xfail:reason]'")
+        if words[0] in names:
+            raise SystemExit(f"{path}:{number}: test {words[0]} is listed twice")
+        names.add(words[0])
+        tests.append(Test(*words, xfail=xfail) if len(words) == 4 else Test(*words, "", xfail))
+    return tests
+
+
+# -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+def absolute(path, remap, base=ROOT):
+    """Path from the repository root, with a remapped RTL folder for mutants."""
+    resolved = (base / path).resolve()
+    for source, target in remap:
+        if resolved == source or source in resolved.parents:
+            return str(target / resolved.relative_to(source))
+    return str(resolved)
+
+
+def filelist_words(filelist, remap, base=ROOT, depth=0):
+    """Words of a file list with absolute paths; nested -f and -F lists are inlined.
+
+    Paths in a list count from the repository root, or under -F from the
+    folder of the list.
+    """
+    if depth > 8:
+        raise OSError(f"file lists nest too deep at {filelist}")
+    path = (base / filelist).resolve()
+    text = "\n".join(line.split("//", 1)[0] for line in path.read_text().splitlines())
+    words = shlex.split(text, comments=True)
+    out = []
+    index = 0
+    while index < len(words):
+        word = words[index]
+        index += 1
+        if word in ("-f", "-F") and index < len(words):
+            nested = Path(absolute(words[index], [], base))
+            out += filelist_words(nested, remap, nested.parent if word == "-F" else ROOT, depth + 1)
+            index += 1
+        elif word in ("-v", "-y", "-I") and index < len(words):
+            out += [word, absolute(words[index], remap, base)]
+            index += 1
+        elif word.startswith("-I"):
+            out.append("-I" + absolute(word[2:], remap, base))
+        elif word.startswith("+incdir+"):
+            folders = [absolute(folder, remap, base)
+                       for folder in word[len("+incdir+"):].split("+") if folder]
+            out.append("+incdir+" + "+".join(folders))
+        elif word.startswith(("-", "+")):
+            out.append(word)
+        else:
+            out.append(absolute(word, remap, base))
+    return out
+
+
+def write_filelist(filelist, destination, remap=()):
+    """Rewrites a file list with absolute paths, as the simulators run elsewhere."""
+    destination.write_text("\n".join(filelist_words(filelist, remap)) + "\n")
+    return destination
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+@dataclasses.dataclass
+class Outcome:
+    status: str          # passed, failed, build_error, timeout, no_vectors
+    detail: str = ""
+    log: str = ""
+    checked: bool = False  # a check or watchdog of the testbench failed
+    seconds: float = 0.0
+
+
+def run_command(command, cwd, log_path, timeout):
+    """Runs a command in its own process group. Returns the exit code or None on time-out."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def judge(exit_code, log_path):
+    """Applies the pass rule: exit 0, the pass line, and no error line."""
+    lines = Path(log_path).read_text(errors="replace").splitlines()
+    errors = [line for line in lines if ERROR_LINE.match(line)]
+    passed_line = any(line.strip() == PASS_LINE for line in lines)
+    if exit_code == 0 and passed_line and not errors:
+        return Outcome("passed", log=str(log_path))
+    if errors:
+        detail = errors[0].strip()
+    elif exit_code != 0:
+        detail = f"exit {exit_code}"
+    else:
+        detail = f"no '{PASS_LINE}' line"
+    checked = any(CHECK_LINE.match(line) for line in errors)
+    return Outcome("failed", detail, str(log_path), checked=checked)
+
+
+def run_generator(test, work_dir, timeout):
+    if not test.generator:
+        return None
+    log = work_dir / "gen.log"
+    code = run_command([sys.executable, str(ROOT / test.generator), str(work_dir)],
+                       ROOT, log, timeout)
+    if code != 0:
+        reason = "timed out" if code is None else f"exit {code}"
+        return Outcome("no_vectors", f"{test.generator} {reason}", str(log))
+    return None
+
+
+def prepare(test, work_dir, timeout, vectors=None):
+    """Fresh work folder with the vectors; returns an Outcome if that failed."""
+    shutil.rmtree(work_dir, ignore_errors=True)
+    work_dir.mkdir(parents=True)
+    if vectors is not None:
+        for item in vectors.iterdir():
+            if item.is_file() and item.name != "gen.log":
+                shutil.copy2(item, work_dir / item.name)
+        return None
+    return run_generator(test, work_dir, timeout)
+
+
+def run_verilator(test, work_dir, filelist, timeout, build_jobs):
+    start = time.monotonic()
+    build_log = work_dir / "build.log"
+    command = VERILATOR_BUILD + [
+        "-f", str(filelist), "--top-module", test.top,
+        "--Mdir", str(work_dir / "obj"), "-o", "simulation",
+        "--build-jobs", str(build_jobs),
+    ]
+    code = run_command(command, work_dir, build_log, timeout)
+    if code is None:
+        return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start)
+    if code != 0:
+        return Outcome("build_error", f"build exit {code}", str(build_log),
+                       seconds=time.monotonic() - start)
+    remaining = max(1.0, timeout - (time.monotonic() - start))
+    run_log = work_dir / "sim.log"
+    code = run_command([str(work_dir / "obj" / "simulation"),
+                        f"+verilator+seed+{VERILATOR_SEED}", "+verilator+rand+reset+2"],
+                       work_dir, run_log, remaining)
+    if code is None:
+        outcome = Outcome("timeout", "run timed out", str(run_log))
+    else:
+        outcome = judge(code, run_log)
+    outcome.seconds = time.monotonic() - start
+    return outcome
+
+
+def run_team_simulator(runner, test, work_dir, filelist, timeout):
+    """The runner in tools/ exits 3 when the sources were refused."""
+    start = time.monotonic()
+    runner_log = work_dir / "runner.log"
+    code = run_command([str(ROOT / runner), test.top, str(filelist), str(work_dir)],
+                       work_dir, runner_log, timeout)
+    seconds = time.monotonic() - start
+    log = work_dir / "sim.log"
+    if code is None:
+        return Outcome("timeout", "run timed out", str(log), seconds=seconds)
+    if code == 3:
+        return Outcome("build_error", "sources refused", str(log), seconds=seconds)
+    if code not in (0, 1) or not log.exists():
+        return Outcome("failed", f"runner exit {code}", str(runner_log), seconds=seconds)
+    outcome = judge(code, log)
+    outcome.seconds = seconds
+    return outcome
+
+
+def run_pytest(out_dir, timeout):
+    model = ROOT / "dv" / "model"
+    tests = [p for p in model.rglob("*.py") if p.name.startswith("test_") or p.name.endswith("_test.py")]
+    if not tests:
+        return None
+    log = out_dir / "pytest.log"
+    code = run_command([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"],
+                       ROOT, log, timeout)
+    text = log.read_text(errors="replace")
+    counts = {}
+    summary = [line for line in text.splitlines() if re.search(r"\d+ (passed|failed|error)", line)]
+    if summary:
+        for number, word in re.findall(r"(\d+) (passed|failed|errors?|xfailed|xpassed)", summary[-1]):
+            counts[word.rstrip("s") if word.startswith("error") else word] = int(number)
+    if code is None:
+        counts["failed"] = counts.get("failed", 0) + 1
+        counts["timeout"] = 1
+    elif code != 0 and not counts.get("failed") and not counts.get("error"):
+        # Crashed, collected nothing (exit 5) or ended without a summary
+        counts["failed"] = counts.get("failed", 0) + 1
+    return counts, str(log), code
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="Runs dv/tests.list in every simulator.")
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--only", action="append", default=[], help="test name (repeatable)")
+    parser.add_argument("--simulator", action="append", default=[], metavar="NAME=RUNNER",
+                        help="the team simulator and its runner script")
+    parser.add_argument("--verilator-only", action="store_true")
+    parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds a run")
+    args = parser.parse_args()
+
+    tests = read_test_list(ROOT / args.list)
+    if args.only:
+        unknown = set(args.only) - {test.name for test in tests}
+        if unknown:
+            raise SystemExit(f"not in {args.list}: {' '.join(sorted(unknown))}")
+        tests = [test for test in tests if test.name in args.only]
+
+    if shutil.which("verilator") is None:
+        raise SystemExit("verilator is not on PATH")
+    simulators = [("verilator", None)]
+    if not args.verilator_only:
+        if not args.simulator:
+            raise SystemExit("no team simulator given (--simulator NAME=RUNNER)")
+        for item in args.simulator:
+            name, _, runner = item.partition("=")
+            if not runner or not (ROOT / runner).is_file():
+                raise SystemExit(f"runner for {name} not found: {runner}")
+            if subprocess.run([str(ROOT / runner), "--check"]).returncode != 0:
+                raise SystemExit(f"{name} cannot run")
+            simulators.append((name, runner))
+
+    out_dir = ROOT / args.out
+    out_dir.mkdir(parents=True, exist_ok=True)
+    jobs = max(1, args.jobs)
+    build_jobs = max(1, jobs // max(1, min(jobs, len(tests))))
+
+    def run_one(test, simulator, runner, vectors):
+        work_dir = out_dir / test.name / simulator
+        try:
+            failure = prepare(test, work_dir, args.timeout, vectors)
+            if failure:
+                return failure
+            filelist = write_filelist(test.filelist, work_dir / "files.f")
+            if runner is None:
+                return run_verilator(test, work_dir, filelist, args.timeout, build_jobs)
+            return run_team_simulator(runner, test, work_dir, filelist, args.timeout)
+        except OSError as error:
+            return Outcome("failed", f"could not run: {error}")
+
+    # Vectors once a test, copied into each simulator's folder
+    vectors = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        generated = {}
+        for test in tests:
+            if test.generator:
+                gen_dir = out_dir / test.name / "vectors"
+                generated[test.name] = (gen_dir, pool.submit(prepare, test, gen_dir, args.timeout))
+        gen_failures = {}
+        for name, (gen_dir, future) in generated.items():
+            failure = future.result()
+            if failure:
+                gen_failures[name] = failure
+            vectors[name] = gen_dir
+
+        futures = {}
+        pytest_future = pool.submit(run_pytest, out_dir, args.timeout)
+        for test in tests:
+            for simulator, runner in simulators:
+                if test.name in gen_failures:
+                    continue
+                future = pool.submit(run_one, test, simulator, runner, vectors.get(test.name))
+                futures[(test.name, simulator)] = future
+
+        passed = failed = known = unexpected = 0
+        rows = []
+        for test in tests:
+            for simulator, _ in simulators:
+                key = (test.name, simulator)
+                outcome = gen_failures.get(test.name) or futures[key].result()
+                label = f"{test.name}/{simulator}"
+                took = f"{outcome.seconds:6.1f} s" if outcome.seconds else "       "
+                if test.xfail:
+                    if outcome.status == "passed":
+                        unexpected += 1
+                        print(f"XPASS {took}  {label}  unexpectedly passed (known issue: {test.xfail})")
+                    else:
+                        known += 1
+                        print(f"XFAIL {took}  {label}  {outcome.detail}  [{test.xfail}]")
+                elif outcome.status == "passed":
+                    passed += 1
+                    print(f"PASS  {took}  {label}")
+                else:
+                    failed += 1
+                    print(f"FAIL  {took}  {label}  {outcome.status}: {outcome.detail}  ({outcome.log})")
+                rows.append((test.name, simulator, outcome.status, outcome.detail))
+
+        pytest_result = pytest_future.result()
+        if pytest_result is not None:
+            counts, log, code = pytest_result
+            model_passed = counts.get("passed", 0)
+            model_failed = counts.get("failed", 0) + counts.get("error", 0)
+            known += counts.get("xfailed", 0)
+            unexpected += counts.get("xpassed", 0)
+            passed += model_passed
+            failed += model_failed
+            verdict = "PASS " if model_failed == 0 else "FAIL "
+            print(f"{verdict}          model/pytest  {model_passed} passed, {model_failed} failed"
+                  f"{'' if code == 0 else f' (exit {code}, log in {log})'}")
+
+    with open(out_dir / "results.csv", "w") as table:
+        table.write("test,simulator,status,detail\n")
+        for row in rows:
+            table.write(",".join('"' + str(field).replace('"', '""') + '"' for field in row) + "\n")
+
+    closing = f"{passed} passed, {failed} failed"
+    (out_dir / "summary.txt").write_text(closing + "\n")
+    print(f"known failures: {known} expected, {unexpected} unexpectedly passed")
+    print(closing)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

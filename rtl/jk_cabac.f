@@ -1,0 +1,6 @@
+// =============================================================================
+// jk_cabac.f
+// Source list of the subsystem, one file a line
+// =============================================================================
+
++incdir+rtl/include
