@@ -178,10 +178,13 @@ A terminate bin is decoded as follows.
    if V >= R:  bin = 1                          (no renormalization)
    else:       bin = 0 ;  renormalize as in section 3.3
 
-Each partition with L greater than zero decodes exactly one terminate bin, after
-the last syntax element of the slice's last CTU (section 4.6). Its value must
-be 1 and C must then satisfy 8 x L - 8 < C <= 8 x L. Any other outcome is a
-TERMINATE error at the slice's last CTU.
+Each partition with L greater than zero decodes exactly one terminate bin,
+after the last syntax element of the slice's last CTU (section 4.4). Its value
+must be 1 and C must then satisfy 8 x L - 8 < C <= 8 x L. Any other outcome
+is a TERMINATE error at the slice's last CTU. A terminate bin of 0 ends
+decoding at once, without the renormalization read, so it is never reported
+as OVERRUN or as a poisoned read. A partition with L equal to zero decodes no
+terminate bin.
 
 3.6 Encoder Termination
 -----------------------
@@ -200,8 +203,8 @@ substream, with no bin before the terminate bin, is 2 bytes long.
 ------------------------
 
 Any read_bit with C >= 8 x L is an OVERRUN error at the CTU being decoded. A
-partition with L equal to zero that has to decode any bin, its terminate bin
-included, raises OVERRUN at that CTU without reading. A bit whose byte was
+partition with L equal to zero that has to decode any bin of its syntax
+raises OVERRUN at that CTU without reading. A bit whose byte was
 returned poisoned by the memory system raises WINDOW or READ (see the
 interface specification) at the CTU being decoded, unless the read is already
 an OVERRUN.
@@ -469,7 +472,9 @@ is 0 in group 0 when x + y < 2, 1 elsewhere in group 0, and 2 in every other
 group. The set is 0 for a luma 4x4 TU, 1 for luma 8x8, 2 for luma 16x16 and
 32x32, 3 for a chroma 4x4 TU and 4 for larger chroma TUs. chroma is 1 for Cb
 and Cr. The SYNTAX error in the code above is located at the last sig_flag of
-the group.
+the group. A 4x4 TU has a single group, so sets 0 and 3 never use region 2
+or nbr = 1, and the contexts 7 to 9, 13 to 21, 61 to 63 and 67 to 75 are
+never selected. They keep their places in the image.
 
 5.6 Partition 4: Levels and Signs
 ---------------------------------
