@@ -4,3 +4,9 @@
 // =============================================================================
 
 +incdir+rtl/include
+
+rtl/jk_rf_128x64.v
+rtl/jk_ram_1r1w.v
+rtl/jk_fifo.v
+rtl/jk_ad.v
+rtl/jk_ctx.v

@@ -1,0 +1,160 @@
+// =============================================================================
+// jk_ad_checker.sv
+// Assertions on the arithmetic decoder
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_ad_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       s_bin_valid,
+    input wire       s_bin_ready,
+    input wire [1:0] s_bin_kind,
+    input wire [6:0] s_bin_context,
+    input wire [2:0] s_bin_count,
+    input wire       m_bin_valid,
+    input wire       m_bin_error,
+    input wire [3:0] m_bin_status,
+    input wire [2:0] m_bin_count,
+    input wire       bank_write_enable,
+    input wire [5:0] bits_valid,
+    input wire       bits_length_zero,
+    input wire [5:0] bits_consume,
+    // Internal state
+    input wire [8:0] range_value,
+    input wire [8:0] offset_value,
+    input wire [2:0] shift_value,
+    input wire       stopped,
+    input wire       decode_valid,
+    input wire [1:0] decode_kind,
+    input wire       decode_fire,
+    input wire       decode_drop
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire accept = s_bin_valid && s_bin_ready;
+
+  // ===========================================================================
+  // Request handshake
+  // ===========================================================================
+  request_held :
+  assert property (s_bin_valid && !s_bin_ready |=> s_bin_valid)
+  else $error("jk_ad: request withdrawn before it was taken");
+
+  request_stable :
+  assert property (s_bin_valid && !s_bin_ready |=> $stable(
+      {s_bin_kind, s_bin_context, s_bin_count}
+  ))
+  else $error("jk_ad: request changed while waiting");
+
+  bypass_count :
+  assert property (s_bin_valid && s_bin_kind == `JK_BIN_BYPASS |->
+                   s_bin_count >= 3'd1 && s_bin_count <= 3'd4)
+  else $error("jk_ad: bypass request of %0d bins", s_bin_count);
+
+  ready_when_empty :
+  assert property (!decode_valid |-> s_bin_ready)
+  else $error("jk_ad: not ready with an empty decoder stage");
+
+  // ===========================================================================
+  // Request and result contract
+  // ===========================================================================
+  result_after_decode :
+  assert property (decode_fire |=> m_bin_valid)
+  else $error("jk_ad: decoded request without a result");
+
+  result_from_decode :
+  assert property (m_bin_valid |-> $past(decode_fire))
+  else $error("jk_ad: result without a decoded request");
+
+  not_fire_and_drop :
+  assert property (!(decode_fire && decode_drop))
+  else $error("jk_ad: request both decoded and dropped");
+
+  // A request with a full window decodes in the cycle after it was taken
+  decode_next_cycle :
+  assert property (accept && !stopped && s_bin_kind !=
+  `JK_BIN_TERMINATE
+  ##1 bits_valid == 6'd32 && !stopped |-> decode_fire)
+  else $error("jk_ad: request with a full window did not decode at once");
+
+  write_after_context :
+  assert property (bank_write_enable |-> $past(decode_fire && decode_kind == `JK_BIN_CONTEXT))
+  else $error("jk_ad: bank write without a context bin");
+
+  result_count :
+  assert property (m_bin_valid && !m_bin_error |-> m_bin_count <= 3'd4)
+  else $error("jk_ad: result of %0d bins", m_bin_count);
+
+  // After an error only INIT answers, or OVERRUN on a zero-length partition
+  reg error_seen_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_seen_reg <= 1'b0;
+    end else if (accept && s_bin_kind == `JK_BIN_INIT) begin
+      error_seen_reg <= 1'b0;
+    end else if (m_bin_valid && m_bin_error) begin
+      error_seen_reg <= 1'b1;
+    end
+  end
+
+  quiet_after_error :
+  assert property (m_bin_valid && error_seen_reg |->
+                   m_bin_error && m_bin_status == `JK_STATUS_OVERRUN && bits_length_zero)
+  else $error("jk_ad: result after an error without a new INIT");
+
+  // ===========================================================================
+  // Arithmetic state and bits
+  // ===========================================================================
+  range_bounds :
+  assert property (range_value >= 9'd256 && range_value <= 9'd510)
+  else $error("jk_ad: range %0d outside 256 to 510", range_value);
+
+  shift_bound :
+  assert property (shift_value <= 3'd6)
+  else $error("jk_ad: pending shift %0d", shift_value);
+
+  // The offset after its pending shift stays below the range, whatever bits come
+  offset_below_range :
+  assert property (!stopped |->
+                   (({7'd0, offset_value} + 16'd1) << shift_value) <= {7'd0, range_value})
+  else
+    $error(
+        "jk_ad: offset %0d shifted by %0d reaches range %0d", offset_value, shift_value, range_value
+    );
+
+  consume_valid_bits :
+  assert property (bits_consume <= bits_valid)
+  else $error("jk_ad: consumed %0d of %0d valid bits", bits_consume, bits_valid);
+
+endmodule
+
+bind jk_ad jk_ad_checker u_jk_ad_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_bin_valid      (s_bin_valid),
+    .s_bin_ready      (s_bin_ready),
+    .s_bin_kind       (s_bin_kind),
+    .s_bin_context    (s_bin_context),
+    .s_bin_count      (s_bin_count),
+    .m_bin_valid      (m_bin_valid),
+    .m_bin_error      (m_bin_error),
+    .m_bin_status     (m_bin_status),
+    .m_bin_count      (m_bin_count),
+    .bank_write_enable(bank_write_enable),
+    .bits_valid       (bits_valid),
+    .bits_length_zero (bits_length_zero),
+    .bits_consume     (bits_consume),
+    .range_value      (range_reg),
+    .offset_value     (offset_reg),
+    .shift_value      (shift_reg),
+    .stopped          (stop_reg),
+    .decode_valid     (decode_valid_reg),
+    .decode_kind      (decode_kind_reg),
+    .decode_fire      (decode_fire),
+    .decode_drop      (decode_drop)
+);

@@ -1,0 +1,116 @@
+// =============================================================================
+// jk_ctx_checker.sv
+// Assertions on the context store and image loader
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_ctx_checker #(
+    parameter NUM_ENGINES = 8
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   load_start,
+    input wire                   load_done,
+    input wire                   load_error,
+    input wire [            3:0] load_status,
+    input wire                   m_read_valid,
+    input wire                   m_read_ready,
+    input wire [           39:0] m_read_address,
+    input wire                   m_read_beats,
+    input wire [            3:0] m_read_channel,
+    input wire [NUM_ENGINES-1:0] m_read_mask,
+    input wire                   return_valid,
+    input wire [            2:0] return_kind,
+    input wire                   return_mine,
+    input wire [            4:0] bank_write_enable,
+    // Internal state
+    input wire                   loading,
+    input wire                   issuing_engine,
+    input wire [            4:0] issued,
+    input wire [            5:0] received
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Image reads
+  // ===========================================================================
+  read_held :
+  assert property (m_read_valid && !m_read_ready |=> m_read_valid)
+  else $error("jk_ctx: read withdrawn before it was taken");
+
+  read_stable :
+  assert property (m_read_valid && !m_read_ready |=> $stable(
+      {m_read_address, m_read_beats, m_read_channel, m_read_mask}
+  ))
+  else $error("jk_ctx: read changed while waiting");
+
+  read_aligned :
+  assert property (m_read_valid |-> m_read_address[5:0] == 6'd0 && m_read_beats)
+  else $error("jk_ctx: image read of %h is not a 64-byte line", m_read_address);
+
+  read_by_issuer :
+  assert property (m_read_valid |-> issuing_engine && loading)
+  else $error("jk_ctx: image read from an engine that does not issue");
+
+  read_count :
+  assert property (issued <= 5'd16)
+  else $error("jk_ctx: %0d image reads in one load", issued);
+
+  // ===========================================================================
+  // Returns and completion
+  // ===========================================================================
+  start_when_idle :
+  assert property (load_start |-> !loading)
+  else $error("jk_ctx: load started while another is running");
+
+  beats_while_loading :
+  assert property (return_valid && return_kind == `JK_READ_CONTEXT && return_mine |-> loading)
+  else $error("jk_ctx: image beat outside a load");
+
+  beat_count :
+  assert property (received <= 6'd32)
+  else $error("jk_ctx: %0d beats in one load", received);
+
+  done_after_all_beats :
+  assert property ($rose(load_done) |-> received == 6'd32)
+  else $error("jk_ctx: load done after %0d beats", received);
+
+  error_with_done :
+  assert property (load_error |-> load_done &&
+                   (load_status == `JK_STATUS_WINDOW || load_status == `JK_STATUS_READ))
+  else $error("jk_ctx: load error with status %0d", load_status);
+
+  no_decoder_writes_while_loading :
+  assert property (loading |-> bank_write_enable == 5'd0)
+  else $error("jk_ctx: decoder write to a bank during a load");
+
+endmodule
+
+bind jk_ctx jk_ctx_checker #(
+    .NUM_ENGINES(NUM_ENGINES)
+) u_jk_ctx_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .load_start       (load_start),
+    .load_done        (load_done),
+    .load_error       (load_error),
+    .load_status      (load_status),
+    .m_read_valid     (m_read_valid),
+    .m_read_ready     (m_read_ready),
+    .m_read_address   (m_read_address),
+    .m_read_beats     (m_read_beats),
+    .m_read_channel   (m_read_channel),
+    .m_read_mask      (m_read_mask),
+    .return_valid     (return_valid),
+    .return_kind      (return_kind),
+    .return_mine      (return_mine),
+    .bank_write_enable(bank_write_enable),
+    .loading          (loading_reg),
+    .issuing_engine   (issue_reg),
+    .issued           (issued_reg),
+    .received         (received_reg)
+);

@@ -1,0 +1,104 @@
+// =============================================================================
+// jk_ram_1r1w.v
+// One-read one-write RAM wrapper with write forwarding
+// =============================================================================
+
+// DEPTH must be at least 2. Arrays of more than 4,096 bits with at most 128
+// words map to 128x64 register-file macros placed side by side; all others
+// are flop arrays.
+
+module jk_ram_1r1w #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 128
+) (
+    input  wire                     clk,
+    input  wire                     read_enable,
+    input  wire [$clog2(DEPTH)-1:0] read_address,
+    output wire [        WIDTH-1:0] read_data,
+    input  wire                     write_enable,
+    input  wire [$clog2(DEPTH)-1:0] write_address,
+    input  wire [        WIDTH-1:0] write_data
+);
+
+  // ===========================================================================
+  // Mapping
+  // ===========================================================================
+  localparam ADDRESS_W = $clog2(DEPTH);
+  localparam MACRO_WIDTH = 64;
+  localparam MACRO_DEPTH = 128;
+  localparam USE_MACRO = (WIDTH * DEPTH > 4096) && (DEPTH <= MACRO_DEPTH);
+  localparam MACROS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+
+  wire same_address = write_enable && (write_address == read_address);
+
+  generate
+    if (USE_MACRO) begin : g_macro
+      // =======================================================================
+      // Register-file macros
+      // =======================================================================
+      localparam PADDED_W = MACROS * MACRO_WIDTH;
+
+      wire [         6:0] macro_read_address = {{7 - ADDRESS_W{1'b0}}, read_address};
+      wire [         6:0] macro_write_address = {{7 - ADDRESS_W{1'b0}}, write_address};
+      wire [PADDED_W-1:0] macro_write_data = {{PADDED_W - WIDTH{1'b0}}, write_data};
+      wire [PADDED_W-1:0] macro_read_data;
+
+      genvar slice;
+      for (slice = 0; slice < MACROS; slice = slice + 1) begin : g_slice
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (macro_read_address),
+            .rdata_out(macro_read_data[slice*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (macro_write_address),
+            .wdata_in (macro_write_data[slice*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}})
+        );
+      end
+
+      // The macro's own read of a word being written is undefined, so the
+      // write data is kept and selected after the macro
+      reg             forward_reg;
+      reg [WIDTH-1:0] forward_data_reg;
+      always @(posedge clk) begin
+        if (read_enable) begin
+          forward_reg <= same_address;
+        end
+        if (read_enable && same_address) begin
+          forward_data_reg <= write_data;
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */  // padding columns of the last macro
+      wire [PADDED_W-1:0] macro_data = macro_read_data;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign read_data = forward_reg ? forward_data_reg : macro_data[WIDTH-1:0];
+
+    end else begin : g_flops
+      // =======================================================================
+      // Flop array
+      // =======================================================================
+      // Rounded up to a power of two so that every address is inside; the
+      // words past DEPTH are never written and synthesis drops them
+      reg [WIDTH-1:0] memory[0:(1<<ADDRESS_W)-1];
+      reg [WIDTH-1:0] read_data_reg;
+
+      always @(posedge clk) begin
+        if (write_enable) begin
+          memory[write_address] <= write_data;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (read_enable) begin
+          read_data_reg <= same_address ? write_data : memory[read_address];
+        end
+      end
+
+      assign read_data = read_data_reg;
+    end
+  endgenerate
+
+endmodule
