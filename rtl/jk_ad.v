@@ -175,11 +175,17 @@ module jk_ad (
       (!stop_reg || decode_init || (decode_admitted_stopped_reg && bits_length_zero));
   wire decode_drop = decode_valid_reg && !decode_live;
   wire terminate_wait = decode_terminate && (shift_reg != 3'd0);
-  wire decode_fire = decode_live && (bits_length_zero || (bits_ready && !terminate_wait));
+
+  // The pending shift is taken only once its bits are in the window, because
+  // a source may withdraw bits it showed before
+  wire shift_present = decode_init || (bits_valid >= {3'b000, shift_reg});
+  wire decode_fire = decode_live &&
+      (bits_length_zero || (bits_ready && shift_present && !terminate_wait));
   wire decode_free = !decode_valid_reg || decode_fire || decode_drop;
 
   // A waiting request lets the pending shift go ahead of it
-  wire pending_only = decode_live && !decode_fire && !decode_init && (shift_reg != 3'd0);
+  wire pending_only = decode_live && !decode_fire && !decode_init && (shift_reg != 3'd0) &&
+      shift_present;
 
   wire accept = s_bin_valid && decode_free;
   wire decode_ok = decode_fire && !bits_length_zero;
