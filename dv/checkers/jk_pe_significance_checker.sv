@@ -1,0 +1,240 @@
+// =============================================================================
+// jk_pe_significance_checker.sv
+// Assertions bound to partition 3
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_pe_significance_checker (
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           slice_start,
+    input wire [                   13:0] slice_ctus,
+    input wire [      `JK_BIN_CAP_W-1:0] bin_cap,
+    // Handshakes
+    input wire                           s_token_valid,
+    input wire                           s_token_ready,
+    input wire [        `JK_TOKEN_W-1:0] s_token_data,
+    input wire                           m_token_valid,
+    input wire                           m_token_ready,
+    input wire [        `JK_TOKEN_W-1:0] m_token_data,
+    input wire                           request_valid,
+    input wire                           request_ready,
+    input wire [     `JK_BIN_KIND_W-1:0] request_kind,
+    input wire [`JK_CONTEXT_INDEX_W-1:0] request_context,
+    input wire                           result_valid,
+    // Internal state
+    input wire                           issue_ok,
+    input wire                           allowed,
+    input wire                           tag_valid,
+    input wire                           tag_push_ready,
+    input wire [                    2:0] inflight_reg,
+    input wire                           decoder_stopped_reg,
+    input wire [                    2:0] slot_count_reg,
+    input wire                           allocate,
+    input wire                           ctu_finish,
+    input wire [                    1:0] tu_size_reg,
+    input wire [                    5:0] group_reg,
+    input wire                           error_valid,
+    input wire                           ctu_done_valid
+);
+
+  localparam [2:0] SLOTS = 3'd4;
+  localparam [6:0] CONTEXTS = `JK_CONTEXTS_3;
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  a_token_held :
+  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+      m_token_valid && !m_token_ready |=> m_token_valid && $stable(
+      m_token_data
+  ));
+
+  a_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+      s_token_valid && !s_token_ready |=> s_token_valid && $stable(
+      s_token_data
+  ));
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+      request_valid && !request_ready |=> !issue_ok ||
+      (request_valid && $stable(
+      request_kind
+  ) && $stable(
+      request_context
+  )));
+
+  // ===========================================================================
+  // Requests and results
+  // ===========================================================================
+  a_context_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid && (request_kind == `JK_BIN_CONTEXT) |-> request_context < CONTEXTS);
+
+  a_no_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid |-> request_kind != `JK_BIN_BYPASS);
+
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> tag_push_ready);
+
+  a_result_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> tag_valid);
+
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || decoder_stopped_reg) inflight_reg <= 3'd2);
+
+  // Bins of the current CTU, counted apart from the design's own count
+  reg [20:0] ctu_bins_reg;
+  reg [`JK_BIN_CAP_W-1:0] cap_reg;
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      ctu_bins_reg <= 21'd0;
+      cap_reg      <= bin_cap;
+    end else if (ctu_finish) begin
+      ctu_bins_reg <= 21'd0;
+    end else if (request_valid && request_ready && (request_kind != `JK_BIN_INIT)) begin
+      ctu_bins_reg <= ctu_bins_reg + 21'd1;
+    end
+  end
+
+  a_cap_respected :
+  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+      request_valid && request_ready && (request_kind != `JK_BIN_INIT) |-> ctu_bins_reg + 21'd1 <= {1'b0, cap_reg});
+
+  // ===========================================================================
+  // TU records and groups
+  // ===========================================================================
+  wire [1:0] in_kind = s_token_data[`JK_TOKEN_KIND_MSB:`JK_TOKEN_KIND_LSB];
+  wire [1:0] in_size = s_token_data[`JK_TU_SIZE_MSB:`JK_TU_SIZE_LSB];
+  wire [5:0] in_side = 6'd4 << in_size;
+  wire [4:0] in_last_x = s_token_data[`JK_TU_LAST_X_MSB:`JK_TU_LAST_X_LSB];
+  wire [4:0] in_last_y = s_token_data[`JK_TU_LAST_Y_MSB:`JK_TU_LAST_Y_LSB];
+
+  a_input_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_token_valid |-> (in_kind == `JK_TOKEN_TU) || (in_kind == `JK_TOKEN_CTU_END));
+
+  a_input_last_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_token_valid && (in_kind == `JK_TOKEN_TU) |->
+      ({1'b0, in_last_x} < in_side) && ({1'b0, in_last_y} < in_side));
+
+  // The current group lies in the TU
+  wire [6:0] group_count = 7'd1 << {tu_size_reg, 1'b0};
+  a_group_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid && (request_kind == `JK_BIN_CONTEXT) |-> {1'b0, group_reg} < group_count);
+
+  // Every group token lies below the group count of the TU passed before it
+  wire [1:0] out_kind = m_token_data[`JK_TOKEN_KIND_MSB:`JK_TOKEN_KIND_LSB];
+  wire [5:0] out_group = m_token_data[`JK_GROUP_INDEX_MSB:`JK_GROUP_INDEX_LSB];
+  wire [15:0] out_map = m_token_data[`JK_GROUP_MAP_MSB:`JK_GROUP_MAP_LSB];
+  reg [6:0] out_group_count_reg;
+  reg [5:0] out_previous_group_reg;
+  reg out_first_reg;
+  reg out_in_tu_reg;
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      out_group_count_reg    <= 7'd0;
+      out_previous_group_reg <= 6'd0;
+      out_first_reg          <= 1'b0;
+      out_in_tu_reg          <= 1'b0;
+    end else if (m_token_valid && m_token_ready) begin
+      if (out_kind == `JK_TOKEN_TU) begin
+        out_group_count_reg <= 7'd1 << {m_token_data[`JK_TU_SIZE_MSB:`JK_TU_SIZE_LSB], 1'b0};
+        out_first_reg <= 1'b1;
+        out_in_tu_reg <= 1'b1;
+      end else if (out_kind == `JK_TOKEN_GROUP) begin
+        out_previous_group_reg <= out_group;
+        out_first_reg <= 1'b0;
+        out_in_tu_reg <= out_group != 6'd0;
+      end
+    end
+  end
+
+  a_group_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_token_valid && (out_kind == `JK_TOKEN_GROUP) |->
+      out_in_tu_reg && ({1'b0, out_group} < out_group_count_reg) &&
+      (out_first_reg || (out_group < out_previous_group_reg)) &&
+      (m_token_data[63:22] == 42'd0));
+
+  // Only group 0 may carry an empty map
+  a_group_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_token_valid && (out_kind == `JK_TOKEN_GROUP) && (out_group != 6'd0) |->
+      out_map != 16'd0);
+
+  a_tu_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_token_valid && (out_kind != `JK_TOKEN_GROUP) |-> !out_in_tu_reg);
+
+  // ===========================================================================
+  // Token slots and progress
+  // ===========================================================================
+  a_slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_count_reg <= SLOTS);
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      allocate |-> (slot_count_reg < SLOTS) && allowed);
+
+  a_finish_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) ctu_finish |-> allowed);
+
+  reg [13:0] ctus_done_reg;
+  reg        error_seen_reg;
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      ctus_done_reg  <= 14'd0;
+      error_seen_reg <= 1'b0;
+    end else begin
+      if (ctu_done_valid) ctus_done_reg <= ctus_done_reg + 14'd1;
+      if (error_valid) error_seen_reg <= 1'b1;
+    end
+  end
+
+  a_ctus_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+      ctu_done_valid |-> ctus_done_reg < slice_ctus);
+
+  a_one_error :
+  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+      error_valid |-> !error_seen_reg);
+
+endmodule
+
+bind jk_pe_significance jk_pe_significance_checker checker_instance (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .slice_start        (slice_start),
+    .slice_ctus         (slice_ctus),
+    .bin_cap            (bin_cap),
+    .s_token_valid      (s_token_valid),
+    .s_token_ready      (s_token_ready),
+    .s_token_data       (s_token_data),
+    .m_token_valid      (m_token_valid),
+    .m_token_ready      (m_token_ready),
+    .m_token_data       (m_token_data),
+    .request_valid      (request_valid),
+    .request_ready      (request_ready),
+    .request_kind       (request_kind),
+    .request_context    (request_context),
+    .result_valid       (result_valid),
+    .issue_ok           (issue_ok),
+    .allowed            (allowed),
+    .tag_valid          (tag_valid),
+    .tag_push_ready     (tag_push_ready),
+    .inflight_reg       (inflight_reg),
+    .decoder_stopped_reg(decoder_stopped_reg),
+    .slot_count_reg     (slot_count_reg),
+    .allocate           (allocate),
+    .ctu_finish         (ctu_finish),
+    .tu_size_reg        (tu_size_reg),
+    .group_reg          (group_reg),
+    .error_valid        (error_valid),
+    .ctu_done_valid     (ctu_done_valid)
+);

@@ -1,0 +1,1058 @@
+// =============================================================================
+// jk_pe_significance.v
+// Partition 3: coded-group flags and significance maps
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_pe_significance (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    // Slice
+    input  wire                           slice_start,
+    input  wire [          `JK_ROW_W-1:0] slice_first_row,
+    input  wire [                    3:0] slice_row_step,
+    input  wire [                   13:0] slice_ctus,
+    input  wire [                    7:0] frame_columns,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Common partition ports; the TU records already carry the geometry
+    input  wire [          `JK_ROW_W-1:0] frame_rows,
+    input  wire [                   10:0] frame_width8,
+    input  wire [                    9:0] frame_height8,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [      `JK_BIN_CAP_W-1:0] bin_cap,
+    // Stop point
+    input  wire                           stop_valid,
+    input  wire [          `JK_ROW_W-1:0] stop_row,
+    input  wire [       `JK_COLUMN_W-1:0] stop_column,
+    input  wire [    `JK_PARTITION_W-1:0] stop_rank,
+    // Progress and errors
+    output wire                           ctu_done_valid,
+    output wire [          `JK_ROW_W-1:0] ctu_done_row,
+    output wire [       `JK_COLUMN_W-1:0] ctu_done_column,
+    output wire                           error_valid,
+    output wire [       `JK_STATUS_W-1:0] error_status,
+    output wire [          `JK_ROW_W-1:0] error_row,
+    output wire [       `JK_COLUMN_W-1:0] error_column,
+    output wire                           slice_done,
+    output wire [                    2:0] bins_decoded,
+    // TU descriptors in, TU descriptors and groups out
+    input  wire                           s_token_valid,
+    output wire                           s_token_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The TU record is rebuilt from its fields, the rest of it being zero
+    input  wire [        `JK_TOKEN_W-1:0] s_token_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                           m_token_valid,
+    input  wire                           m_token_ready,
+    output wire [        `JK_TOKEN_W-1:0] m_token_data,
+    // Context bank
+    output wire                           bank_read_enable,
+    output wire [`JK_CONTEXT_INDEX_W-1:0] bank_read_address,
+    input  wire [`JK_CONTEXT_STATE_W-1:0] bank_read_data,
+    output wire                           bank_write_enable,
+    output wire [`JK_CONTEXT_INDEX_W-1:0] bank_write_address,
+    output wire [`JK_CONTEXT_STATE_W-1:0] bank_write_data,
+    // Substream bits
+    input  wire [    `JK_WINDOW_BITS-1:0] bits_window,
+    input  wire [                    5:0] bits_valid,
+    input  wire [    `JK_WINDOW_BITS-1:0] bits_past_end,
+    input  wire [    `JK_WINDOW_BITS-1:0] bits_poison_window,
+    input  wire [    `JK_WINDOW_BITS-1:0] bits_poison_read,
+    input  wire                           bits_length_zero,
+    input  wire                           bits_at_end,
+    output wire [                    5:0] bits_consume
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam [`JK_PARTITION_W-1:0] PARTITION = 3'd3;
+
+  // Token slots
+  localparam SLOT_COUNT = 4;
+  localparam SLOT_W = 2;
+  localparam [2:0] SLOTS = 3'd4;
+  localparam PAYLOAD_W = 22;
+  localparam [1:0] SLOT_TU = 2'd0;
+  localparam [1:0] SLOT_CTU_END = 2'd1;
+  localparam [1:0] SLOT_GROUP = 2'd2;
+
+  // Contexts
+  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_SIGNIFICANCE = 7'd4;
+  localparam [`JK_CONTEXT_INDEX_W-1:0] SET_STEP = 7'd18;
+  localparam [`JK_CONTEXT_INDEX_W-1:0] REGION_STEP = 7'd6;
+  localparam [`JK_CONTEXT_INDEX_W-1:0] NEIGHBOR_STEP = 7'd3;
+
+  // Result tags
+  localparam TAG_W = 11;
+  localparam TAG_DEPTH = 4;
+
+  // States
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_INIT = 4'd1;
+  localparam [3:0] STATE_TOKEN = 4'd2;
+  localparam [3:0] STATE_GROUP = 4'd3;
+  localparam [3:0] STATE_FLAG_WAIT = 4'd4;
+  localparam [3:0] STATE_SIGNIFICANCE = 4'd5;
+  localparam [3:0] STATE_TERMINATE = 4'd6;
+  localparam [3:0] STATE_CTU_END = 4'd7;
+  localparam [3:0] STATE_CAP = 4'd8;
+  localparam [3:0] STATE_DONE = 4'd9;
+  localparam [3:0] STATE_HALT = 4'd10;
+
+  // ===========================================================================
+  // Scan tables
+  // ===========================================================================
+  // Group (x, y) at index g of the up-right diagonal scan of a TU of 4 << size
+  function [5:0] group_position;
+    input [1:0] size;
+    input [5:0] group;
+    begin
+      case ({
+        size, group
+      })
+        {2'd0, 6'd0} : group_position = {3'd0, 3'd0};
+        {2'd1, 6'd0} : group_position = {3'd0, 3'd0};
+        {2'd1, 6'd1} : group_position = {3'd0, 3'd1};
+        {2'd1, 6'd2} : group_position = {3'd1, 3'd0};
+        {2'd1, 6'd3} : group_position = {3'd1, 3'd1};
+        {2'd2, 6'd0} : group_position = {3'd0, 3'd0};
+        {2'd2, 6'd1} : group_position = {3'd0, 3'd1};
+        {2'd2, 6'd2} : group_position = {3'd1, 3'd0};
+        {2'd2, 6'd3} : group_position = {3'd0, 3'd2};
+        {2'd2, 6'd4} : group_position = {3'd1, 3'd1};
+        {2'd2, 6'd5} : group_position = {3'd2, 3'd0};
+        {2'd2, 6'd6} : group_position = {3'd0, 3'd3};
+        {2'd2, 6'd7} : group_position = {3'd1, 3'd2};
+        {2'd2, 6'd8} : group_position = {3'd2, 3'd1};
+        {2'd2, 6'd9} : group_position = {3'd3, 3'd0};
+        {2'd2, 6'd10} : group_position = {3'd1, 3'd3};
+        {2'd2, 6'd11} : group_position = {3'd2, 3'd2};
+        {2'd2, 6'd12} : group_position = {3'd3, 3'd1};
+        {2'd2, 6'd13} : group_position = {3'd2, 3'd3};
+        {2'd2, 6'd14} : group_position = {3'd3, 3'd2};
+        {2'd2, 6'd15} : group_position = {3'd3, 3'd3};
+        {2'd3, 6'd0} : group_position = {3'd0, 3'd0};
+        {2'd3, 6'd1} : group_position = {3'd0, 3'd1};
+        {2'd3, 6'd2} : group_position = {3'd1, 3'd0};
+        {2'd3, 6'd3} : group_position = {3'd0, 3'd2};
+        {2'd3, 6'd4} : group_position = {3'd1, 3'd1};
+        {2'd3, 6'd5} : group_position = {3'd2, 3'd0};
+        {2'd3, 6'd6} : group_position = {3'd0, 3'd3};
+        {2'd3, 6'd7} : group_position = {3'd1, 3'd2};
+        {2'd3, 6'd8} : group_position = {3'd2, 3'd1};
+        {2'd3, 6'd9} : group_position = {3'd3, 3'd0};
+        {2'd3, 6'd10} : group_position = {3'd0, 3'd4};
+        {2'd3, 6'd11} : group_position = {3'd1, 3'd3};
+        {2'd3, 6'd12} : group_position = {3'd2, 3'd2};
+        {2'd3, 6'd13} : group_position = {3'd3, 3'd1};
+        {2'd3, 6'd14} : group_position = {3'd4, 3'd0};
+        {2'd3, 6'd15} : group_position = {3'd0, 3'd5};
+        {2'd3, 6'd16} : group_position = {3'd1, 3'd4};
+        {2'd3, 6'd17} : group_position = {3'd2, 3'd3};
+        {2'd3, 6'd18} : group_position = {3'd3, 3'd2};
+        {2'd3, 6'd19} : group_position = {3'd4, 3'd1};
+        {2'd3, 6'd20} : group_position = {3'd5, 3'd0};
+        {2'd3, 6'd21} : group_position = {3'd0, 3'd6};
+        {2'd3, 6'd22} : group_position = {3'd1, 3'd5};
+        {2'd3, 6'd23} : group_position = {3'd2, 3'd4};
+        {2'd3, 6'd24} : group_position = {3'd3, 3'd3};
+        {2'd3, 6'd25} : group_position = {3'd4, 3'd2};
+        {2'd3, 6'd26} : group_position = {3'd5, 3'd1};
+        {2'd3, 6'd27} : group_position = {3'd6, 3'd0};
+        {2'd3, 6'd28} : group_position = {3'd0, 3'd7};
+        {2'd3, 6'd29} : group_position = {3'd1, 3'd6};
+        {2'd3, 6'd30} : group_position = {3'd2, 3'd5};
+        {2'd3, 6'd31} : group_position = {3'd3, 3'd4};
+        {2'd3, 6'd32} : group_position = {3'd4, 3'd3};
+        {2'd3, 6'd33} : group_position = {3'd5, 3'd2};
+        {2'd3, 6'd34} : group_position = {3'd6, 3'd1};
+        {2'd3, 6'd35} : group_position = {3'd7, 3'd0};
+        {2'd3, 6'd36} : group_position = {3'd1, 3'd7};
+        {2'd3, 6'd37} : group_position = {3'd2, 3'd6};
+        {2'd3, 6'd38} : group_position = {3'd3, 3'd5};
+        {2'd3, 6'd39} : group_position = {3'd4, 3'd4};
+        {2'd3, 6'd40} : group_position = {3'd5, 3'd3};
+        {2'd3, 6'd41} : group_position = {3'd6, 3'd2};
+        {2'd3, 6'd42} : group_position = {3'd7, 3'd1};
+        {2'd3, 6'd43} : group_position = {3'd2, 3'd7};
+        {2'd3, 6'd44} : group_position = {3'd3, 3'd6};
+        {2'd3, 6'd45} : group_position = {3'd4, 3'd5};
+        {2'd3, 6'd46} : group_position = {3'd5, 3'd4};
+        {2'd3, 6'd47} : group_position = {3'd6, 3'd3};
+        {2'd3, 6'd48} : group_position = {3'd7, 3'd2};
+        {2'd3, 6'd49} : group_position = {3'd3, 3'd7};
+        {2'd3, 6'd50} : group_position = {3'd4, 3'd6};
+        {2'd3, 6'd51} : group_position = {3'd5, 3'd5};
+        {2'd3, 6'd52} : group_position = {3'd6, 3'd4};
+        {2'd3, 6'd53} : group_position = {3'd7, 3'd3};
+        {2'd3, 6'd54} : group_position = {3'd4, 3'd7};
+        {2'd3, 6'd55} : group_position = {3'd5, 3'd6};
+        {2'd3, 6'd56} : group_position = {3'd6, 3'd5};
+        {2'd3, 6'd57} : group_position = {3'd7, 3'd4};
+        {2'd3, 6'd58} : group_position = {3'd5, 3'd7};
+        {2'd3, 6'd59} : group_position = {3'd6, 3'd6};
+        {2'd3, 6'd60} : group_position = {3'd7, 3'd5};
+        {2'd3, 6'd61} : group_position = {3'd6, 3'd7};
+        {2'd3, 6'd62} : group_position = {3'd7, 3'd6};
+        {2'd3, 6'd63} : group_position = {3'd7, 3'd7};
+        default: group_position = 6'd0;
+      endcase
+    end
+  endfunction
+
+  // Scan index of group (x, y)
+  function [5:0] group_index;
+    input [1:0] size;
+    input [2:0] x;
+    input [2:0] y;
+    begin
+      case ({
+        size, x, y
+      })
+        {2'd0, 3'd0, 3'd0} : group_index = 6'd0;
+        {2'd1, 3'd0, 3'd0} : group_index = 6'd0;
+        {2'd1, 3'd0, 3'd1} : group_index = 6'd1;
+        {2'd1, 3'd1, 3'd0} : group_index = 6'd2;
+        {2'd1, 3'd1, 3'd1} : group_index = 6'd3;
+        {2'd2, 3'd0, 3'd0} : group_index = 6'd0;
+        {2'd2, 3'd0, 3'd1} : group_index = 6'd1;
+        {2'd2, 3'd1, 3'd0} : group_index = 6'd2;
+        {2'd2, 3'd0, 3'd2} : group_index = 6'd3;
+        {2'd2, 3'd1, 3'd1} : group_index = 6'd4;
+        {2'd2, 3'd2, 3'd0} : group_index = 6'd5;
+        {2'd2, 3'd0, 3'd3} : group_index = 6'd6;
+        {2'd2, 3'd1, 3'd2} : group_index = 6'd7;
+        {2'd2, 3'd2, 3'd1} : group_index = 6'd8;
+        {2'd2, 3'd3, 3'd0} : group_index = 6'd9;
+        {2'd2, 3'd1, 3'd3} : group_index = 6'd10;
+        {2'd2, 3'd2, 3'd2} : group_index = 6'd11;
+        {2'd2, 3'd3, 3'd1} : group_index = 6'd12;
+        {2'd2, 3'd2, 3'd3} : group_index = 6'd13;
+        {2'd2, 3'd3, 3'd2} : group_index = 6'd14;
+        {2'd2, 3'd3, 3'd3} : group_index = 6'd15;
+        {2'd3, 3'd0, 3'd0} : group_index = 6'd0;
+        {2'd3, 3'd0, 3'd1} : group_index = 6'd1;
+        {2'd3, 3'd1, 3'd0} : group_index = 6'd2;
+        {2'd3, 3'd0, 3'd2} : group_index = 6'd3;
+        {2'd3, 3'd1, 3'd1} : group_index = 6'd4;
+        {2'd3, 3'd2, 3'd0} : group_index = 6'd5;
+        {2'd3, 3'd0, 3'd3} : group_index = 6'd6;
+        {2'd3, 3'd1, 3'd2} : group_index = 6'd7;
+        {2'd3, 3'd2, 3'd1} : group_index = 6'd8;
+        {2'd3, 3'd3, 3'd0} : group_index = 6'd9;
+        {2'd3, 3'd0, 3'd4} : group_index = 6'd10;
+        {2'd3, 3'd1, 3'd3} : group_index = 6'd11;
+        {2'd3, 3'd2, 3'd2} : group_index = 6'd12;
+        {2'd3, 3'd3, 3'd1} : group_index = 6'd13;
+        {2'd3, 3'd4, 3'd0} : group_index = 6'd14;
+        {2'd3, 3'd0, 3'd5} : group_index = 6'd15;
+        {2'd3, 3'd1, 3'd4} : group_index = 6'd16;
+        {2'd3, 3'd2, 3'd3} : group_index = 6'd17;
+        {2'd3, 3'd3, 3'd2} : group_index = 6'd18;
+        {2'd3, 3'd4, 3'd1} : group_index = 6'd19;
+        {2'd3, 3'd5, 3'd0} : group_index = 6'd20;
+        {2'd3, 3'd0, 3'd6} : group_index = 6'd21;
+        {2'd3, 3'd1, 3'd5} : group_index = 6'd22;
+        {2'd3, 3'd2, 3'd4} : group_index = 6'd23;
+        {2'd3, 3'd3, 3'd3} : group_index = 6'd24;
+        {2'd3, 3'd4, 3'd2} : group_index = 6'd25;
+        {2'd3, 3'd5, 3'd1} : group_index = 6'd26;
+        {2'd3, 3'd6, 3'd0} : group_index = 6'd27;
+        {2'd3, 3'd0, 3'd7} : group_index = 6'd28;
+        {2'd3, 3'd1, 3'd6} : group_index = 6'd29;
+        {2'd3, 3'd2, 3'd5} : group_index = 6'd30;
+        {2'd3, 3'd3, 3'd4} : group_index = 6'd31;
+        {2'd3, 3'd4, 3'd3} : group_index = 6'd32;
+        {2'd3, 3'd5, 3'd2} : group_index = 6'd33;
+        {2'd3, 3'd6, 3'd1} : group_index = 6'd34;
+        {2'd3, 3'd7, 3'd0} : group_index = 6'd35;
+        {2'd3, 3'd1, 3'd7} : group_index = 6'd36;
+        {2'd3, 3'd2, 3'd6} : group_index = 6'd37;
+        {2'd3, 3'd3, 3'd5} : group_index = 6'd38;
+        {2'd3, 3'd4, 3'd4} : group_index = 6'd39;
+        {2'd3, 3'd5, 3'd3} : group_index = 6'd40;
+        {2'd3, 3'd6, 3'd2} : group_index = 6'd41;
+        {2'd3, 3'd7, 3'd1} : group_index = 6'd42;
+        {2'd3, 3'd2, 3'd7} : group_index = 6'd43;
+        {2'd3, 3'd3, 3'd6} : group_index = 6'd44;
+        {2'd3, 3'd4, 3'd5} : group_index = 6'd45;
+        {2'd3, 3'd5, 3'd4} : group_index = 6'd46;
+        {2'd3, 3'd6, 3'd3} : group_index = 6'd47;
+        {2'd3, 3'd7, 3'd2} : group_index = 6'd48;
+        {2'd3, 3'd3, 3'd7} : group_index = 6'd49;
+        {2'd3, 3'd4, 3'd6} : group_index = 6'd50;
+        {2'd3, 3'd5, 3'd5} : group_index = 6'd51;
+        {2'd3, 3'd6, 3'd4} : group_index = 6'd52;
+        {2'd3, 3'd7, 3'd3} : group_index = 6'd53;
+        {2'd3, 3'd4, 3'd7} : group_index = 6'd54;
+        {2'd3, 3'd5, 3'd6} : group_index = 6'd55;
+        {2'd3, 3'd6, 3'd5} : group_index = 6'd56;
+        {2'd3, 3'd7, 3'd4} : group_index = 6'd57;
+        {2'd3, 3'd5, 3'd7} : group_index = 6'd58;
+        {2'd3, 3'd6, 3'd6} : group_index = 6'd59;
+        {2'd3, 3'd7, 3'd5} : group_index = 6'd60;
+        {2'd3, 3'd6, 3'd7} : group_index = 6'd61;
+        {2'd3, 3'd7, 3'd6} : group_index = 6'd62;
+        {2'd3, 3'd7, 3'd7} : group_index = 6'd63;
+        default: group_index = 6'd0;
+      endcase
+    end
+  endfunction
+
+  // Scan index of position (x, y) in a group
+  function [3:0] position_index;
+    input [1:0] x;
+    input [1:0] y;
+    begin
+      case ({
+        x, y
+      })
+        {2'd0, 2'd0} : position_index = 4'd0;
+        {2'd0, 2'd1} : position_index = 4'd1;
+        {2'd1, 2'd0} : position_index = 4'd2;
+        {2'd0, 2'd2} : position_index = 4'd3;
+        {2'd1, 2'd1} : position_index = 4'd4;
+        {2'd2, 2'd0} : position_index = 4'd5;
+        {2'd0, 2'd3} : position_index = 4'd6;
+        {2'd1, 2'd2} : position_index = 4'd7;
+        {2'd2, 2'd1} : position_index = 4'd8;
+        {2'd3, 2'd0} : position_index = 4'd9;
+        {2'd1, 2'd3} : position_index = 4'd10;
+        {2'd2, 2'd2} : position_index = 4'd11;
+        {2'd3, 2'd1} : position_index = 4'd12;
+        {2'd2, 2'd3} : position_index = 4'd13;
+        {2'd3, 2'd2} : position_index = 4'd14;
+        {2'd3, 2'd3} : position_index = 4'd15;
+        default: position_index = 4'd0;
+      endcase
+    end
+  endfunction
+
+  // Template of position i: (x + 2, y), (x, y + 2) and (x + 1, y + 1)
+  function [2:0] template_bits;
+    input [3:0] position;
+    input [15:3] map;
+    begin
+      case (position)
+        4'd0: template_bits = {map[5], map[3], map[4]};
+        4'd1: template_bits = {map[8], map[6], map[7]};
+        4'd2: template_bits = {map[9], map[7], map[8]};
+        4'd3: template_bits = {map[11], map[10], 1'b0};
+        4'd4: template_bits = {map[12], map[10], map[11]};
+        4'd5: template_bits = {map[11], map[12], 1'b0};
+        4'd6: template_bits = {map[13], 1'b0, 1'b0};
+        4'd7: template_bits = {map[14], map[13], 1'b0};
+        4'd8: template_bits = {map[13], map[14], 1'b0};
+        4'd9: template_bits = {map[14], 1'b0, 1'b0};
+        4'd10: template_bits = {map[15], 1'b0, 1'b0};
+        4'd11: template_bits = {map[15], 1'b0, 1'b0};
+        4'd12: template_bits = {map[15], 1'b0, 1'b0};
+        4'd13: template_bits = {1'b0, 1'b0, 1'b0};
+        4'd14: template_bits = {1'b0, 1'b0, 1'b0};
+        4'd15: template_bits = {1'b0, 1'b0, 1'b0};
+        default: template_bits = 3'd0;
+      endcase
+    end
+  endfunction
+
+  function [1:0] template_count;
+    input [3:0] position;
+    input [15:3] map;
+    reg [2:0] bits;
+    begin
+      bits = template_bits(position, map);
+      template_count = (bits[0] + bits[1] + bits[2] > 2'd1) ? 2'd2 : {1'b0, |bits};
+    end
+  endfunction
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  reg  [                    3:0] state_reg;
+  reg  [                    3:0] state_next;
+
+  // Slice
+  reg  [                   13:0] ctus_last_reg;
+  reg  [                    7:0] columns_last_reg;
+  reg  [                    3:0] row_step_reg;
+  reg  [      `JK_BIN_CAP_W-1:0] bin_cap_reg;
+
+  // CTU position and bin cap
+  reg  [                   13:0] ctu_count_reg;
+  reg  [          `JK_ROW_W-1:0] row_reg;
+  reg  [       `JK_COLUMN_W-1:0] column_reg;
+  reg  [      `JK_BIN_CAP_W-1:0] cap_left_reg;
+
+  // Current TU
+  reg  [                    1:0] tu_size_reg;
+  reg                            tu_chroma_reg;
+  reg  [`JK_CONTEXT_INDEX_W-1:0] set_base_reg;
+  reg  [                    3:0] last_position_reg;
+  reg  [                   63:0] coded_reg;
+
+  // Current group
+  reg  [                    5:0] group_reg;
+  reg  [                    2:0] group_x_reg;
+  reg  [                    2:0] group_y_reg;
+  reg                            group_neighbor_reg;
+  reg                            group_last_reg;
+  reg  [                    3:0] position_reg;
+  reg                            position_first_reg;
+
+  // Group after the current one
+  reg  [                    5:0] next_group_reg;
+  reg  [                    2:0] next_x_reg;
+  reg  [                    2:0] next_y_reg;
+  reg                            next_neighbor_reg;
+
+  // Significance maps, one per parity of coded group
+  reg                            parity_reg;
+  reg  [                   15:0] map_reg             [           0:1];
+
+  // Requests in flight
+  reg  [                    2:0] inflight_reg;
+  reg                            decoder_stopped_reg;
+
+  // Token slots
+  reg  [                    1:0] slot_kind_reg       [0:SLOT_COUNT-1];
+  reg  [         SLOT_COUNT-1:0] slot_complete_reg;
+  reg  [          PAYLOAD_W-1:0] slot_payload_reg    [0:SLOT_COUNT-1];
+  reg  [             SLOT_W-1:0] slot_head_reg;
+  reg  [             SLOT_W-1:0] slot_tail_reg;
+  reg  [                    2:0] slot_count_reg;
+
+  // Reports
+  reg                            ctu_done_valid_reg;
+  reg  [          `JK_ROW_W-1:0] ctu_done_row_reg;
+  reg  [       `JK_COLUMN_W-1:0] ctu_done_column_reg;
+  reg                            error_valid_reg;
+  reg  [       `JK_STATUS_W-1:0] error_status_reg;
+  reg  [          `JK_ROW_W-1:0] error_row_reg;
+  reg  [       `JK_COLUMN_W-1:0] error_column_reg;
+
+  // ===========================================================================
+  // Arithmetic decoder
+  // ===========================================================================
+  reg                            request_valid;
+  reg  [     `JK_BIN_KIND_W-1:0] request_kind;
+  reg  [`JK_CONTEXT_INDEX_W-1:0] request_context;
+  wire                           request_ready;
+  wire                           result_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every request of this partition decodes one bin, at bit 0
+  wire [                    3:0] result_values;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                    2:0] result_count;
+  wire                           result_error;
+  wire [       `JK_STATUS_W-1:0] result_status;
+
+  jk_ad decoder (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_bin_valid       (request_valid),
+      .s_bin_ready       (request_ready),
+      .s_bin_kind        (request_kind),
+      .s_bin_context     (request_context),
+      .s_bin_count       (3'd1),
+      .m_bin_valid       (result_valid),
+      .m_bin_values      (result_values),
+      .m_bin_count       (result_count),
+      .m_bin_error       (result_error),
+      .m_bin_status      (result_status),
+      .bank_read_enable  (bank_read_enable),
+      .bank_read_address (bank_read_address),
+      .bank_read_data    (bank_read_data),
+      .bank_write_enable (bank_write_enable),
+      .bank_write_address(bank_write_address),
+      .bank_write_data   (bank_write_data),
+      .bits_window       (bits_window),
+      .bits_valid        (bits_valid),
+      .bits_past_end     (bits_past_end),
+      .bits_poison_window(bits_poison_window),
+      .bits_poison_read  (bits_poison_read),
+      .bits_length_zero  (bits_length_zero),
+      .bits_at_end       (bits_at_end),
+      .bits_consume      (bits_consume)
+  );
+
+  wire             request_fire = request_valid && request_ready;
+
+  // ===========================================================================
+  // Result tags, one per accepted request
+  // ===========================================================================
+  reg              tag_wait;
+  reg              tag_significance;
+  reg              tag_group_end;
+  reg              tag_nonempty;
+  reg              tag_parity;
+  reg  [      3:0] tag_position;
+  wire             tag_push_ready;
+  wire             tag_valid;
+  wire [TAG_W-1:0] tag_data;
+  wire             tag_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      2:0] tag_count;  // occupancy is tracked by inflight_reg
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jk_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(TAG_DEPTH)
+  ) tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(request_fire),
+      .s_ready(tag_push_ready),
+      .s_data({
+        tag_wait,
+        tag_significance,
+        tag_group_end,
+        tag_nonempty,
+        tag_parity,
+        tag_position,
+        slot_tail_reg
+      }),
+      .m_valid(tag_valid),
+      .m_ready(tag_pop),
+      .m_data(tag_data),
+      .count(tag_count)
+  );
+
+  wire              result_wait = tag_data[10];
+  wire              result_significance = tag_data[9];
+  wire              result_group_end = tag_data[8];
+  wire              result_nonempty = tag_data[7];
+  wire              result_parity = tag_data[6];
+  wire [       3:0] result_position = tag_data[5:2];
+  wire [SLOT_W-1:0] result_slot = tag_data[1:0];
+
+  assign tag_pop = tag_valid && (result_valid || decoder_stopped_reg);
+
+  wire result_good = result_valid && !result_error && !decoder_stopped_reg && tag_valid;
+  wire result_bad = result_valid && result_error && !decoder_stopped_reg;
+  wire result_bin = result_values[0];
+
+  assign bins_decoded = (result_valid && !result_error) ? result_count : 3'd0;
+
+  // Map of a group with its last bin in place
+  wire [15:0] result_map = map_reg[result_parity] | ({15'd0, result_bin} << result_position);
+  wire result_empty = result_good && result_significance && result_group_end &&
+      result_nonempty && (result_map == 16'd0);
+
+  // ===========================================================================
+  // Stop point and liveness
+  // ===========================================================================
+  wire before_stop = (row_reg < stop_row) ||
+      ((row_reg == stop_row) && ((column_reg < stop_column) ||
+      ((column_reg == stop_column) && (PARTITION < stop_rank))));
+  wire allowed = !stop_valid || before_stop;
+  wire working = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE) &&
+      (state_reg != STATE_HALT);
+  wire failing = result_bad || result_empty;
+  wire halt_now = working && (!allowed || failing);
+  wire issue_ok = working && allowed && !failing;
+
+  wire wait_result = result_good && result_wait;
+
+  // ===========================================================================
+  // Input TU record
+  // ===========================================================================
+  wire [1:0] in_kind = s_token_data[`JK_TOKEN_KIND_MSB:`JK_TOKEN_KIND_LSB];
+  wire [1:0] in_component = s_token_data[`JK_TU_COMPONENT_MSB:`JK_TU_COMPONENT_LSB];
+  wire [1:0] in_size = s_token_data[`JK_TU_SIZE_MSB:`JK_TU_SIZE_LSB];
+  wire [4:0] in_last_x = s_token_data[`JK_TU_LAST_X_MSB:`JK_TU_LAST_X_LSB];
+  wire [4:0] in_last_y = s_token_data[`JK_TU_LAST_Y_MSB:`JK_TU_LAST_Y_LSB];
+  wire [PAYLOAD_W-1:0] in_payload = s_token_data[`JK_TU_COMPONENT_MSB:`JK_TU_LAST_Y_LSB];
+  wire in_chroma = in_component != `JK_COMPONENT_LUMA;
+  wire [5:0] in_last_group = group_index(in_size, in_last_x[4:2], in_last_y[4:2]);
+  wire [3:0] in_last_position = position_index(in_last_x[1:0], in_last_y[1:0]);
+
+  // 4 + 18 x set: luma 4x4, 8x8, larger, then chroma 4x4, larger
+  reg [`JK_CONTEXT_INDEX_W-1:0] in_set_base;
+  always @(*) begin
+    if (!in_chroma) begin
+      in_set_base = CONTEXT_SIGNIFICANCE + ((in_size == 2'd0) ? 7'd0 :
+          (in_size == 2'd1) ? SET_STEP : {SET_STEP[5:0], 1'b0});
+    end else begin
+      in_set_base = CONTEXT_SIGNIFICANCE + ((in_size == 2'd0) ? 7'd54 : 7'd72);
+    end
+  end
+
+  // ===========================================================================
+  // Group after the current one
+  // ===========================================================================
+  // Registered every cycle. A flag of 0 resolves to the next group from this
+  // copy, which is current because the flag took two cycles to return.
+  wire [5:0] follow_group = group_reg - 6'd1;
+  wire [5:0] follow_position = group_position(tu_size_reg, follow_group);
+  wire [2:0] follow_x = follow_position[5:3];
+  wire [2:0] follow_y = follow_position[2:0];
+  wire [2:0] follow_x_right = follow_x + 3'd1;
+  wire [2:0] follow_y_below = follow_y + 3'd1;
+  wire follow_right = (follow_x != 3'd7) && coded_reg[{follow_y, follow_x_right}];
+  wire follow_below = (follow_y != 3'd7) && coded_reg[{follow_y_below, follow_x}];
+  wire follow_neighbor = follow_right || follow_below;
+
+  always @(posedge clk) begin
+    next_group_reg    <= follow_group;
+    next_x_reg        <= follow_x;
+    next_y_reg        <= follow_y;
+    next_neighbor_reg <= follow_neighbor;
+  end
+
+  // CTU progress and bin cap
+  wire                           last_ctu = ctu_count_reg == ctus_last_reg;
+  wire                           cap_spent = cap_left_reg == {`JK_BIN_CAP_W{1'b0}};
+  wire                           slot_free = slot_count_reg != SLOTS;
+  wire [                   15:3] current_map = parity_reg ? map_reg[1][15:3] : map_reg[0][15:3];
+
+  // ===========================================================================
+  // Context modeler
+  // ===========================================================================
+  reg  [                    3:0] eff_state;
+  reg  [                    5:0] eff_group;
+  reg  [                    2:0] eff_group_x;
+  reg  [                    2:0] eff_group_y;
+  reg                            eff_neighbor;
+  reg                            eff_last;
+  reg                            eff_zero;
+  reg  [                    3:0] eff_position;
+  reg                            eff_first;
+  reg                            coded_set;
+  reg  [`JK_CONTEXT_INDEX_W-1:0] group_base;
+  reg  [                    1:0] count;
+
+  reg                            request_wanted;
+  reg                            slot_needed;
+  reg  [                    3:0] issue_state;
+  reg                            tu_setup;
+  reg                            allocate;
+  reg  [                    1:0] allocate_kind;
+  reg                            allocate_complete;
+  reg  [          PAYLOAD_W-1:0] allocate_payload;
+  reg                            group_start;
+  reg  [                   15:0] map_initial;
+  reg  [`JK_CONTEXT_INDEX_W-1:0] region_offset;
+  reg  [`JK_CONTEXT_INDEX_W-1:0] significance_context;
+  reg                            raise_cap;
+  reg                            ctu_finish;
+
+  always @(*) begin
+    // Resolve a coded-group flag
+    eff_state    = state_reg;
+    eff_group    = group_reg;
+    eff_group_x  = group_x_reg;
+    eff_group_y  = group_y_reg;
+    eff_neighbor = group_neighbor_reg;
+    eff_last     = group_last_reg;
+    eff_zero     = group_reg == 6'd0;
+    eff_position = position_reg;
+    eff_first    = position_first_reg;
+    coded_set    = 1'b0;
+    if (wait_result && (state_reg == STATE_FLAG_WAIT)) begin
+      if (result_bin) begin
+        coded_set    = 1'b1;
+        eff_state    = STATE_SIGNIFICANCE;
+        eff_position = 4'd15;
+        eff_first    = 1'b1;
+      end else begin
+        eff_state    = STATE_GROUP;
+        eff_group    = next_group_reg;
+        eff_group_x  = next_x_reg;
+        eff_group_y  = next_y_reg;
+        eff_neighbor = next_neighbor_reg;
+        eff_last     = 1'b0;
+        eff_zero     = next_group_reg == 6'd0;
+      end
+    end
+
+    // The last group and group 0 are coded without a flag
+    if ((eff_state == STATE_GROUP) && (eff_last || eff_zero) &&
+        !(eff_last && (last_position_reg == 4'd0))) begin
+      eff_state    = STATE_SIGNIFICANCE;
+      eff_position = eff_last ? last_position_reg - 4'd1 : 4'd15;
+      eff_first    = 1'b1;
+    end
+
+    // Context of the group's significance flags
+    group_base = set_base_reg + (eff_neighbor ? NEIGHBOR_STEP : 7'd0) +
+        (eff_zero ? 7'd0 : {REGION_STEP[5:0], 1'b0});
+    count = eff_first ? 2'd0 : template_count(eff_position, current_map);
+    map_initial = eff_last ? (16'd1 << last_position_reg) : 16'd0;
+    region_offset = (eff_zero && (eff_position >= 4'd3)) ? REGION_STEP : 7'd0;
+    significance_context = group_base + region_offset + {5'd0, count};
+
+    // Request of the resolved state
+    request_wanted = 1'b0;
+    request_kind = `JK_BIN_CONTEXT;
+    request_context = 7'd0;
+    tag_wait = 1'b0;
+    tag_significance = 1'b0;
+    tag_group_end = 1'b0;
+    tag_nonempty = 1'b0;
+    tag_parity = parity_reg;
+    tag_position = eff_position;
+    slot_needed = 1'b0;
+    issue_state = eff_state;
+    tu_setup = 1'b0;
+    allocate = 1'b0;
+    allocate_kind = SLOT_GROUP;
+    allocate_complete = 1'b1;
+    allocate_payload = {eff_group, 16'd0};
+    group_start = 1'b0;
+    raise_cap = 1'b0;
+    ctu_finish = 1'b0;
+    case (eff_state)
+      STATE_INIT: begin
+        if (!bits_length_zero) begin
+          request_wanted = 1'b1;
+          request_kind   = `JK_BIN_INIT;
+        end
+        issue_state = STATE_TOKEN;
+      end
+      STATE_TOKEN: begin
+        if (s_token_valid && slot_free) begin
+          if (in_kind == `JK_TOKEN_CTU_END) begin
+            issue_state = (last_ctu && !bits_length_zero) ? STATE_TERMINATE : STATE_CTU_END;
+          end else if (in_kind == `JK_TOKEN_TU) begin
+            tu_setup         = 1'b1;
+            allocate         = 1'b1;
+            allocate_kind    = SLOT_TU;
+            allocate_payload = in_payload;
+            issue_state      = STATE_GROUP;
+          end
+        end
+      end
+      STATE_GROUP: begin
+        if (eff_last) begin
+          // Last position at index 0: the group holds no other bin
+          slot_needed      = 1'b1;
+          allocate         = 1'b1;
+          allocate_payload = {eff_group, 16'd1};
+          issue_state      = eff_zero ? STATE_TOKEN : STATE_GROUP;
+        end else begin
+          request_wanted  = 1'b1;
+          request_context = {5'd0, tu_chroma_reg, eff_neighbor};
+          tag_wait        = 1'b1;
+          issue_state     = STATE_FLAG_WAIT;
+        end
+      end
+      STATE_SIGNIFICANCE: begin
+        request_wanted   = 1'b1;
+        request_context  = significance_context;
+        tag_significance = 1'b1;
+        tag_group_end    = eff_position == 4'd0;
+        tag_nonempty     = !eff_last && !eff_zero;
+        tag_parity       = eff_first ? !parity_reg : parity_reg;
+        group_start      = eff_first;
+        if (eff_position == 4'd0) begin
+          slot_needed       = 1'b1;
+          allocate          = 1'b1;
+          allocate_complete = 1'b0;
+          issue_state       = eff_zero ? STATE_TOKEN : STATE_GROUP;
+        end else begin
+          issue_state = STATE_SIGNIFICANCE;
+        end
+      end
+      STATE_TERMINATE: begin
+        request_wanted = 1'b1;
+        request_kind   = `JK_BIN_TERMINATE;
+        issue_state    = STATE_CTU_END;
+      end
+      STATE_CTU_END: begin
+        if (((inflight_reg == 3'd0) || decoder_stopped_reg) && slot_free) begin
+          allocate         = 1'b1;
+          allocate_kind    = SLOT_CTU_END;
+          allocate_payload = {PAYLOAD_W{1'b0}};
+          ctu_finish       = 1'b1;
+          issue_state      = last_ctu ? STATE_DONE : STATE_TOKEN;
+        end
+      end
+      STATE_CAP: begin
+        if (inflight_reg == 3'd0) begin
+          raise_cap   = 1'b1;
+          issue_state = STATE_HALT;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    // Bin cap
+    if (request_wanted && (request_kind != `JK_BIN_INIT) && cap_spent) begin
+      request_wanted = 1'b0;
+      slot_needed    = 1'b0;
+      allocate       = 1'b0;
+      group_start    = 1'b0;
+      issue_state    = STATE_CAP;
+    end
+
+    // Issue
+    request_valid = issue_ok && request_wanted && (!slot_needed || slot_free) && tag_push_ready;
+    if (!issue_ok) begin
+      state_next = halt_now ? STATE_HALT : state_reg;
+    end else if (request_wanted && !(request_valid && request_ready)) begin
+      state_next = eff_state;
+    end else if (slot_needed && !slot_free) begin
+      state_next = eff_state;
+    end else begin
+      state_next = issue_state;
+    end
+    if (!issue_ok || (request_wanted && !(request_valid && request_ready)) ||
+        (slot_needed && !slot_free)) begin
+      tu_setup    = 1'b0;
+      allocate    = 1'b0;
+      group_start = 1'b0;
+    end
+    if (!issue_ok) begin
+      raise_cap  = 1'b0;
+      ctu_finish = 1'b0;
+      coded_set  = 1'b0;
+    end
+  end
+
+  // A group's end passes to the group after it, or ends the TU
+  wire group_end = allocate && (allocate_kind == SLOT_GROUP);
+
+  assign s_token_ready = ((state_reg == STATE_DONE) || (state_reg == STATE_HALT)) ||
+      ((eff_state == STATE_TOKEN) && issue_ok && slot_free);
+
+  // ===========================================================================
+  // FSM registers
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_IDLE;
+    end else if (slice_start) begin
+      state_reg <= STATE_INIT;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slice_start) begin
+      ctus_last_reg    <= slice_ctus - 14'd1;
+      columns_last_reg <= frame_columns - 8'd1;
+      row_step_reg     <= slice_row_step;
+      bin_cap_reg      <= bin_cap;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctu_count_reg <= 14'd0;
+      row_reg       <= {`JK_ROW_W{1'b0}};
+      column_reg    <= {`JK_COLUMN_W{1'b0}};
+      cap_left_reg  <= {`JK_BIN_CAP_W{1'b0}};
+    end else if (slice_start) begin
+      ctu_count_reg <= 14'd0;
+      row_reg       <= slice_first_row;
+      column_reg    <= {`JK_COLUMN_W{1'b0}};
+      cap_left_reg  <= bin_cap;
+    end else if (ctu_finish) begin
+      ctu_count_reg <= ctu_count_reg + 14'd1;
+      cap_left_reg  <= bin_cap_reg;
+      if ({1'b0, column_reg} == columns_last_reg) begin
+        column_reg <= {`JK_COLUMN_W{1'b0}};
+        row_reg    <= row_reg + {3'd0, row_step_reg};
+      end else begin
+        column_reg <= column_reg + 7'd1;
+      end
+    end else if (request_fire && (request_kind != `JK_BIN_INIT)) begin
+      cap_left_reg <= cap_left_reg - {{(`JK_BIN_CAP_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // TU and group
+  wire position_step = request_fire && (eff_state == STATE_SIGNIFICANCE);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tu_size_reg        <= 2'd0;
+      tu_chroma_reg      <= 1'b0;
+      set_base_reg       <= CONTEXT_SIGNIFICANCE;
+      last_position_reg  <= 4'd0;
+      coded_reg          <= 64'd0;
+      group_reg          <= 6'd0;
+      group_x_reg        <= 3'd0;
+      group_y_reg        <= 3'd0;
+      group_neighbor_reg <= 1'b0;
+      group_last_reg     <= 1'b0;
+      position_reg       <= 4'd0;
+      position_first_reg <= 1'b0;
+    end else begin
+      if (tu_setup) begin
+        tu_size_reg        <= in_size;
+        tu_chroma_reg      <= in_chroma;
+        set_base_reg       <= in_set_base;
+        last_position_reg  <= in_last_position;
+        coded_reg          <= 64'd1 << {in_last_y[4:2], in_last_x[4:2]};
+        group_reg          <= in_last_group;
+        group_x_reg        <= in_last_x[4:2];
+        group_y_reg        <= in_last_y[4:2];
+        group_neighbor_reg <= 1'b0;
+        group_last_reg     <= 1'b1;
+      end else if (group_end) begin
+        group_reg          <= follow_group;
+        group_x_reg        <= follow_x;
+        group_y_reg        <= follow_y;
+        group_neighbor_reg <= follow_neighbor;
+        group_last_reg     <= 1'b0;
+      end else begin
+        group_reg          <= eff_group;
+        group_x_reg        <= eff_group_x;
+        group_y_reg        <= eff_group_y;
+        group_neighbor_reg <= eff_neighbor;
+        group_last_reg     <= eff_last;
+      end
+      if (coded_set) begin
+        coded_reg[{group_y_reg, group_x_reg}] <= 1'b1;
+      end
+      position_reg       <= position_step ? eff_position - 4'd1 : eff_position;
+      position_first_reg <= eff_first && !position_step;
+    end
+  end
+
+  // Maps: a group's first request flips the parity and clears its map, which
+  // wins over a late result of the group two before it.
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      parity_reg <= 1'b0;
+      map_reg[0] <= 16'd0;
+      map_reg[1] <= 16'd0;
+    end else begin
+      if (result_good && result_significance) begin
+        map_reg[result_parity] <= result_map;
+      end
+      if (group_start) begin
+        parity_reg           <= !parity_reg;
+        map_reg[!parity_reg] <= map_initial;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Requests in flight
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      inflight_reg        <= 3'd0;
+      decoder_stopped_reg <= 1'b0;
+    end else begin
+      inflight_reg <= inflight_reg + {2'd0, request_fire} - {2'd0, result_valid && tag_valid};
+      if (result_valid && result_error) begin
+        decoder_stopped_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Token slots
+  // ===========================================================================
+  // Slots are taken in syntax order; a group's slot is filled when its last
+  // significance bin returns, after later TU records may already be complete.
+  wire                  token_pop = m_token_valid && m_token_ready;
+  wire                  halted = state_reg == STATE_HALT;
+  wire [SLOT_COUNT-1:0] slot_live;
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOT_COUNT; slot = slot + 1) begin : g_live
+      wire [SLOT_W-1:0] distance = slot[SLOT_W-1:0] - slot_head_reg;
+      assign slot_live[slot] = {1'b0, distance} < slot_count_reg;
+    end
+  endgenerate
+
+  wire slot_trim = halted && ((slot_live & ~slot_complete_reg) != {SLOT_COUNT{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      slot_head_reg  <= {SLOT_W{1'b0}};
+      slot_tail_reg  <= {SLOT_W{1'b0}};
+      slot_count_reg <= 3'd0;
+    end else begin
+      slot_head_reg <= slot_head_reg + {{(SLOT_W - 1) {1'b0}}, token_pop};
+      slot_tail_reg  <= slot_tail_reg + {{(SLOT_W - 1) {1'b0}}, allocate} -
+          {{(SLOT_W - 1) {1'b0}}, slot_trim};
+      slot_count_reg <= slot_count_reg + {2'd0, allocate} - {2'd0, token_pop} - {2'd0, slot_trim};
+    end
+  end
+
+  integer index;
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      slot_complete_reg <= {SLOT_COUNT{1'b0}};
+      for (index = 0; index < SLOT_COUNT; index = index + 1) begin
+        slot_kind_reg[index]    <= SLOT_TU;
+        slot_payload_reg[index] <= {PAYLOAD_W{1'b0}};
+      end
+    end else begin
+      for (index = 0; index < SLOT_COUNT; index = index + 1) begin
+        if (allocate && (slot_tail_reg == index[SLOT_W-1:0])) begin
+          slot_kind_reg[index]     <= allocate_kind;
+          slot_complete_reg[index] <= allocate_complete;
+          slot_payload_reg[index]  <= allocate_payload;
+        end
+        if (result_good && result_group_end && !result_empty &&
+            (result_slot == index[SLOT_W-1:0])) begin
+          slot_payload_reg[index][15:0] <= result_map;
+          slot_complete_reg[index]      <= 1'b1;
+        end
+      end
+    end
+  end
+
+  wire [            1:0] head_kind = slot_kind_reg[slot_head_reg];
+  wire [  PAYLOAD_W-1:0] head_payload = slot_payload_reg[slot_head_reg];
+  reg  [`JK_TOKEN_W-1:0] head_token;
+  always @(*) begin
+    case (head_kind)
+      SLOT_TU:      head_token = {`JK_TOKEN_TU, `JK_RECORD_TU, head_payload, 38'd0};
+      SLOT_CTU_END: head_token = {`JK_TOKEN_CTU_END, 64'd0};
+      default:      head_token = {`JK_TOKEN_GROUP, 42'd0, head_payload};
+    endcase
+  end
+
+  assign m_token_valid = (slot_count_reg != 3'd0) && slot_complete_reg[slot_head_reg];
+  assign m_token_data  = head_token;
+
+  // ===========================================================================
+  // Reports
+  // ===========================================================================
+  wire raise_error = (working && allowed && failing) || raise_cap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctu_done_valid_reg <= 1'b0;
+      error_valid_reg    <= 1'b0;
+    end else begin
+      ctu_done_valid_reg <= ctu_finish;
+      error_valid_reg    <= raise_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctu_finish) begin
+      ctu_done_row_reg    <= row_reg;
+      ctu_done_column_reg <= column_reg;
+    end
+    if (raise_error) begin
+      error_status_reg <= result_bad ? result_status : result_empty ? `JK_STATUS_SYNTAX :
+          `JK_STATUS_BINCAP;
+      error_row_reg <= row_reg;
+      error_column_reg <= column_reg;
+    end
+  end
+
+  assign ctu_done_valid = ctu_done_valid_reg;
+  assign ctu_done_row = ctu_done_row_reg;
+  assign ctu_done_column = ctu_done_column_reg;
+  assign error_valid = error_valid_reg;
+  assign error_status = error_status_reg;
+  assign error_row = error_row_reg;
+  assign error_column = error_column_reg;
+
+  assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count_reg == 3'd0) &&
+      !tag_valid && ((inflight_reg == 3'd0) || decoder_stopped_reg);
+
+endmodule
