@@ -13,3 +13,6 @@ rtl/jk_ctx.v
 rtl/jk_pe_transform.v
 rtl/jk_pe_significance.v
 rtl/jk_pe_tu.v
+rtl/jk_pe_modes.v
+rtl/jk_pe_prediction.v
+rtl/jk_pe_tree.v
