@@ -1,0 +1,189 @@
+// =============================================================================
+// jk_bsfe_checker.sv
+// Assertions on the bitstream front end and its streams
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_bsfe_checker (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        start,
+    input wire [39:0] frame_address,
+    input wire        reads_idle,
+    input wire        header_done,
+    input wire        header_error,
+    input wire        m_header_read_valid,
+    input wire        m_header_read_ready,
+    input wire [39:0] m_header_read_address,
+    input wire        m_header_read_beats,
+    input wire [ 3:0] m_header_read_channel,
+    input wire        header_return,
+    input wire [ 2:0] header_in_flight,
+    input wire [ 2:0] header_beats_taken
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  start_when_idle :
+  assert property (start |-> reads_idle)
+  else $error("jk_bsfe: slice started with reads of the last one outstanding");
+
+  start_aligned :
+  assert property (start |-> frame_address[5:0] == 6'd0)
+  else $error("jk_bsfe: frame address %h not 64-byte aligned", frame_address);
+
+  // ===========================================================================
+  // Header requests
+  // ===========================================================================
+  header_request_held :
+  assert property (m_header_read_valid && !m_header_read_ready |=> m_header_read_valid && $stable(
+      {m_header_read_address, m_header_read_beats, m_header_read_channel}
+  ))
+  else $error("jk_bsfe: header read withdrawn or changed while waiting");
+
+  header_request_aligned :
+  assert property (m_header_read_valid |->
+                   m_header_read_address[4:0] == 5'd0 &&
+                   (!m_header_read_beats || m_header_read_address[5] == 1'b0))
+  else $error("jk_bsfe: header read at %h", m_header_read_address);
+
+  header_return_expected :
+  assert property (header_return |-> header_in_flight != 3'd0)
+  else $error("jk_bsfe: header beat with no header read outstanding");
+
+  header_four_beats :
+  assert property ({1'b0, header_in_flight} + {1'b0, header_beats_taken} <= 4'd4)
+  else $error("jk_bsfe: more than four header beats");
+
+  error_with_done :
+  assert property (header_error |-> header_done)
+  else $error("jk_bsfe: header_error without header_done");
+
+endmodule
+
+module jk_bsfe_stream_checker (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        m_read_valid,
+    input wire        m_read_ready,
+    input wire [39:0] m_read_address,
+    input wire        m_read_beats,
+    input wire [ 3:0] m_read_channel,
+    input wire        return_valid,
+    input wire [ 5:0] bits_valid,
+    input wire [ 5:0] bits_consume,
+    input wire        active,
+    input wire [ 1:0] slots_used,
+    input wire [ 1:0] in_flight,
+    input wire [ 1:0] half_full,
+    input wire [ 1:0] words,
+    input wire [ 4:0] offset
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Read requests and landing space
+  // ===========================================================================
+  request_held :
+  assert property (m_read_valid && !m_read_ready |=> m_read_valid && $stable(
+      {m_read_address, m_read_beats, m_read_channel}
+  ))
+  else $error("jk_bsfe_stream: read withdrawn or changed while waiting");
+
+  request_aligned :
+  assert property (m_read_valid |->
+                   m_read_address[4:0] == 5'd0 && (!m_read_beats || m_read_address[5] == 1'b0))
+  else $error("jk_bsfe_stream: read at %h", m_read_address);
+
+  slots_bound :
+  assert property (slots_used <= 2'd2)
+  else $error("jk_bsfe_stream: %0d beat slots reserved", slots_used);
+
+  // Every beat in flight or in the buffer holds a reserved slot
+  space_reserved :
+  assert property (active |-> {1'b0, in_flight} + {1'b0, half_full[0]} + {1'b0, half_full[1]} <=
+                   {1'b0, slots_used})
+  else
+    $error(
+        "jk_bsfe_stream: %0d beats in flight and %0d halves full with %0d slots",
+        in_flight,
+        half_full[0] + half_full[1],
+        slots_used
+    );
+
+  return_expected :
+  assert property (return_valid |-> in_flight != 2'd0)
+  else $error("jk_bsfe_stream: beat with no read outstanding");
+
+  // ===========================================================================
+  // Bits
+  // ===========================================================================
+  consume_within_valid :
+  assert property (bits_consume <= bits_valid)
+  else $error("jk_bsfe_stream: consumed %0d of %0d valid bits", bits_consume, bits_valid);
+
+  valid_bound :
+  assert property (bits_valid <= 6'd32)
+  else $error("jk_bsfe_stream: %0d bits offered", bits_valid);
+
+  // The window holds every bit of the words it has, up to 32
+  valid_from_words :
+  assert property (active && $past(
+      active
+  ) |-> bits_valid == ((words >= 2'd2) ? 6'd32 : (words == 2'd1) ? 6'd32 - {1'b0, offset} : 6'd0))
+  else
+    $error(
+        "jk_bsfe_stream: %0d bits offered with %0d words at offset %0d", bits_valid, words, offset
+    );
+
+  valid_only_when_active :
+  assert property (!active |-> bits_valid == 6'd0)
+  else $error("jk_bsfe_stream: bits offered by an idle stream");
+
+endmodule
+
+bind jk_bsfe jk_bsfe_checker u_jk_bsfe_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .start                (start),
+    .frame_address        (frame_address),
+    .reads_idle           (reads_idle),
+    .header_done          (header_done),
+    .header_error         (header_error),
+    .m_header_read_valid  (m_header_read_valid),
+    .m_header_read_ready  (m_header_read_ready),
+    .m_header_read_address(m_header_read_address),
+    .m_header_read_beats  (m_header_read_beats),
+    .m_header_read_channel(m_header_read_channel),
+    .header_return        (header_return),
+    .header_in_flight     (in_flight_reg),
+    .header_beats_taken   (beat_count_reg)
+);
+
+bind jk_bsfe_stream jk_bsfe_stream_checker u_jk_bsfe_stream_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_read_valid  (m_read_valid),
+    .m_read_ready  (m_read_ready),
+    .m_read_address(m_read_address),
+    .m_read_beats  (m_read_beats),
+    .m_read_channel(m_read_channel),
+    .return_valid  (return_valid),
+    .bits_valid    (bits_valid),
+    .bits_consume  (bits_consume),
+    .active        (active_reg),
+    .slots_used    (slots_used_reg),
+    .in_flight     (in_flight_reg),
+    .half_full     (half_full_reg),
+    .words         (words_reg),
+    .offset        (offset_reg)
+);

@@ -1,0 +1,271 @@
+// =============================================================================
+// jk_pe_lvl_checker.sv
+// Assertions on partition 4
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_pe_lvl_checker (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        slice_start,
+    input wire        slice_done,
+    input wire        s_token_valid,
+    input wire        s_token_ready,
+    input wire [ 1:0] s_token_kind,
+    input wire        m_record_valid,
+    input wire        m_record_ready,
+    input wire [63:0] m_record_data,
+    input wire        m_record_end,
+    input wire        error_valid,
+    input wire        ctu_done_valid,
+    input wire [ 6:0] ctu_done_row,
+    input wire [ 6:0] ctu_done_column,
+    input wire        stop_valid,
+    input wire [ 6:0] stop_row,
+    input wire [ 6:0] stop_column,
+    input wire [ 2:0] stop_rank,
+    // Request side of the group decoder
+    input wire        bin_valid,
+    input wire        bin_ready,
+    input wire [ 1:0] bin_kind,
+    input wire [ 6:0] bin_context,
+    input wire [ 2:0] bin_count,
+    input wire        result_valid,
+    input wire        tag_valid,
+    input wire        tag_push,
+    input wire        tag_ready,
+    input wire [ 2:0] tag_count,
+    input wire [ 2:0] outstanding,
+    input wire        hold_valid,
+    input wire        decision_result,
+    input wire        commit,
+    input wire        commit_capped,
+    input wire [ 2:0] commit_grant,
+    input wire        cap_small,
+    input wire [ 2:0] cap_low,
+    // Coefficient buffers
+    input wire [ 1:0] bank_busy,
+    input wire        claim_valid,
+    input wire        claim_bank,
+    input wire        fixed_write_valid,
+    input wire        fixed_write_bank,
+    input wire        level_write_valid,
+    input wire        level_write_bank,
+    input wire        sign_write_valid,
+    input wire        sign_write_bank,
+    input wire        item_valid,
+    input wire        item_ready,
+    input wire        emit_enable
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  record_held :
+  assert property (m_record_valid && !m_record_ready |=> m_record_valid && $stable(
+      m_record_data
+  ) && $stable(
+      m_record_end
+  ))
+  else $error("jk_pe_lvl: record withdrawn or changed while waiting");
+
+  // A stopped emitter offers nothing new
+  quiet_when_stopped :
+  assert property (!emit_enable && !m_record_valid |=> !m_record_valid)
+  else $error("jk_pe_lvl: record offered for a stopped CTU");
+
+  request_held :
+  assert property (bin_valid && !bin_ready |=> bin_valid && $stable(
+      {bin_kind, bin_context, bin_count}
+  ))
+  else $error("jk_pe_lvl: decoder request withdrawn or changed while waiting");
+
+  token_kind_known :
+  assert property (s_token_valid |-> s_token_kind != 2'd3)
+  else $error("jk_pe_lvl: token of undefined kind 3");
+
+  item_push_ready :
+  assert property (item_valid |-> item_ready)
+  else $error("jk_pe_lvl: item pushed into a full queue");
+
+  // ===========================================================================
+  // Tags of outstanding requests
+  // ===========================================================================
+  tag_no_overflow :
+  assert property (tag_push |-> tag_ready)
+  else $error("jk_pe_lvl: tag pushed into a full queue");
+
+  result_has_tag :
+  assert property (result_valid |-> tag_valid)
+  else $error("jk_pe_lvl: decoder result without a tag");
+
+  outstanding_bound :
+  assert property (outstanding <= 3'd4)
+  else $error("jk_pe_lvl: %0d requests outstanding", outstanding);
+
+  tags_empty_at_start :
+  assert property (slice_start |-> tag_count == 3'd0 && !hold_valid)
+  else $error("jk_pe_lvl: slice started with requests of the last slice");
+
+  // A decision on a result always finds the request slot free
+  decision_slot_free :
+  assert property (decision_result |-> !hold_valid)
+  else $error("jk_pe_lvl: decision result while a request is held");
+
+  // ===========================================================================
+  // Bin cap
+  // ===========================================================================
+  cap_respected :
+  assert property (commit && commit_capped && cap_small |-> commit_grant <= {1'b0, cap_low[1:0]})
+  else $error("jk_pe_lvl: %0d bins committed over the cap", commit_grant);
+
+  // ===========================================================================
+  // Coefficient buffers
+  // ===========================================================================
+  claim_free_bank :
+  assert property (claim_valid |-> !bank_busy[claim_bank])
+  else $error("jk_pe_lvl: claimed bank %0d while busy", claim_bank);
+
+  fixed_write_owned :
+  assert property (fixed_write_valid |-> bank_busy[fixed_write_bank])
+  else $error("jk_pe_lvl: level write into free bank %0d", fixed_write_bank);
+
+  level_write_owned :
+  assert property (level_write_valid |-> bank_busy[level_write_bank])
+  else $error("jk_pe_lvl: level write into free bank %0d", level_write_bank);
+
+  sign_write_owned :
+  assert property (sign_write_valid |-> bank_busy[sign_write_bank])
+  else $error("jk_pe_lvl: sign write into free bank %0d", sign_write_bank);
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+  wire [ 3:0] record_type = m_record_data[`JK_RECORD_TYPE_MSB:`JK_RECORD_TYPE_LSB];
+  wire [15:0] record_level = m_record_data[`JK_RL_LEVEL_MSB:`JK_RL_LEVEL_LSB];
+
+  record_kind :
+  assert property (m_record_valid && !m_record_end |->
+                   record_type == `JK_RECORD_TU || record_type == `JK_RECORD_RUN_LEVEL)
+  else $error("jk_pe_lvl: record of type %0d", record_type);
+
+  level_nonzero :
+  assert property (m_record_valid && !m_record_end && record_type == `JK_RECORD_RUN_LEVEL |->
+                   record_level != 16'd0 && record_level != 16'h8000)
+  else $error("jk_pe_lvl: run-level record with level %h", record_level);
+
+  quiet_when_done :
+  assert property (slice_done && !slice_start |-> !m_record_valid)
+  else $error("jk_pe_lvl: record offered after slice_done");
+
+  // ===========================================================================
+  // Errors and the stop point
+  // ===========================================================================
+  reg error_reported_reg;
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      error_reported_reg <= 1'b0;
+    end else if (error_valid) begin
+      error_reported_reg <= 1'b1;
+    end
+  end
+
+  one_error :
+  assert property (error_valid |-> !error_reported_reg)
+  else $error("jk_pe_lvl: second error in a slice");
+
+  // The partition samples the stop point through a register and reports a
+  // finished CTU a cycle after it decides, so the point two cycles back is the
+  // one it has seen; the point only ever moves earlier
+  reg       stop_valid_seen_reg;
+  reg [6:0] stop_row_seen_reg;
+  reg [6:0] stop_column_seen_reg;
+  reg [2:0] stop_rank_seen_reg;
+  reg       stop_valid_past_reg;
+  reg [6:0] stop_row_past_reg;
+  reg [6:0] stop_column_past_reg;
+  reg [2:0] stop_rank_past_reg;
+  always @(posedge clk) begin
+    stop_valid_past_reg  <= rst_n && stop_valid;
+    stop_row_past_reg    <= stop_row;
+    stop_column_past_reg <= stop_column;
+    stop_rank_past_reg   <= stop_rank;
+    stop_valid_seen_reg  <= rst_n && stop_valid_past_reg;
+    stop_row_seen_reg    <= stop_row_past_reg;
+    stop_column_seen_reg <= stop_column_past_reg;
+    stop_rank_seen_reg   <= stop_rank_past_reg;
+  end
+
+  wire done_before_stop = !stop_valid_seen_reg || (ctu_done_row < stop_row_seen_reg) ||
+      ((ctu_done_row == stop_row_seen_reg) &&
+       ((ctu_done_column < stop_column_seen_reg) ||
+        ((ctu_done_column == stop_column_seen_reg) && (stop_rank_seen_reg > 3'd4))));
+
+  done_before_stop_point :
+  assert property (ctu_done_valid |-> done_before_stop)
+  else
+    $error(
+        "jk_pe_lvl: CTU (%0d, %0d) reported done at or after the stop point",
+        ctu_done_row,
+        ctu_done_column
+    );
+
+endmodule
+
+bind jk_pe_lvl jk_pe_lvl_checker u_jk_pe_lvl_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slice_start(slice_start),
+    .slice_done(slice_done),
+    .s_token_valid(s_token_valid),
+    .s_token_ready(s_token_ready),
+    .s_token_kind(s_token_data[`JK_TOKEN_KIND_MSB:`JK_TOKEN_KIND_LSB]),
+    .m_record_valid(m_record_valid),
+    .m_record_ready(m_record_ready),
+    .m_record_data(m_record_data),
+    .m_record_end(m_record_end),
+    .error_valid(error_valid),
+    .ctu_done_valid(ctu_done_valid),
+    .ctu_done_row(ctu_done_row),
+    .ctu_done_column(ctu_done_column),
+    .stop_valid(stop_valid),
+    .stop_row(stop_row),
+    .stop_column(stop_column),
+    .stop_rank(stop_rank),
+    .bin_valid(bin_valid),
+    .bin_ready(bin_ready),
+    .bin_kind(bin_kind),
+    .bin_context(bin_context),
+    .bin_count(bin_count),
+    .result_valid(result_valid),
+    .tag_valid(u_decode.u_request.tag_valid),
+    .tag_push(u_decode.u_request.tag_stage_valid_reg),
+    .tag_ready(u_decode.u_request.tag_ready),
+    .tag_count(u_decode.u_request.tag_count),
+    .outstanding(u_decode.u_request.outstanding_reg),
+    .hold_valid(u_decode.u_request.hold_valid_reg),
+    .decision_result  (u_decode.prefix_result || u_decode.escape_result ||
+                       u_decode.greater1_last_result),
+    .commit(u_decode.u_request.commit),
+    .commit_capped(!u_decode.candidate_uncapped),
+    .commit_grant(u_decode.u_request.grant),
+    .cap_small(u_decode.u_request.cap_small_reg),
+    .cap_low(u_decode.u_request.cap_low_reg),
+    .bank_busy(u_emit.busy_reg),
+    .claim_valid(u_emit.claim_valid),
+    .claim_bank(u_emit.claim_bank),
+    .fixed_write_valid(u_emit.fixed_write_valid),
+    .fixed_write_bank(u_emit.fixed_write_bank),
+    .level_write_valid(u_emit.level_write_valid),
+    .level_write_bank(u_emit.level_write_bank),
+    .sign_write_valid(u_emit.sign_write_valid),
+    .sign_write_bank(u_emit.sign_write_bank),
+    .item_valid(item_valid),
+    .item_ready(item_ready),
+    .emit_enable(u_emit.enable)
+);

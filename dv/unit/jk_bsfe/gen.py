@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py
+# Memory image and cases of the bitstream front end test
+# =============================================================================
+"""Writes memory.hex, poison.txt and cases.txt for tb_jk_bsfe into the folder
+given as the argument.
+
+memory.hex is a $readmemh image of 32-byte beats, byte 0 of a beat in its
+low bits; the test memory repeats every 2 MB. poison.txt lists poisoned beats as "beat kind" in hexadecimal, kind
+1 for a window refusal and 2 for SLVERR or DECERR. cases.txt holds
+hexadecimal words separated by white space:
+
+    cases
+    per case:
+      frame_address frame_length slice_index slices_log2 rows
+      header_error width height image_address mode abort_after
+      five pairs (offset, length) of the slice's table entries
+
+mode 0 runs random latency and backpressure, mode 1 a fixed 200-cycle
+latency with every read taken at once and every valid bit consumed, which is
+the throughput measurement. A nonzero abort_after aborts the slice that many
+cycles after header_done.
+"""
+
+import struct
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+
+from dv.model.frame import (Descriptor, encode_frame, header_errors,  # noqa: E402
+                            parse_header, table_end)
+from dv.model.generate import generate_picture  # noqa: E402
+
+SEED = 0x42534645
+MAX_WIDTH = 1920
+MEMORY_BYTES = 2 << 20
+LOW_LIMIT = 0x40000
+HIGH_FRAME = 0xAB_C03F_FFC0
+BEAT = 32
+PARTITIONS = 5
+CONTEXT_ADDRESS = 0x12_3456_7880
+
+POISON_WINDOW = 1
+POISON_READ = 2
+
+MODE_RANDOM = 0
+MODE_THROUGHPUT = 1
+
+
+class Image:
+    """Memory of the test with frames placed one after another."""
+
+    def __init__(self):
+        self.data = bytearray(MEMORY_BYTES)
+        self.next = LOW_LIMIT
+        self.poison = {}
+
+    def place(self, frame):
+        address = self.next
+        self.data[address:address + len(frame)] = frame
+        self.next = (address + len(frame) + 0x40 + 0xFFF) & ~0xFFF
+        if self.next > MEMORY_BYTES:
+            raise ValueError("memory image too small")
+        return address
+
+    def place_wrapped(self, address, frame):
+        """A frame at a high address; the test memory repeats every MEMORY_BYTES."""
+        for i, value in enumerate(frame):
+            self.data[(address + i) % MEMORY_BYTES] = value
+
+    def poison_beat(self, address, kind):
+        self.poison[address // BEAT] = kind
+
+
+def slice_problems(frame, length, slice_index, slices_log2, rows):
+    """The model's header checks with only this slice's table entries."""
+    fields = parse_header(frame[:64], frame[64:table_end(8)])
+    slices = 1 << slices_log2
+    fields["table"] = [entries if s == slice_index else [(0, 0)] * PARTITIONS
+                       for s, entries in enumerate(fields["table"])]
+    descriptor = Descriptor(0, length, slices, rows)
+    return header_errors(fields, descriptor, MAX_WIDTH)
+
+
+def make_case(image, frame_address, frame, slice_index, slices_log2, rows, length=None,
+              mode=MODE_RANDOM, abort_after=0):
+    length = len(frame) if length is None else length
+    problems = slice_problems(frame, length, slice_index, slices_log2, rows)
+    beats = [frame_address // BEAT, frame_address // BEAT + 1]
+    table_beat = (64 + 40 * slice_index) // BEAT
+    beats += [frame_address // BEAT + table_beat, frame_address // BEAT + table_beat + 1]
+    poisoned = any(b in image.poison for b in beats)
+    fields = parse_header(frame[:64])
+    entries = [struct.unpack_from("<II", frame, 64 + 8 * (5 * slice_index + p))
+               for p in range(PARTITIONS)]
+    words = [frame_address, length, slice_index, slices_log2, rows,
+             int(bool(problems) or poisoned), fields["width"], fields["height"],
+             fields["context_address"], mode, abort_after]
+    for offset, size in entries:
+        words += [offset, size]
+    return words
+
+
+def picture_frame(width, height, slices, seed, params="typical", **layout):
+    picture = generate_picture(width, height, slices, seed=seed, params=params)
+    encoded = encode_frame(picture, CONTEXT_ADDRESS, **layout)
+    return encoded
+
+
+def edit(frame, offset, fmt, value):
+    data = bytearray(frame)
+    struct.pack_into(fmt, data, offset, value)
+    return bytes(data)
+
+
+def main():
+    out_dir = Path(sys.argv[1])
+    image = Image()
+    cases = []
+
+    def add(frame, slice_index, slices_log2, rows, **options):
+        address = image.place(frame)
+        cases.append(make_case(image, address, frame, slice_index, slices_log2, rows,
+                               **options))
+        return address
+
+    # Frames of every slice count, every slice of each
+    layouts = [
+        (256, 192, 2, 21, "typical", {}),
+        (320, 128, 4, 22, "fine", {"gap_lines": 1}),
+        (128, 64, 8, 23, "typical", {}),
+        (200, 136, 1, 24, "stress", {"order": [(0, p) for p in (4, 2, 0, 3, 1)]}),
+        (128, 128, 2, 25, "skip", {}),
+    ]
+    for width, height, slices, seed, params, layout in layouts:
+        encoded = picture_frame(width, height, slices, seed, params, **layout)
+        log_slices = slices.bit_length() - 1
+        for s in range(slices):
+            add(encoded.data, s, log_slices, encoded.rows)
+
+    # Poisoned substream beats, both kinds
+    encoded = picture_frame(256, 128, 1, 26, "fine")
+    address = image.place(encoded.data)
+    for partition, kind, beat in ((2, POISON_WINDOW, 1), (3, POISON_READ, 0), (4, POISON_READ, 2)):
+        offset, size = encoded.table[0][partition]
+        if size > BEAT * beat:
+            image.poison_beat(address + offset + BEAT * beat, kind)
+    cases.append(make_case(image, address, encoded.data, 0, 0, encoded.rows))
+
+    # Aborts while streaming; the next case must see none of their data
+    encoded = picture_frame(256, 192, 1, 27, "fine")
+    for abort_after in (1, 2, 3, 4, 6, 9, 14, 22, 35, 57, 150, 400):
+        add(encoded.data, 0, 0, encoded.rows, abort_after=abort_after)
+    add(encoded.data, 0, 0, encoded.rows)
+
+    # Throughput at a fixed latency
+    encoded = picture_frame(256, 128, 1, 28, "dense")
+    add(encoded.data, 0, 0, encoded.rows, mode=MODE_THROUGHPUT)
+
+    # A frame at a high address whose substreams cross a 4 MB boundary; its
+    # copy in the test memory wraps into the unused bytes below LOW_LIMIT
+    encoded = picture_frame(256, 192, 1, 31, "fine")
+    if (HIGH_FRAME % MEMORY_BYTES) + len(encoded.data) > MEMORY_BYTES + LOW_LIMIT:
+        raise ValueError("high frame overlaps the placed frames")
+    image.place_wrapped(HIGH_FRAME, encoded.data)
+    cases.append(make_case(image, HIGH_FRAME, encoded.data, 0, 0, encoded.rows))
+
+    # Header checks, each violated once on a clean two-slice frame
+    base = picture_frame(128, 128, 2, 29, "typical")
+    clean = base.data
+    format_word = struct.unpack_from("<I", clean, 4)[0]
+    size_word = struct.unpack_from("<I", clean, 8)[0]
+    rows = base.rows
+    entry = lambda s, p: 64 + 8 * (5 * s + p)  # noqa: E731
+    offset, size = base.table[1][2]
+    edits = [
+        edit(clean, 0, "<I", 0x4243_4B4B),                              # magic
+        edit(clean, 4, "<I", (format_word & ~0xFF) | 2),                # version
+        edit(clean, 4, "<I", format_word | 1 << 10),                    # reserved 15:10
+        edit(clean, 4, "<I", format_word | 1 << 15),
+        edit(clean, 4, "<I", format_word | 1 << 23),                    # reserved 31:23
+        edit(clean, 4, "<I", format_word | 1 << 31),
+        edit(clean, 8, "<I", (size_word & 0xFFFF0000) | 132),           # width % 8
+        edit(clean, 8, "<I", (size_word & 0xFFFF0000) | 0),             # width 0
+        edit(clean, 8, "<I", (size_word & 0xFFFF0000) | 8200),          # width over 8192
+        edit(clean, 8, "<I", (size_word & 0xFFFF0000) | 1928),          # width over MAX_WIDTH
+        edit(clean, 8, "<I", (size_word & 0xFFFF) | 124 << 16),         # height % 8
+        edit(clean, 8, "<I", (size_word & 0xFFFF) | 0 << 16),           # height 0
+        edit(clean, 12, "<I", CONTEXT_ADDRESS & 0xFFFF_FFFF | 0x20),    # image alignment
+        edit(clean, 16, "<I", (CONTEXT_ADDRESS >> 32) | 0x100),         # image reserved
+        edit(clean, 21, "<B", 0x40),                                    # reserved byte 21
+        edit(clean, 63, "<B", 0x01),                                    # reserved byte 63
+        edit(clean, entry(1, 2), "<I", offset + 8),                     # offset % 64
+        edit(clean, entry(1, 2), "<I", 128),                            # offset in the table
+        edit(clean, entry(1, 2) + 4, "<I", len(clean) - offset + 1),    # past the frame
+        edit(edit(clean, entry(1, 2), "<I", 0xFFFF_FFC0), entry(1, 2) + 4, "<I", 0x100),
+        edit(edit(clean, entry(1, 2), "<I", 0xFFC0), entry(1, 2) + 4, "<I", 0x50),
+    ]
+    for frame in edits:
+        add(frame, 1, 1, rows)
+    # The same edits seen from slice 0 are no error of its own when they are in slice 1
+    for frame in edits[-5:]:
+        add(frame, 0, 1, rows)
+    # A zero-length entry may hold any offset
+    add(edit(clean, entry(1, 2) + 4, "<I", 0) if size == 0 else
+        edit(edit(clean, entry(0, 4), "<I", 3), entry(0, 4) + 4, "<I", 0), 0, 1, rows)
+    # Descriptor disagreements
+    add(clean, 0, 0, rows)                                              # slice count
+    add(clean, 0, 1, rows + 1)                                          # row count
+    # Height beyond its limit with matching rows
+    tall = edit(edit(clean, 8, "<I", (size_word & 0xFFFF) | 4328 << 16), 4, "<I",
+                (format_word & ~(0x7F << 16)) | 68 << 16)
+    add(tall, 0, 1, 68)
+    # Rows that disagree with the height, in header and descriptor alike
+    wrong = edit(clean, 4, "<I", (format_word & ~(0x7F << 16)) | (rows + 1) << 16)
+    add(wrong, 0, 1, rows + 1)
+    # Idle slice with a length, on an eight-slice frame of one row
+    few = picture_frame(128, 64, 8, 30, "typical")
+    # (placed over slice 0's first substream, so only the idle rule is broken)
+    placed = few.table[0][0][0]
+    for s, p in ((5, 1), (1, 0)):
+        add(edit(edit(few.data, entry(s, p), "<I", placed), entry(s, p) + 4, "<I", 64), s, 3,
+            few.rows)
+    add(edit(edit(few.data, entry(5, 1), "<I", placed), entry(5, 1) + 4, "<I", 64), 6, 3,
+        few.rows)
+    # Poisoned header and table reads
+    for beat_offset, kind in ((0, POISON_READ), (32, POISON_WINDOW), (96, POISON_READ),
+                              (128, POISON_WINDOW)):
+        address = image.place(clean)
+        image.poison_beat(address + beat_offset, kind)
+        cases.append(make_case(image, address, clean, 1, 1, rows))
+
+    # Output
+    lines = []
+    for address in range(0, MEMORY_BYTES, BEAT):
+        beat = image.data[address:address + BEAT]
+        if any(beat):
+            lines.append(f"@{address // BEAT:x}")
+            lines.append(f"{int.from_bytes(beat, 'little'):064x}")
+    (out_dir / "memory.hex").write_text("\n".join(lines) + "\n")
+    (out_dir / "poison.txt").write_text(
+        f"{len(image.poison):x}\n" + "".join(f"{b:x} {k:x}\n" for b, k in image.poison.items()))
+    (out_dir / "cases.txt").write_text(
+        f"{len(cases):x}\n" + "\n".join(" ".join(f"{w:x}" for w in c) for c in cases) + "\n")
+    errors = sum(c[5] for c in cases)
+    print(f"gen.py: {len(cases)} cases, {errors} with a header error")
+
+
+if __name__ == "__main__":
+    main()
