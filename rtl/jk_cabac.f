@@ -22,3 +22,7 @@ rtl/jk_pe_lvl_request.v
 rtl/jk_pe_lvl_decode.v
 rtl/jk_pe_lvl_emit.v
 rtl/jk_pe_lvl.v
+rtl/jk_se_control.v
+rtl/jk_se_assembler.v
+rtl/jk_se_neighbor.v
+rtl/jk_se.v

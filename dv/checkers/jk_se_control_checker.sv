@@ -1,0 +1,101 @@
+// =============================================================================
+// jk_se_control_checker.sv
+// Assertions on the slice sequence, errors and watchdog
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_se_control_checker (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    start_valid,
+    input wire [             2:0] state_reg,
+    input wire                    slice_start,
+    input wire                    slice_skip,
+    input wire                    started_reg,
+    input wire                    bsfe_abort,
+    input wire                    load_start_issue,
+    input wire                    load_pending_reg,
+    input wire                    watchdog_fire,
+    input wire [            31:0] watchdog_count_reg,
+    input wire [            31:0] watchdog_limit_reg,
+    input wire                    own_locked_reg,
+    input wire [`JK_STATUS_W-1:0] own_status_reg,
+    input wire                    halt,
+    input wire                    slice_done,
+    input wire                    header_error
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_LOAD = 3'd4;
+  localparam [2:0] STATE_RUN = 3'd5;
+  localparam [2:0] STATE_FINISH = 3'd6;
+  localparam [2:0] STATE_DONE = 3'd7;
+
+  start_from_load :
+  assert property (slice_start |-> $past(state_reg) == STATE_LOAD && state_reg == STATE_RUN)
+  else $error("jk_se_control: slice started outside the image load");
+
+  start_once :
+  assert property (slice_start |-> $past(!started_reg))
+  else $error("jk_se_control: slice started twice");
+
+  skip_or_start :
+  assert property (!(slice_start && slice_skip))
+  else $error("jk_se_control: slice both started and skipped");
+
+  abort_on_finish :
+  assert property (bsfe_abort |-> state_reg == STATE_FINISH)
+  else $error("jk_se_control: header reader aborted outside the finish");
+
+  header_error_no_slice :
+  assert property (header_error |-> !started_reg)
+  else $error("jk_se_control: slice started after a HEADER error");
+
+  done_waits_load :
+  assert property (state_reg == STATE_DONE |-> !load_pending_reg)
+  else $error("jk_se_control: done with the image load outstanding");
+
+  watchdog_at_limit :
+  assert property (watchdog_fire |-> watchdog_count_reg == watchdog_limit_reg &&
+                   watchdog_limit_reg != 32'd0)
+  else $error("jk_se_control: watchdog fired away from its limit");
+
+  watchdog_status :
+  assert property (watchdog_fire |=> own_locked_reg && own_status_reg == `JK_STATUS_WATCHDOG && halt)
+  else $error("jk_se_control: watchdog fired without its error and halt");
+
+  done_level :
+  assert property (slice_done |-> (state_reg == STATE_DONE) || (state_reg == STATE_IDLE))
+  else $error("jk_se_control: slice done while working");
+
+  issue_once :
+  assert property (load_start_issue |-> load_pending_reg ##1 !load_start_issue)
+  else $error("jk_se_control: image load issued twice");
+
+endmodule
+
+bind jk_se_control jk_se_control_checker jk_se_control_checker_instance (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .start_valid       (start_valid),
+    .state_reg         (state_reg),
+    .slice_start       (slice_start),
+    .slice_skip        (slice_skip),
+    .started_reg       (started_reg),
+    .bsfe_abort        (bsfe_abort),
+    .load_start_issue  (load_start_issue),
+    .load_pending_reg  (load_pending_reg),
+    .watchdog_fire     (watchdog_fire),
+    .watchdog_count_reg(watchdog_count_reg),
+    .watchdog_limit_reg(watchdog_limit_reg),
+    .own_locked_reg    (own_locked_reg),
+    .own_status_reg    (own_status_reg),
+    .halt              (halt),
+    .slice_done        (slice_done),
+    .header_error      (header_error)
+);

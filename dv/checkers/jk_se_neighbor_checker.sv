@@ -1,0 +1,76 @@
+// =============================================================================
+// jk_se_neighbor_checker.sv
+// Assertions on neighbor staging, input and wavefront
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_se_neighbor_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       slice_start,
+    input wire [3:0] release_reg,
+    input wire       release_add,
+    input wire       send,
+    input wire       row_end_pulse_reg,
+    input wire       m_neighbor_valid,
+    input wire       flush_reg,
+    input wire       fetch,
+    input wire       wavefront_open,
+    input wire       above_valid_reg,
+    input wire       read_pending_reg,
+    input wire       line_mode,
+    input wire       s_neighbor_ready,
+    input wire       input_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); release_no_wrap :
+  assert property (release_add && !send |-> release_reg != 4'hF)
+  else $error("jk_se_neighbor: release count overflows");
+
+  send_released :
+  assert property (send |-> release_reg != 4'd0)
+  else $error("jk_se_neighbor: word sent before its CTU committed");
+
+  row_end_alone :
+  assert property (row_end_pulse_reg |-> !m_neighbor_valid)
+  else $error("jk_se_neighbor: lone row end beside a word");
+
+  flush_after_release :
+  assert property (flush_reg && !slice_start |-> release_reg == 4'd0)
+  else $error("jk_se_neighbor: staging flushed with released words left");
+
+  fetch_in_wavefront :
+  assert property (fetch |-> wavefront_open && !above_valid_reg && !read_pending_reg)
+  else $error("jk_se_neighbor: above word fetched outside the wavefront");
+
+  fetch_has_word :
+  assert property (fetch && !line_mode |-> input_valid)
+  else $error("jk_se_neighbor: above word fetched from an empty FIFO");
+
+  line_always_ready :
+  assert property (line_mode |-> s_neighbor_ready)
+  else $error("jk_se_neighbor: line buffer input not ready");
+
+endmodule
+
+bind jk_se_neighbor jk_se_neighbor_checker jk_se_neighbor_checker_instance (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slice_start      (slice_start),
+    .release_reg      (release_reg),
+    .release_add      (release_add),
+    .send             (send),
+    .row_end_pulse_reg(row_end_pulse_reg),
+    .m_neighbor_valid (m_neighbor_valid),
+    .flush_reg        (flush_reg),
+    .fetch            (fetch),
+    .wavefront_open   (wavefront_open),
+    .above_valid_reg  (above_valid_reg),
+    .read_pending_reg (read_pending_reg),
+    .line_mode        (line_mode),
+    .s_neighbor_ready (s_neighbor_ready),
+    .input_valid      (input_valid)
+);

@@ -1,0 +1,548 @@
+// =============================================================================
+// jk_se_control.v
+// Slice sequence, stop point, errors and watchdog
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_se_control (
+    input wire clk,
+    input wire rst_n,
+
+    // Slice control from the scheduler
+    input wire                     start_valid,
+    input wire [              1:0] start_slices_log2,
+    input wire [              2:0] start_slice_index,
+    input wire [    `JK_ROW_W-1:0] start_rows,
+    input wire [`JK_BIN_CAP_W-1:0] start_bin_cap,
+    input wire [             31:0] start_region_bytes,
+    input wire                     start_first,
+    input wire [             31:0] watchdog_limit,
+    // The scheduler contract names this port; it is no C++ symbol here
+    /* verilator lint_off SYMRSVDWORD */
+    input wire                     abort,
+    /* verilator lint_on SYMRSVDWORD */
+
+    // Frame stop broadcast
+    input wire                    frame_stop_valid,
+    input wire [   `JK_ROW_W-1:0] frame_stop_row,
+    input wire [`JK_COLUMN_W-1:0] frame_stop_column,
+    input wire [             2:0] frame_stop_rank,
+
+    // Header reader and prefetch
+    input  wire        bsfe_header_done,
+    input  wire        bsfe_header_error,
+    input  wire [15:0] bsfe_width,
+    input  wire [15:0] bsfe_height,
+    input  wire        bsfe_reads_idle,
+    output wire        bsfe_abort,
+
+    // Context image load
+    output wire                    load_start_issue,
+    output wire                    load_issuer,
+    input  wire                    load_done,
+    input  wire                    load_error,
+    input  wire [`JK_STATUS_W-1:0] load_status,
+
+    // Slice geometry
+    output wire                     slice_start,
+    output wire                     slice_skip,
+    output wire                     slice_running,
+    output wire                     neighbor_keep,
+    output wire [    `JK_ROW_W-1:0] slice_first_row,
+    output wire [              3:0] slice_row_step,
+    output wire [    `JK_ROW_W-1:0] slice_rows,
+    output wire [             13:0] slice_ctus,
+    output wire [              7:0] frame_columns,
+    output wire [    `JK_ROW_W-1:0] frame_rows,
+    output wire [             10:0] frame_width8,
+    output wire [              9:0] frame_height8,
+    output wire [`JK_BIN_CAP_W-1:0] bin_cap,
+    output wire [             31:0] region_bytes,
+
+    // Partition errors and completion
+    input wire [             `JK_PARTITIONS-1:0] partition_error_valid,
+    input wire [`JK_PARTITIONS*`JK_STATUS_W-1:0] partition_error_status,
+    input wire [   `JK_PARTITIONS*`JK_ROW_W-1:0] partition_error_row,
+    input wire [`JK_PARTITIONS*`JK_COLUMN_W-1:0] partition_error_column,
+    input wire [             `JK_PARTITIONS-1:0] partition_slice_done,
+    input wire                                   partition_fifos_empty,
+
+    // Record assembler
+    input wire                    budget_valid,
+    input wire [   `JK_ROW_W-1:0] budget_row,
+    input wire [`JK_COLUMN_W-1:0] budget_column,
+    input wire [   `JK_ROW_W-1:0] current_row,
+    input wire [`JK_COLUMN_W-1:0] current_column,
+    input wire                    assembler_done,
+    input wire                    neighbor_done,
+    input wire                    progress,
+
+    // Stop point to the partitions and the assembler
+    output wire                    stop_valid,
+    output wire [   `JK_ROW_W-1:0] stop_row,
+    output wire [`JK_COLUMN_W-1:0] stop_column,
+    output wire [             2:0] stop_rank,
+    output wire                    halt,
+
+    // Status to the scheduler
+    output wire                    header_done,
+    output wire                    header_error,
+    output wire                    error_valid,
+    output wire [`JK_STATUS_W-1:0] error_status,
+    output wire [   `JK_ROW_W-1:0] error_row,
+    output wire [`JK_COLUMN_W-1:0] error_column,
+    output wire [             2:0] error_rank,
+    output wire                    slice_done,
+    output wire                    busy
+);
+
+  // ===========================================================================
+  // Encodings
+  // ===========================================================================
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_W-1:0] STATE_HEADER = 3'd1;
+  localparam [STATE_W-1:0] STATE_GEOMETRY = 3'd2;
+  localparam [STATE_W-1:0] STATE_SIZE = 3'd3;
+  localparam [STATE_W-1:0] STATE_LOAD = 3'd4;
+  localparam [STATE_W-1:0] STATE_RUN = 3'd5;
+  localparam [STATE_W-1:0] STATE_FINISH = 3'd6;
+  localparam [STATE_W-1:0] STATE_DONE = 3'd7;
+
+  // Error sources: five partitions, then the assembler's BUDGET
+  localparam SOURCES = `JK_PARTITIONS + 1;
+  localparam [2:0] RANK_SLICE = 3'd5;
+  localparam KEY_W = `JK_ROW_W + `JK_COLUMN_W + 3;
+
+  // Levels from other units are trusted only this many cycles after a pulse
+  localparam [1:0] SETTLE_CYCLES = 2'd2;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  reg [STATE_W-1:0] state_reg, state_next;
+  reg [1:0] settle_reg, settle_next;
+
+  reg [1:0] slices_log2_reg, slices_log2_next;
+  reg [2:0] slice_index_reg, slice_index_next;
+  reg [`JK_ROW_W-1:0] rows_reg, rows_next;
+  reg first_reg, first_next;
+  reg [`JK_BIN_CAP_W-1:0] bin_cap_reg, bin_cap_next;
+  reg [31:0] region_bytes_reg, region_bytes_next;
+  reg [31:0] watchdog_limit_reg, watchdog_limit_next;
+
+  reg [`JK_ROW_W-1:0] slice_rows_reg, slice_rows_next;
+  reg [7:0] frame_columns_reg, frame_columns_next;
+  reg [13:0] slice_ctus_reg, slice_ctus_next;
+  reg [10:0] frame_width8_reg, frame_width8_next;
+  reg [9:0] frame_height8_reg, frame_height8_next;
+
+  reg header_done_reg, header_done_next;
+  reg header_error_reg, header_error_next;
+  reg slice_start_reg, slice_start_next;
+  reg slice_skip_reg, slice_skip_next;
+  reg started_reg, started_next;
+  reg load_start_reg, load_start_next;
+  reg load_pending_reg, load_pending_next;
+  reg [1:0] load_settle_reg, load_settle_next;
+  reg bsfe_abort_reg, bsfe_abort_next;
+  reg halt_reg, halt_next;
+
+  reg [SOURCES-1:0] pending_valid_reg, pending_valid_next;
+  reg [SOURCES*`JK_STATUS_W-1:0] pending_status_reg, pending_status_next;
+  reg [SOURCES*`JK_ROW_W-1:0] pending_row_reg, pending_row_next;
+  reg [SOURCES*`JK_COLUMN_W-1:0] pending_column_reg, pending_column_next;
+
+  reg own_valid_reg, own_valid_next;
+  reg own_locked_reg, own_locked_next;
+  reg [`JK_STATUS_W-1:0] own_status_reg, own_status_next;
+  reg [KEY_W-1:0] own_key_reg, own_key_next;
+
+  reg stop_valid_reg, stop_valid_next;
+  reg [KEY_W-1:0] stop_key_reg, stop_key_next;
+
+  reg [31:0] watchdog_count_reg, watchdog_count_next;
+
+  // ===========================================================================
+  // Error merge: one pending source a cycle, lowest index first
+  // ===========================================================================
+  reg [2:0] pick;
+  reg pick_valid;
+  integer i;
+  always @* begin
+    pick = 3'd0;
+    pick_valid = 1'b0;
+    for (i = SOURCES - 1; i >= 0; i = i - 1) begin
+      if (pending_valid_reg[i]) begin
+        pick = i[2:0];
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  wire [`JK_STATUS_W-1:0] pick_status = pending_status_reg[pick*`JK_STATUS_W+:`JK_STATUS_W];
+  wire [`JK_ROW_W-1:0] pick_row = pending_row_reg[pick*`JK_ROW_W+:`JK_ROW_W];
+  wire [`JK_COLUMN_W-1:0] pick_column = pending_column_reg[pick*`JK_COLUMN_W+:`JK_COLUMN_W];
+  wire [KEY_W-1:0] pick_key = {pick_row, pick_column, pick};
+  wire pick_earlier = !own_valid_reg || (pick_key < own_key_reg);
+
+  // ===========================================================================
+  // Slice geometry
+  // ===========================================================================
+  wire [3:0] row_step = 4'd1 << slices_log2_reg;
+  wire slice_has_rows = rows_reg > {4'd0, slice_index_reg};
+  wire [`JK_ROW_W-1:0] rows_after_first = rows_reg - {4'd0, slice_index_reg} - 7'd1;
+  wire [`JK_ROW_W-1:0] rows_of_slice = (rows_after_first >> slices_log2_reg) + 7'd1;
+  // The header checks bound the width to 8192 and the height to 4320, and the
+  // slice to 68 rows of 128 CTUs, so the bits left out here are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [16:0] width_rounded = {1'b0, bsfe_width} + 17'd63;
+  wire [14:0] ctus_product = slice_rows_reg * frame_columns_reg;
+  wire [15:0] height_in = bsfe_height;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+  wire working = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE);
+  wire watchdog_fire = working && !progress && !own_locked_reg &&
+      (watchdog_limit_reg != 32'd0) && (watchdog_count_reg == watchdog_limit_reg);
+
+  // ===========================================================================
+  // Next state
+  // ===========================================================================
+  wire all_partitions_done = &partition_slice_done;
+  wire frame_stop_earlier = frame_stop_valid &&
+      (!own_valid_reg || ({frame_stop_row, frame_stop_column, frame_stop_rank} < own_key_reg));
+
+  always @* begin
+    state_next = state_reg;
+    settle_next = (settle_reg != 2'd0) ? settle_reg - 2'd1 : 2'd0;
+    slices_log2_next = slices_log2_reg;
+    slice_index_next = slice_index_reg;
+    rows_next = rows_reg;
+    first_next = first_reg;
+    bin_cap_next = bin_cap_reg;
+    region_bytes_next = region_bytes_reg;
+    watchdog_limit_next = watchdog_limit_reg;
+    slice_rows_next = slice_rows_reg;
+    frame_columns_next = frame_columns_reg;
+    slice_ctus_next = slice_ctus_reg;
+    frame_width8_next = frame_width8_reg;
+    frame_height8_next = frame_height8_reg;
+    header_done_next = header_done_reg;
+    header_error_next = header_error_reg;
+    slice_start_next = 1'b0;
+    slice_skip_next = 1'b0;
+    started_next = started_reg;
+    load_start_next = 1'b0;
+    load_pending_next = load_pending_reg;
+    load_settle_next = (load_settle_reg != 2'd0) ? load_settle_reg - 2'd1 : 2'd0;
+    bsfe_abort_next = 1'b0;
+    halt_next = halt_reg || abort;
+    pending_valid_next = pending_valid_reg;
+    pending_status_next = pending_status_reg;
+    pending_row_next = pending_row_reg;
+    pending_column_next = pending_column_reg;
+    own_valid_next = own_valid_reg;
+    own_locked_next = own_locked_reg;
+    own_status_next = own_status_reg;
+    own_key_next = own_key_reg;
+
+    // Issuer's image load ends with load_done
+    if (load_pending_reg && (load_settle_reg == 2'd0) && load_done) begin
+      load_pending_next = 1'b0;
+    end
+
+    // Merge one pending error into the engine's earliest
+    if (pick_valid) begin
+      pending_valid_next[pick] = 1'b0;
+      if (pick_earlier && !own_locked_reg) begin
+        own_valid_next  = 1'b1;
+        own_status_next = pick_status;
+        own_key_next    = pick_key;
+      end
+    end
+
+    // New errors of this cycle
+    for (i = 0; i < `JK_PARTITIONS; i = i + 1) begin
+      if (partition_error_valid[i] && started_reg) begin
+        pending_valid_next[i] = 1'b1;
+        pending_status_next[i*`JK_STATUS_W+:`JK_STATUS_W] =
+            partition_error_status[i*`JK_STATUS_W+:`JK_STATUS_W];
+        pending_row_next[i*`JK_ROW_W+:`JK_ROW_W] = partition_error_row[i*`JK_ROW_W+:`JK_ROW_W];
+        pending_column_next[i*`JK_COLUMN_W+:`JK_COLUMN_W] =
+            partition_error_column[i*`JK_COLUMN_W+:`JK_COLUMN_W];
+      end
+    end
+    if (budget_valid) begin
+      pending_valid_next[SOURCES-1] = 1'b1;
+      pending_status_next[(SOURCES-1)*`JK_STATUS_W+:`JK_STATUS_W] = `JK_STATUS_BUDGET;
+      pending_row_next[(SOURCES-1)*`JK_ROW_W+:`JK_ROW_W] = budget_row;
+      pending_column_next[(SOURCES-1)*`JK_COLUMN_W+:`JK_COLUMN_W] = budget_column;
+    end
+
+    // Watchdog
+    if (!working || progress || own_locked_reg) begin
+      watchdog_count_next = 32'd0;
+    end else begin
+      watchdog_count_next = watchdog_count_reg + 32'd1;
+    end
+    if (watchdog_fire) begin
+      own_valid_next = 1'b1;
+      own_locked_next = 1'b1;
+      own_status_next = `JK_STATUS_WATCHDOG;
+      // Before the slice starts its current CTU is its first
+      own_key_next    = started_reg ? {current_row, current_column, RANK_SLICE} :
+          {4'd0, slice_index_reg, {`JK_COLUMN_W{1'b0}}, RANK_SLICE};
+      halt_next = 1'b1;
+    end
+
+    // Slice sequence
+    case (state_reg)
+      STATE_HEADER: begin
+        if (halt_reg) begin
+          state_next = STATE_FINISH;
+          settle_next = SETTLE_CYCLES;
+          slice_skip_next = 1'b1;
+          bsfe_abort_next = 1'b1;
+        end else if (bsfe_header_done) begin
+          header_done_next = 1'b1;
+          if (bsfe_header_error) begin
+            header_error_next = 1'b1;
+            state_next = STATE_FINISH;
+            settle_next = SETTLE_CYCLES;
+            slice_skip_next = 1'b1;
+            bsfe_abort_next = 1'b1;
+          end else begin
+            state_next = STATE_GEOMETRY;
+          end
+        end
+      end
+
+      STATE_GEOMETRY: begin
+        slice_rows_next = slice_has_rows ? rows_of_slice : 7'd0;
+        frame_columns_next = width_rounded[13:6];
+        frame_width8_next = bsfe_width[13:3];
+        frame_height8_next = height_in[12:3];
+        state_next = STATE_SIZE;
+      end
+
+      STATE_SIZE: begin
+        slice_ctus_next = ctus_product[13:0];
+        if (halt_reg || (slice_rows_reg == 7'd0)) begin
+          state_next = STATE_FINISH;
+          settle_next = SETTLE_CYCLES;
+          slice_skip_next = 1'b1;
+          bsfe_abort_next = 1'b1;
+        end else begin
+          state_next  = STATE_LOAD;
+          settle_next = SETTLE_CYCLES;
+          if (first_reg) begin
+            load_start_next   = 1'b1;
+            load_pending_next = 1'b1;
+            load_settle_next  = SETTLE_CYCLES;
+          end
+        end
+      end
+
+      STATE_LOAD: begin
+        if (halt_reg) begin
+          state_next = STATE_FINISH;
+          settle_next = SETTLE_CYCLES;
+          slice_skip_next = 1'b1;
+          bsfe_abort_next = 1'b1;
+        end else if ((settle_reg == 2'd0) && load_done) begin
+          if (load_error) begin
+            // Image errors are located at CTU (0, 0), partition 0
+            if (!own_locked_reg) begin
+              own_valid_next  = 1'b1;
+              own_status_next = load_status;
+              own_key_next    = {KEY_W{1'b0}};
+            end
+            state_next = STATE_FINISH;
+            settle_next = SETTLE_CYCLES;
+            slice_skip_next = 1'b1;
+            bsfe_abort_next = 1'b1;
+          end else begin
+            state_next = STATE_RUN;
+            settle_next = SETTLE_CYCLES;
+            slice_start_next = 1'b1;
+            started_next = 1'b1;
+          end
+        end
+      end
+
+      STATE_RUN: begin
+        if ((settle_reg == 2'd0) && all_partitions_done && assembler_done && neighbor_done) begin
+          state_next = STATE_FINISH;
+          settle_next = SETTLE_CYCLES;
+          bsfe_abort_next = 1'b1;
+        end
+      end
+
+      STATE_FINISH: begin
+        if ((settle_reg == 2'd0) && bsfe_reads_idle && partition_fifos_empty &&
+            assembler_done && neighbor_done && !load_pending_reg) begin
+          state_next = STATE_DONE;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    // A new frame restarts everything
+    if (start_valid) begin
+      state_next = STATE_HEADER;
+      settle_next = 2'd0;
+      slices_log2_next = start_slices_log2;
+      slice_index_next = start_slice_index;
+      rows_next = start_rows;
+      first_next = start_first;
+      bin_cap_next = start_bin_cap;
+      region_bytes_next = start_region_bytes;
+      watchdog_limit_next = watchdog_limit;
+      slice_rows_next = 7'd0;
+      slice_ctus_next = 14'd0;
+      header_done_next = 1'b0;
+      header_error_next = 1'b0;
+      slice_start_next = 1'b0;
+      slice_skip_next = 1'b0;
+      started_next = 1'b0;
+      load_start_next = 1'b0;
+      load_pending_next = 1'b0;
+      bsfe_abort_next = 1'b0;
+      halt_next = 1'b0;
+      pending_valid_next = {SOURCES{1'b0}};
+      own_valid_next = 1'b0;
+      own_locked_next = 1'b0;
+      watchdog_count_next = 32'd0;
+    end
+  end
+
+  // Stop point: the earlier of the engine's own error and the frame's
+  always @* begin
+    stop_valid_next = own_valid_reg || frame_stop_valid;
+    if (frame_stop_earlier) begin
+      stop_key_next = {frame_stop_row, frame_stop_column, frame_stop_rank};
+    end else begin
+      stop_key_next = own_key_reg;
+    end
+    if (halt_reg || abort) begin
+      stop_valid_next = 1'b1;
+      stop_key_next   = {KEY_W{1'b0}};
+    end
+    if (start_valid) begin
+      stop_valid_next = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg          <= STATE_IDLE;
+      settle_reg         <= 2'd0;
+      header_done_reg    <= 1'b0;
+      header_error_reg   <= 1'b0;
+      slice_start_reg    <= 1'b0;
+      slice_skip_reg     <= 1'b0;
+      started_reg        <= 1'b0;
+      load_start_reg     <= 1'b0;
+      load_pending_reg   <= 1'b0;
+      load_settle_reg    <= 2'd0;
+      bsfe_abort_reg     <= 1'b0;
+      halt_reg           <= 1'b0;
+      pending_valid_reg  <= {SOURCES{1'b0}};
+      own_valid_reg      <= 1'b0;
+      own_locked_reg     <= 1'b0;
+      stop_valid_reg     <= 1'b0;
+      watchdog_count_reg <= 32'd0;
+    end else begin
+      state_reg          <= state_next;
+      settle_reg         <= settle_next;
+      header_done_reg    <= header_done_next;
+      header_error_reg   <= header_error_next;
+      slice_start_reg    <= slice_start_next;
+      slice_skip_reg     <= slice_skip_next;
+      started_reg        <= started_next;
+      load_start_reg     <= load_start_next;
+      load_pending_reg   <= load_pending_next;
+      load_settle_reg    <= load_settle_next;
+      bsfe_abort_reg     <= bsfe_abort_next;
+      halt_reg           <= halt_next;
+      pending_valid_reg  <= pending_valid_next;
+      own_valid_reg      <= own_valid_next;
+      own_locked_reg     <= own_locked_next;
+      stop_valid_reg     <= stop_valid_next;
+      watchdog_count_reg <= watchdog_count_next;
+    end
+  end
+
+  // Data registers, qualified by the control state above
+  always @(posedge clk) begin
+    slices_log2_reg    <= slices_log2_next;
+    slice_index_reg    <= slice_index_next;
+    rows_reg           <= rows_next;
+    first_reg          <= first_next;
+    bin_cap_reg        <= bin_cap_next;
+    region_bytes_reg   <= region_bytes_next;
+    watchdog_limit_reg <= watchdog_limit_next;
+    slice_rows_reg     <= slice_rows_next;
+    frame_columns_reg  <= frame_columns_next;
+    slice_ctus_reg     <= slice_ctus_next;
+    frame_width8_reg   <= frame_width8_next;
+    frame_height8_reg  <= frame_height8_next;
+    pending_status_reg <= pending_status_next;
+    pending_row_reg    <= pending_row_next;
+    pending_column_reg <= pending_column_next;
+    own_status_reg     <= own_status_next;
+    own_key_reg        <= own_key_next;
+    stop_key_reg       <= stop_key_next;
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign bsfe_abort = bsfe_abort_reg;
+  assign load_start_issue = load_start_reg;
+  assign load_issuer = first_reg;
+
+  assign slice_start = slice_start_reg;
+  assign slice_skip = slice_skip_reg;
+  assign slice_running = (state_reg == STATE_RUN) && (settle_reg == 2'd0);
+  assign neighbor_keep = !halt_reg && ((state_reg == STATE_HEADER) ||
+      (state_reg == STATE_GEOMETRY) || (state_reg == STATE_SIZE) ||
+      (state_reg == STATE_LOAD) || (state_reg == STATE_RUN));
+
+  assign slice_first_row = {4'd0, slice_index_reg};
+  assign slice_row_step = row_step;
+  assign slice_rows = slice_rows_reg;
+  assign slice_ctus = slice_ctus_reg;
+  assign frame_columns = frame_columns_reg;
+  assign frame_rows = rows_reg;
+  assign frame_width8 = frame_width8_reg;
+  assign frame_height8 = frame_height8_reg;
+  assign bin_cap = bin_cap_reg;
+  assign region_bytes = region_bytes_reg;
+
+  assign stop_valid = stop_valid_reg;
+  assign stop_row = stop_key_reg[KEY_W-1-:`JK_ROW_W];
+  assign stop_column = stop_key_reg[3+:`JK_COLUMN_W];
+  assign stop_rank = stop_key_reg[2:0];
+  assign halt = halt_reg || abort;
+
+  assign header_done = header_done_reg;
+  assign header_error = header_error_reg;
+  assign error_valid = own_valid_reg;
+  assign error_status = own_status_reg;
+  assign error_row = own_key_reg[KEY_W-1-:`JK_ROW_W];
+  assign error_column = own_key_reg[3+:`JK_COLUMN_W];
+  assign error_rank = own_key_reg[2:0];
+  assign slice_done = (state_reg == STATE_DONE) || (state_reg == STATE_IDLE);
+  assign busy = working;
+
+endmodule
