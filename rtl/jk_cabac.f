@@ -26,3 +26,7 @@ rtl/jk_se_control.v
 rtl/jk_se_assembler.v
 rtl/jk_se_neighbor.v
 rtl/jk_se.v
+rtl/jk_memif_read.v
+rtl/jk_memif_write.v
+rtl/jk_memif.v
+rtl/jk_rec.v

@@ -1,0 +1,517 @@
+// =============================================================================
+// tb_jk_rec.sv
+// Unit testbench of the record writer
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module tb_jk_rec;
+
+  // ===========================================================================
+  // Sizes and limits
+  // ===========================================================================
+  localparam int NE = 8;
+  localparam int LANES = NE + 1;
+  localparam int MaxFrames = 256;
+  localparam int MaxRecords = 4096;
+  localparam longint WatchdogCycles = 2000000;
+  localparam int DoneTimeout = 20000;
+
+  // ===========================================================================
+  // Clock, reset and the record writer
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic [      NE-1:0] region_valid = '0;
+  logic [    NE*4-1:0] region_channel = '0;
+  logic [   NE*32-1:0] region_offset = '0;
+  logic [   NE*32-1:0] region_bytes = '0;
+  logic [   16*40-1:0] ring_base = '0;
+  logic [    16*5-1:0] ring_size_log2 = '0;
+  logic [      NE-1:0] s_lane_valid = '0;
+  logic [      NE-1:0] s_lane_ready;
+  logic [   NE*64-1:0] s_lane_data = '0;
+  logic [      NE-1:0] s_lane_end;
+  logic [      NE-1:0] lane_done;
+  logic [      NE-1:0] lane_failed;
+  logic                completion_valid = 1'b0;
+  logic                completion_ready;
+  logic [         3:0] completion_channel = '0;
+  logic [        31:0] completion_offset = '0;
+  logic [       511:0] completion_data = '0;
+  logic                completion_done;
+  logic                completion_failed;
+  logic [   LANES-1:0] m_write_valid;
+  logic [   LANES-1:0] m_write_ready = '0;
+  logic [LANES*40-1:0] m_write_address;
+  logic [LANES*64-1:0] m_write_data;
+  logic [ LANES*4-1:0] m_write_channel;
+  logic [   LANES-1:0] m_write_flush;
+  logic [   LANES-1:0] write_lane_idle;
+  logic [   LANES-1:0] write_lane_failed = '0;
+  logic [   LANES-1:0] write_lane_clear;
+
+  jk_rec #(
+      .NUM_ENGINES (NE),
+      .NUM_CHANNELS(16)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .region_valid      (region_valid),
+      .region_channel    (region_channel),
+      .region_offset     (region_offset),
+      .region_bytes      (region_bytes),
+      .ring_base         (ring_base),
+      .ring_size_log2    (ring_size_log2),
+      .s_lane_valid      (s_lane_valid),
+      .s_lane_ready      (s_lane_ready),
+      .s_lane_data       (s_lane_data),
+      .s_lane_end        (s_lane_end),
+      .lane_done         (lane_done),
+      .lane_failed       (lane_failed),
+      .completion_valid  (completion_valid),
+      .completion_ready  (completion_ready),
+      .completion_channel(completion_channel),
+      .completion_offset (completion_offset),
+      .completion_data   (completion_data),
+      .completion_done   (completion_done),
+      .completion_failed (completion_failed),
+      .m_write_valid     (m_write_valid),
+      .m_write_ready     (m_write_ready),
+      .m_write_address   (m_write_address),
+      .m_write_data      (m_write_data),
+      .m_write_channel   (m_write_channel),
+      .m_write_flush     (m_write_flush),
+      .write_lane_idle   (write_lane_idle),
+      .write_lane_failed (write_lane_failed),
+      .write_lane_clear  (write_lane_clear)
+  );
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+  localparam int DrawLanes = 0;
+  localparam int DrawMemory = 1;
+  localparam int DrawControl = 2;
+  longint unsigned draw_state[3] = '{
+      64'h5EC0_4D11_2233_4455,
+      64'h0BAD_F00D_1357_2468,
+      64'h7777_1111_ABCD_0123
+  };
+
+  function automatic int unsigned draw(input int stream);
+    longint unsigned state;
+    state = draw_state[stream];
+    state = state ^ (state >> 12);
+    state = state ^ (state << 25);
+    state = state ^ (state >> 27);
+    draw_state[stream] = state;
+    return 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function automatic int unsigned draw_range(input int stream, input int unsigned low,
+                                             input int unsigned high);
+    return low + draw(stream) % (high - low + 1);
+  endfunction
+
+  // ===========================================================================
+  // Vectors
+  // ===========================================================================
+  int          frames;
+  logic [ 3:0] frame_channel    [MaxFrames];
+  int          frame_first      [MaxFrames];
+  int          frame_slices     [MaxFrames];
+  bit          lane_active      [MaxFrames] [NE];
+  logic [31:0] lane_offset      [MaxFrames] [NE];
+  logic [31:0] lane_bytes       [MaxFrames] [NE];
+  int          lane_records     [MaxFrames] [NE];
+  bit          lane_fail        [MaxFrames] [NE];
+  bit          lane_end_late    [MaxFrames] [NE];
+  int          lane_first_record[MaxFrames] [NE];
+  logic [63:0] record_data      [        $];
+  logic [39:0] record_address   [        $];
+  logic [31:0] entry_offset     [MaxFrames];
+  bit          entry_fail       [MaxFrames];
+  logic [63:0] entry_data       [MaxFrames] [ 8];
+  logic [39:0] entry_address    [MaxFrames] [ 8];
+
+  int          errors = 0;
+
+  task automatic read_vectors();
+    int file;
+    int engines;
+    int count;
+    logic [63:0] base;
+    int size_log2;
+    file = $fopen("rec_vectors.txt", "r");
+    if (file == 0) $fatal(1, "cannot open rec_vectors.txt");
+    count = $fscanf(file, "%h %h", engines, frames);
+    if (count != 2 || engines != NE || frames > MaxFrames) begin
+      $fatal(1, "rec_vectors.txt: header gives %0d engines and %0d frames", engines, frames);
+    end
+    for (int c = 0; c < 16; c++) begin
+      count = $fscanf(file, "%h %h", base, size_log2);
+      if (count != 2) $fatal(1, "rec_vectors.txt: ring entry %0d unreadable", c);
+      ring_base[c*40+:40] = base[39:0];
+      ring_size_log2[c*5+:5] = 5'(size_log2);
+    end
+    for (int f = 0; f < frames; f++) begin
+      int channel;
+      count = $fscanf(file, "%h %h %h", channel, frame_first[f], frame_slices[f]);
+      if (count != 3) $fatal(1, "rec_vectors.txt: frame %0d unreadable", f);
+      frame_channel[f] = 4'(channel);
+      for (int e = 0; e < NE; e++) begin
+        int active;
+        int fail;
+        int late;
+        count = $fscanf(
+            file,
+            "%h %h %h %h %h %h",
+            active,
+            lane_offset[f][e],
+            lane_bytes[f][e],
+            lane_records[f][e],
+            fail,
+            late
+        );
+        if (count != 6) $fatal(1, "rec_vectors.txt: frame %0d lane %0d unreadable", f, e);
+        lane_active[f][e] = active != 0;
+        lane_fail[f][e] = fail != 0;
+        lane_end_late[f][e] = late != 0;
+        lane_first_record[f][e] = record_data.size();
+        for (int k = 0; k < lane_records[f][e]; k++) begin
+          logic [63:0] data;
+          logic [63:0] address;
+          count = $fscanf(file, "%h %h", data, address);
+          if (count != 2) $fatal(1, "rec_vectors.txt: frame %0d record unreadable", f);
+          record_data.push_back(data);
+          record_address.push_back(address[39:0]);
+        end
+      end
+      begin
+        int fail;
+        count = $fscanf(file, "%h %h", entry_offset[f], fail);
+        if (count != 2) $fatal(1, "rec_vectors.txt: completion %0d unreadable", f);
+        entry_fail[f] = fail != 0;
+      end
+      for (int w = 0; w < 8; w++) begin
+        logic [63:0] data;
+        logic [63:0] address;
+        count = $fscanf(file, "%h %h", data, address);
+        if (count != 2) $fatal(1, "rec_vectors.txt: completion %0d word unreadable", f);
+        entry_data[f][w] = data;
+        entry_address[f][w] = address[39:0];
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // ===========================================================================
+  // Memory interface side of each lane
+  // ===========================================================================
+  typedef struct packed {
+    logic [39:0] address;
+    logic [63:0] data;
+    logic [3:0]  channel;
+    logic        flush;
+  } write_t;
+
+  write_t expected_writes[LANES][$];
+  longint response_due[LANES][$];
+  bit lane_fail_now[LANES];
+  int writes_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_write_ready     <= '0;
+      write_lane_failed <= '0;
+      write_lane_idle   <= '1;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        // Taken write against the expected one
+        if (m_write_valid[l] && m_write_ready[l]) begin
+          write_t actual;
+          actual.address = m_write_address[l*40+:40];
+          actual.data = m_write_data[l*64+:64];
+          actual.channel = m_write_channel[l*4+:4];
+          actual.flush = m_write_flush[l];
+          writes_seen++;
+          if (expected_writes[l].size() == 0) begin
+            $error("lane %0d: unexpected write at %h", l, actual.address);
+            errors++;
+          end else begin
+            write_t expected;
+            expected = expected_writes[l].pop_front();
+            if (actual !== expected) begin
+              $error("lane %0d: write %h data %h channel %0d flush %b, expected %h %h %0d %b", l,
+                     actual.address, actual.data, actual.channel, actual.flush, expected.address,
+                     expected.data, expected.channel, expected.flush);
+              errors++;
+            end
+          end
+          response_due[l].push_back(cycle + draw_range(DrawMemory, 4, 60));
+        end
+
+        // Responses in order, failing as the vectors say
+        if (response_due[l].size() != 0 && response_due[l][0] <= cycle) begin
+          void'(response_due[l].pop_front());
+          if (lane_fail_now[l]) write_lane_failed[l] <= 1'b1;
+        end
+        if (write_lane_clear[l]) write_lane_failed[l] <= 1'b0;
+
+        m_write_ready[l]   <= draw_range(DrawMemory, 1, 100) <= 60;
+        write_lane_idle[l] <= response_due[l].size() == 0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record lanes
+  // ===========================================================================
+  int lane_next[NE];
+  int lane_last[NE];
+  bit lane_end_due[NE];
+  int lane_end_wait[NE];
+  bit end_with_last[NE];
+  bit end_seen[NE];
+  logic [NE-1:0] end_pulse = '0;
+  logic [NE-1:0] last_presented = '0;
+
+  // The end can come with the handshake of the last record
+  logic [NE-1:0] end_with_last_bits;
+  always_comb for (int e = 0; e < NE; e++) end_with_last_bits[e] = end_with_last[e];
+  assign s_lane_end = end_pulse | (s_lane_valid & s_lane_ready & last_presented & end_with_last_bits);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_lane_valid   <= '0;
+      end_pulse      <= '0;
+      last_presented <= '0;
+    end else begin
+      for (int e = 0; e < NE; e++) begin
+        bit taken;
+        taken = s_lane_valid[e] && s_lane_ready[e];
+        end_pulse[e] <= 1'b0;
+        if (s_lane_end[e]) end_seen[e] = 1'b1;
+        if (taken) begin
+          lane_next[e]++;
+          s_lane_valid[e]   <= 1'b0;
+          last_presented[e] <= 1'b0;
+        end
+        if ((!s_lane_valid[e] || taken) && lane_next[e] <= lane_last[e] && draw_range(
+                DrawLanes, 1, 100
+            ) <= 70) begin
+          s_lane_valid[e] <= 1'b1;
+          s_lane_data[e*64+:64] <= record_data[lane_next[e]];
+          last_presented[e] <= lane_next[e] == lane_last[e];
+        end
+
+        // A separate end pulse some cycles after the last record
+        if (lane_end_due[e] && !end_with_last[e] && lane_next[e] > lane_last[e]) begin
+          if (lane_end_wait[e] == 0) begin
+            end_pulse[e] <= 1'b1;
+            lane_end_due[e] = 1'b0;
+          end else begin
+            lane_end_wait[e]--;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status checks
+  // ===========================================================================
+  // A lane is checked from the second cycle after its region starts, when the
+  // done flag of the previous frame has been cleared
+  logic [NE-1:0] region_recent = '0;
+  always @(posedge clk) region_recent <= region_valid;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < NE; e++) begin
+        if (region_valid[e] || region_recent[e]) continue;
+        if (lane_done[e] && (!end_seen[e] || response_due[e].size() != 0 ||
+                             expected_writes[e].size() != 0)) begin
+          $error(
+              "lane_done[%0d] before the end and every response (end %b, %0d responses due, %0d writes due)",
+              e, end_seen[e], response_due[e].size(), expected_writes[e].size());
+          errors++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Frames
+  // ===========================================================================
+  // Expectations are set after the region's edge, so that the status checks
+  // never pair them with the done flag of the previous frame
+  task automatic start_frame(input int f);
+    for (int e = 0; e < NE; e++) begin
+      if (!lane_active[f][e]) continue;
+      region_channel[e*4+:4]  <= frame_channel[f];
+      region_offset[e*32+:32] <= lane_offset[f][e];
+      region_bytes[e*32+:32]  <= lane_bytes[f][e];
+    end
+    for (int e = 0; e < NE; e++) region_valid[e] <= lane_active[f][e];
+    @(posedge clk);
+    region_valid <= '0;
+    for (int e = 0; e < NE; e++) begin
+      if (!lane_active[f][e]) continue;
+      lane_fail_now[e] = lane_fail[f][e];
+      for (int k = 0; k < lane_records[f][e]; k++) begin
+        write_t write;
+        int index;
+        index = lane_first_record[f][e] + k;
+        write.address = record_address[index];
+        write.data = record_data[index];
+        write.channel = frame_channel[f];
+        write.flush = k == lane_records[f][e] - 1;
+        expected_writes[e].push_back(write);
+      end
+      lane_next[e] = lane_first_record[f][e];
+      lane_last[e] = lane_first_record[f][e] + lane_records[f][e] - 1;
+      end_with_last[e] = !lane_end_late[f][e] && lane_records[f][e] != 0;
+      end_seen[e] = 1'b0;
+      lane_end_due[e] = !end_with_last[e];
+      lane_end_wait[e] = draw_range(DrawControl, 0, 8);
+    end
+    @(posedge clk);
+    for (int e = 0; e < NE; e++) begin
+      if (lane_active[f][e] && lane_done[e]) begin
+        $error("frame %0d: lane_done[%0d] still set after region_valid", f, e);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic finish_frame(input int f);
+    longint start;
+    start = cycle;
+    for (int e = 0; e < NE; e++) begin
+      if (!lane_active[f][e]) continue;
+      while (!lane_done[e]) begin
+        @(posedge clk);
+        if (cycle - start > DoneTimeout) begin
+          $fatal(1, "frame %0d: lane %0d not done after %0d cycles", f, e, DoneTimeout);
+        end
+      end
+      if (lane_failed[e] !== (lane_fail[f][e] && lane_records[f][e] != 0)) begin
+        $error("frame %0d: lane_failed[%0d] is %b, expected %b", f, e, lane_failed[e],
+               lane_fail[f][e] && lane_records[f][e] != 0);
+        errors++;
+      end
+    end
+  endtask
+
+  // Completion entries, each after its frame's lanes are done
+  int entries_queued[$];
+  int entries_done = 0;
+
+  initial begin
+    forever begin
+      int f;
+      longint start;
+      wait (entries_queued.size() != 0);
+      @(posedge clk);
+      f = entries_queued.pop_front();
+      repeat (draw_range(DrawControl, 0, 5)) @(posedge clk);
+      for (int w = 0; w < 8; w++) begin
+        write_t write;
+        write.address = entry_address[f][w];
+        write.data = entry_data[f][w];
+        write.channel = frame_channel[f];
+        write.flush = w == 7;
+        expected_writes[NE].push_back(write);
+        completion_data[64*w+:64] <= entry_data[f][w];
+      end
+      lane_fail_now[NE] = entry_fail[f];
+      completion_valid   <= 1'b1;
+      completion_channel <= frame_channel[f];
+      completion_offset  <= entry_offset[f];
+      @(posedge clk);
+      while (!completion_ready) @(posedge clk);
+      completion_valid <= 1'b0;
+      start = cycle;
+      while (!completion_done) begin
+        @(posedge clk);
+        if (cycle - start > DoneTimeout) $fatal(1, "completion %0d not answered", f);
+      end
+      if (expected_writes[NE].size() != 0 || response_due[NE].size() != 0) begin
+        $error("completion %0d answered with writes outstanding", f);
+        errors++;
+      end
+      if (completion_failed !== entry_fail[f]) begin
+        $error("completion %0d: failed %b, expected %b", f, completion_failed, entry_fail[f]);
+        errors++;
+      end
+      entries_done++;
+    end
+  end
+
+  // Answer pulse only for an entry in flight
+  int entries_in_flight = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (completion_done) begin
+        if (entries_in_flight == 0) begin
+          $error("completion_done without an entry in flight");
+          errors++;
+        end
+        entries_in_flight--;
+      end
+      if (completion_valid && completion_ready) entries_in_flight++;
+    end
+  end
+
+  initial begin
+    for (int e = 0; e < NE; e++) begin
+      lane_next[e] = 1;
+      lane_last[e] = 0;
+      lane_end_due[e] = 1'b0;
+      end_with_last[e] = 1'b0;
+      end_seen[e] = 1'b0;
+      lane_end_wait[e] = 0;
+    end
+    for (int l = 0; l < LANES; l++) lane_fail_now[l] = 1'b0;
+    read_vectors();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (lane_done !== '0 || completion_ready !== 1'b1) begin
+      $error("after reset: lane_done %b, completion_ready %b", lane_done, completion_ready);
+      errors++;
+    end
+
+    for (int f = 0; f < frames; f++) begin
+      start_frame(f);
+      finish_frame(f);
+      entries_queued.push_back(f);
+    end
+    wait (entries_done == frames);
+    repeat (10) @(posedge clk);
+    for (int l = 0; l < LANES; l++) begin
+      if (expected_writes[l].size() != 0) begin
+        $error("lane %0d: %0d writes never seen", l, expected_writes[l].size());
+        errors++;
+      end
+    end
+    $display("%0d frames, %0d records, %0d writes checked", frames, record_data.size(),
+             writes_seen);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(2 * WatchdogCycles);
+    $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+  end
+
+endmodule
