@@ -31,7 +31,14 @@ libraries=(
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 )
 
-mkdir -p "$out/lib"
+# Register-file macros that jk_ram_1r1w instantiates. The platform ships one
+# model of each (nanoseconds and picofarads, typical conditions only); it is
+# read after the cells, whose picoseconds then stay the units of the run.
+macros=(
+  fakeregfile_128x64.lib
+)
+
+mkdir -p "$out/lib" "$out/macros"
 for library in "${libraries[@]}"; do
   source_file=$library_dir/$library
   plain=$out/lib/${library%.gz}
@@ -47,7 +54,17 @@ for library in "${libraries[@]}"; do
   fi
 done
 
-rm -f "$out/run.json" "$out/worst_slack.txt"
+for macro in "${macros[@]}"; do
+  source_file=$library_dir/$macro
+  if [ ! -f "$source_file" ]; then
+    echo "synth.sh: missing macro library $source_file" >&2
+    exit 1
+  fi
+  cp "$source_file" "$out/macros/$macro"
+done
+
+rm -f "$out/run.json" "$out/worst_slack.txt" "$out/estimate.txt" "$out/macros.txt" \
+  "$out/macro_paths.txt"
 status=0
 gatesyn --run-record "$out/run.json" "$root/tools/synth.tcl" \
   "$unit" "$root/$sources" "$constraints" "$out" "$@" > "$out/synth.log" 2>&1 || status=$?
@@ -80,5 +97,28 @@ if ! [[ $worst =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
   echo "synth.sh: no worst slack in $out/worst_slack.txt" >&2
   exit 1
 fi
+
+# Every macro instance must have timed arcs on both sides
+if [ ! -s "$out/macros.txt" ]; then
+  echo "synth.sh: no macro report in $out/macros.txt" >&2
+  exit 1
+fi
+untimed=$(awk '$1 == "untimed" { print $2 }' "$out/macros.txt")
+if [ -n "$untimed" ]; then
+  echo "synth.sh: macro pins without a timed path: $untimed" >&2
+  exit 1
+fi
+
+# Worst slack by the estimate of the layout that the tool builds for
+estimate=$(awk '$1 == "Path" && $2 == "from" {
+  for (i = 3; i < NF; i++) if ($i == "slack") { gsub(/,/, "", $(i + 1)); print $(i + 1) }
+}' "$out/estimate.txt" 2>/dev/null | sort -g | head -n 1)
+if ! [[ $estimate =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+  echo "synth.sh: no path slack in $out/estimate.txt" >&2
+  exit 1
+fi
+
 grep -E '^(cells|registers|area) ' "$out/results.txt" || true
+awk '$1 == "macro" { print "macros", $2, $3 }' "$out/macros.txt"
+echo "estimate $estimate"
 echo "WNS $worst"

@@ -9,8 +9,17 @@ lassign $argv unit source_list sdc out_dir
 set parameters [lrange $argv 4 end]
 set root [file dirname [file dirname [file normalize [info script]]]]
 
-# Libraries
+# Libraries, cells first so that their units hold for the run
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [lsort [glob $out_dir/lib/*.lib]]
+# Each macro library is named after its one cell
+set macro_libraries [lsort [glob -nocomplain $out_dir/macros/*.lib]]
+set macro_cells {}
+foreach library $macro_libraries {
+  lappend macro_cells [file rootname [file tail $library]]
+}
+if {[llength $macro_libraries] > 0} {
+  read_liberty $macro_libraries
+}
 
 # Sources, with paths from the repository root
 set sources {}
@@ -30,10 +39,27 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
+# The simulation model of a macro is left out, so its cell is instantiated
+set kept_sources {}
+foreach source $sources {
+  set handle [open $source r]
+  set text [read $handle]
+  close $handle
+  set model ""
+  foreach cell $macro_cells {
+    if {[regexp -line -- "^\\s*module\\s+$cell\\M" $text]} { set model $cell }
+  }
+  if {$model eq ""} {
+    lappend kept_sources $source
+  } else {
+    puts "synth.tcl: left out [file tail $source], the model of macro $model"
+  }
+}
+
 set options [list -top $unit]
 foreach folder $includes { lappend options -include $folder }
 foreach parameter $parameters { lappend options -parameter $parameter }
-read_rtl {*}$options {*}$sources
+read_rtl {*}$options {*}$kept_sources
 
 # Settings before the design is linked
 set_reset_inputs rst_n
@@ -44,5 +70,48 @@ synthesize
 
 report_results > $out_dir/results.txt
 report_worst_slack -max -digits 1 > $out_dir/worst_slack.txt
-report_checks -path_count 5 > $out_dir/paths.txt
+report_checks -path_count 20 > $out_dir/paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 write_netlist $out_dir/netlist.v
+
+# =============================================================================
+# Macro report
+# =============================================================================
+# One line "macro CELL COUNT" for each macro cell in use, and one line
+# "untimed INSTANCE" for an instance with no timed path into it or none out
+# of it. The worst paths out of and into the macros go to macro_paths.txt.
+set report [open $out_dir/macros.txt w]
+puts $report "macro_libraries [llength $macro_libraries]"
+set counts [dict create]
+set macro_instances {}
+foreach cell [get_cells -quiet -hierarchical *] {
+  set reference [get_property $cell ref_name]
+  if {[lsearch -exact $macro_cells $reference] < 0} { continue }
+  dict incr counts $reference
+  lappend macro_instances $cell
+  set timed_in 0
+  set timed_out 0
+  foreach pin [get_pins -quiet -of_objects $cell] {
+    if {[get_property $pin is_register_clock] || [get_property $pin is_clock]} { continue }
+    set slack [get_property $pin slack_max]
+    if {$slack eq "" || $slack >= 1e29} { continue }
+    if {[get_property $pin direction] eq "input"} {
+      set timed_in 1
+    } else {
+      set timed_out 1
+    }
+  }
+  if {!($timed_in && $timed_out)} {
+    puts $report "untimed [get_full_name $cell]"
+  }
+}
+dict for {reference count} $counts {
+  puts $report "macro $reference $count"
+}
+close $report
+
+if {[llength $macro_instances] > 0} {
+  report_checks -path_count 5 -through [get_pins -of_objects $macro_instances -filter "direction == output"] \
+    > $out_dir/macro_paths.txt
+  report_checks -path_count 5 -to $macro_instances >> $out_dir/macro_paths.txt
+}
