@@ -24,7 +24,7 @@ module jk_ad (
     // Context bank
     output wire        bank_read_enable,
     output wire [ 6:0] bank_read_address,
-    /* verilator lint_off UNUSEDSIGNAL */  // bank word bits above the state are spare
+    /* verilator lint_off UNUSEDSIGNAL */  // 3 x (q >> 1) and the spare bits are not read
     input  wire [63:0] bank_read_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire        bank_write_enable,
@@ -48,7 +48,6 @@ module jk_ad (
   // ===========================================================================
   localparam [8:0] RANGE_INIT = 9'd510;
   localparam [3:0] NO_BAD_BIT = 4'd9;
-  localparam STATE_W = `JK_STATE_USED_W;
 
   // A context bin waits until its renormalization bits are in the window,
   // so that a failed read is reported with the bin that makes it
@@ -78,52 +77,65 @@ module jk_ad (
   // Registers
   // ===========================================================================
   // Decoder stage
-  reg                decode_valid_reg;
-  reg  [        1:0] decode_kind_reg;
-  reg  [        6:0] decode_context_reg;
-  reg  [        2:0] decode_count_reg;
-  reg                decode_bypass_reg;
-  reg                decode_admitted_stopped_reg;
+  reg         decode_valid_reg;
+  reg  [ 3:0] decode_kinds_reg;
+  reg  [ 6:0] decode_context_reg;
+  reg  [ 2:0] decode_count_reg;
+  reg  [ 3:0] decode_bypass_reg;
+  reg         decode_admitted_stopped_reg;
 
-  // Arithmetic state, offset before its pending shift
-  reg  [        8:0] range_reg;
-  reg  [        8:0] offset_reg;
-  reg  [        2:0] shift_reg;
-  reg                stop_reg;
+  // Arithmetic state, offset before its pending subtraction or shift
+  reg  [ 8:0] range_reg;
+  reg  [ 8:0] offset_reg;
+  reg  [ 8:0] subtrahend_reg;
+  reg  [ 2:0] shift_reg;
+  reg         stop_reg;
 
-  // Both next states of the last context bin and its value
-  reg  [STATE_W-1:0] state_up_reg;
-  reg  [STATE_W-1:0] state_down_reg;
-  reg                bin_reg;
-  reg                write_enable_reg;
-  reg  [        6:0] write_address_reg;
+  // Both next estimates and means (without bit 0) of the last context bin,
+  // and its value
+  reg  [14:0] estimate0_up_reg;
+  reg  [14:0] estimate1_up_reg;
+  reg  [ 5:0] mean_up_reg;
+  reg  [14:0] estimate0_down_reg;
+  reg  [14:0] estimate1_down_reg;
+  reg  [ 5:0] mean_down_reg;
+  reg  [ 3:0] rate0_reg;
+  reg  [ 3:0] rate1_reg;
+  reg  [ 2:0] bin_reg;
+  reg         write_enable_reg;
+  reg  [ 6:0] write_address_reg;
 
   // Result
-  reg                result_valid_reg;
-  reg  [        3:0] result_values_reg;
-  reg  [        2:0] result_count_reg;
-  reg                result_error_reg;
-  reg  [        3:0] result_status_reg;
+  reg         result_valid_reg;
+  reg  [ 3:0] result_values_reg;
+  reg  [ 2:0] result_count_reg;
+  reg         result_error_reg;
+  reg  [ 3:0] result_status_reg;
 
   // ===========================================================================
   // Request kinds
   // ===========================================================================
-  wire               decode_context = decode_kind_reg == `JK_BIN_CONTEXT;
-  wire               decode_terminate = decode_kind_reg == `JK_BIN_TERMINATE;
-  wire               decode_init = decode_kind_reg == `JK_BIN_INIT;
+  // The kind is held one-hot, one bit per kind code
+  wire        decode_context = decode_kinds_reg[`JK_BIN_CONTEXT];
+  wire        decode_bypass = decode_kinds_reg[`JK_BIN_BYPASS];
+  wire        decode_terminate = decode_kinds_reg[`JK_BIN_TERMINATE];
+  wire        decode_init = decode_kinds_reg[`JK_BIN_INIT];
 
   // ===========================================================================
   // Window checks
   // ===========================================================================
   // Bits the request needs in the window before it can decode
-  reg  [        4:0] bits_needed;
+  reg  [ 4:0] bits_needed;
   always @(*) begin
-    case (decode_kind_reg)
-      `JK_BIN_CONTEXT: bits_needed = {2'b00, shift_reg} + CONTEXT_LOOKAHEAD;
-      `JK_BIN_BYPASS:  bits_needed = {2'b00, shift_reg} + {2'b00, decode_count_reg};
-      `JK_BIN_INIT:    bits_needed = INIT_BITS;
-      default:         bits_needed = {2'b00, shift_reg};
-    endcase
+    if (decode_init) begin
+      bits_needed = INIT_BITS;
+    end else if (decode_context) begin
+      bits_needed = {2'b00, shift_reg} + CONTEXT_LOOKAHEAD;
+    end else if (decode_bypass) begin
+      bits_needed = {2'b00, shift_reg} + {2'b00, decode_count_reg};
+    end else begin
+      bits_needed = {2'b00, shift_reg};
+    end
   end
 
   // The window may also stop at the end of the substream
@@ -196,13 +208,18 @@ module jk_ad (
   assign bank_read_address = s_bin_context;
 
   // ===========================================================================
-  // Offset after the pending shift
+  // Offset after the pending subtraction and shift
   // ===========================================================================
+  // A bypass step leaves its multiple of R to be taken off here, at the
+  // start of the next cycle, where it is done before the window arrives.
+  // At most one of the two is pending.
+  wire [8:0] offset_current = offset_reg - subtrahend_reg;
+
   // The shifted offset has no bits above the range, so the top ones drop
-  reg [8:0] offset_full;
+  reg  [8:0] offset_full;
   always @(*) begin
     case (shift_reg)
-      3'd0:    offset_full = offset_reg;
+      3'd0:    offset_full = offset_current;
       3'd1:    offset_full = {offset_reg[7:0], bits_window[31]};
       3'd2:    offset_full = {offset_reg[6:0], bits_window[31:30]};
       3'd3:    offset_full = {offset_reg[5:0], bits_window[31:29]};
@@ -212,72 +229,50 @@ module jk_ad (
     endcase
   end
 
-  // Bypass bins shift in up to four bits more, below 16 x R
-  wire [ 3:0] bypass_shift = {1'b0, shift_reg} + {1'b0, decode_count_reg};
-  reg  [12:0] offset_bypass;
-  always @(*) begin
-    case (bypass_shift)
-      4'd1:    offset_bypass = {3'b000, offset_reg, bits_window[31]};
-      4'd2:    offset_bypass = {2'b00, offset_reg, bits_window[31:30]};
-      4'd3:    offset_bypass = {1'b0, offset_reg, bits_window[31:29]};
-      4'd4:    offset_bypass = {offset_reg, bits_window[31:28]};
-      4'd5:    offset_bypass = {offset_reg[7:0], bits_window[31:27]};
-      4'd6:    offset_bypass = {offset_reg[6:0], bits_window[31:26]};
-      4'd7:    offset_bypass = {offset_reg[5:0], bits_window[31:25]};
-      4'd8:    offset_bypass = {offset_reg[4:0], bits_window[31:24]};
-      4'd9:    offset_bypass = {offset_reg[3:0], bits_window[31:23]};
-      default: offset_bypass = {offset_reg[2:0], bits_window[31:22]};
-    endcase
-  end
-
   wire [8:0] offset_init = bits_window[31:23];
+
+  // ===========================================================================
+  // Context state
+  // ===========================================================================
+  // The last bin selects its next state one cycle late, off the loop, and
+  // its MPS and q >> 1 come from the stored mean only here. The bin is held
+  // in three copies, one per group of multiplexers.
+  wire [14:0] estimate0_last = bin_reg[1] ? estimate0_up_reg : estimate0_down_reg;
+  wire [14:0] estimate1_last = bin_reg[2] ? estimate1_up_reg : estimate1_down_reg;
+  wire mps_last = bin_reg[0] ? mean_up_reg[5] : mean_down_reg[5];
+  wire [ 4:0] q_half_last = bin_reg[0] ? (mean_up_reg[4:0] ^ {5{mean_up_reg[5]}}) :
+      (mean_down_reg[4:0] ^ {5{mean_down_reg[5]}});
+
+  // The bank misses the write-back of the bin before, so a bin on the same
+  // context takes the state from the bypass
+  wire [14:0] estimate0 = decode_bypass_reg[1] ? estimate0_last :
+      bank_read_data[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB];
+  wire [14:0] estimate1 = decode_bypass_reg[2] ? estimate1_last :
+      bank_read_data[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB];
+  wire [ 3:0] rate0 = decode_bypass_reg[3] ? rate0_reg :
+      bank_read_data[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB];
+  wire [ 3:0] rate1 = decode_bypass_reg[3] ? rate1_reg :
+      bank_read_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB];
+  wire mps = decode_bypass_reg[0] ? mps_last : bank_read_data[`JK_STATE_MPS];
+  wire [ 4:0] q_half = decode_bypass_reg[0] ? q_half_last :
+      bank_read_data[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB];
 
   // ===========================================================================
   // Context bin
   // ===========================================================================
-  // The last bin selects its next state one cycle late, off the loop
-  wire [STATE_W-1:0] state_last = bin_reg ? state_up_reg : state_down_reg;
-  wire [STATE_W-1:0] state_in = decode_bypass_reg ? state_last : bank_read_data[STATE_W-1:0];
-
-  wire [14:0] estimate0 = state_in[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB];
-  wire [14:0] estimate1 = state_in[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB];
-  wire [3:0] rate0 = state_in[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB];
-  wire [3:0] rate1 = state_in[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB];
-  wire mps = state_in[`JK_STATE_MPS];
-  wire [4:0] q_half = state_in[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB];
-  wire [6:0] q_triple = state_in[`JK_STATE_QTRIPLE_MSB:`JK_STATE_QTRIPLE_LSB];
-
-  // (R >> 3) * (q >> 1) as three radix-4 rows. R[8] is always set, and the
-  // stored 3 x (q >> 1) leaves one multiplexer on the late operand.
-  wire [6:0] q_single = {2'b00, q_half};
-  wire [6:0] q_double = {1'b0, q_half, 1'b0};
-  reg [6:0] row_low;
-  reg [6:0] row_middle;
-  always @(*) begin
-    case (range_reg[4:3])
-      2'd0:    row_low = 7'd0;
-      2'd1:    row_low = q_single;
-      2'd2:    row_low = q_double;
-      default: row_low = q_triple;
-    endcase
-    case (range_reg[6:5])
-      2'd0:    row_middle = 7'd0;
-      2'd1:    row_middle = q_single;
-      2'd2:    row_middle = q_double;
-      default: row_middle = q_triple;
-    endcase
-  end
-  wire [6:0] row_high = range_reg[7] ? q_triple : q_double;
+  // Each use sums the product P = (R >> 3) * (q >> 1) itself, so that P
+  // never waits for a carry-propagate add of its own. rLPS is (P + 32) >> 3,
+  // and X - rLPS is (8X - P - 25) >> 3, whose sign is the LPS compare.
+  wire [10:0] product = {5'd0, range_reg[8:3]} * {6'd0, q_half};
   /* verilator lint_off UNUSEDSIGNAL */  // the low bits only carry into the floor
-  wire [10:0] product = {4'd0, row_low} + {2'd0, row_middle, 2'd0} + {row_high, 4'd0};
+  wire [11:0] rlps_sum = {1'b0, product} + 12'd32;
+  wire [12:0] offset_excess = {1'b0, offset_full, 3'b000} - {2'd0, product} - 13'd25;
+  wire [12:0] range_excess = {1'b0, range_reg, 3'b000} - {2'd0, product} - 13'd25;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // rLPS and the compare as the sign of V - rLPS
-  wire [7:0] rlps = product[10:3] + 8'd4;
-  wire [9:0] offset_difference = {1'b0, offset_full} - {2'b00, product[10:3]} - 10'd4;
-  wire [8:0] range_mps = range_reg - {1'b0, product[10:3]} - 9'd4;
-  wire lps = offset_difference[9];
-  wire [8:0] offset_mps = offset_difference[8:0];
+  wire [7:0] rlps = rlps_sum[10:3];
+  wire lps = offset_excess[12];
+  wire [8:0] offset_mps = offset_excess[11:3];
+  wire [8:0] range_mps = range_excess[11:3];
 
   // Renormalization shifts
   wire [9:0] lps_index = {range_reg[7:3], q_half};
@@ -288,25 +283,37 @@ module jk_ad (
 
   wire bin_context = lps ^ mps;
 
-  // Both next states and their MPS and q, selected by the bin
-  wire [14:0] estimate0_up = estimate0 + ((~estimate0) >> rate0);
-  wire [14:0] estimate1_up = estimate1 + ((~estimate1) >> rate1);
-  wire [14:0] estimate0_down = estimate0 - (estimate0 >> rate0);
-  wire [14:0] estimate1_down = estimate1 - (estimate1 >> rate1);
-  /* verilator lint_off UNUSEDSIGNAL */  // q >> 1 drops the low bit of the sum
-  wire [6:0] mean_up = {1'b0, estimate0_up[14:9]} + {1'b0, estimate1_up[14:9]};
-  wire [6:0] mean_down = {1'b0, estimate0_down[14:9]} + {1'b0, estimate1_down[14:9]};
+  // Both next estimates, selected by the bin a cycle later. The bank and
+  // the bypass shift apart, so that the late rate bits of the bank drive
+  // only their own shifter.
+  localparam [14:0] ESTIMATE_ONES = 15'h7FFF;
+  wire [14:0] decay0 = decode_bypass_reg[1] ? (estimate0_last >> rate0_reg) :
+      (bank_read_data[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB] >>
+       bank_read_data[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB]);
+  wire [14:0] decay1 = decode_bypass_reg[2] ? (estimate1_last >> rate1_reg) :
+      (bank_read_data[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB] >>
+       bank_read_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB]);
+  wire [14:0] growth0 = ~decay0 & (ESTIMATE_ONES >> rate0);
+  wire [14:0] growth1 = ~decay1 & (ESTIMATE_ONES >> rate1);
+  wire [14:0] estimate0_up = estimate0 + growth0;
+  wire [14:0] estimate1_up = estimate1 + growth1;
+  wire [14:0] estimate0_down = estimate0 - decay0;
+  wire [14:0] estimate1_down = estimate1 - decay1;
+
+  // Their means from the high bits and the carries out of bit 8, so that a
+  // mean takes one carry-propagate add after the shifts
+  /* verilator lint_off UNUSEDSIGNAL */  // only the carry of the low bits is used
+  wire [9:0] low0_up = {1'b0, estimate0[8:0]} + {1'b0, growth0[8:0]};
+  wire [9:0] low1_up = {1'b0, estimate1[8:0]} + {1'b0, growth1[8:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] q_half_up = mean_up[6] ? ~mean_up[5:1] : mean_up[5:1];
-  wire [4:0] q_half_down = mean_down[6] ? ~mean_down[5:1] : mean_down[5:1];
-  wire [6:0] q_triple_up = {2'b00, q_half_up} + {1'b0, q_half_up, 1'b0};
-  wire [6:0] q_triple_down = {2'b00, q_half_down} + {1'b0, q_half_down, 1'b0};
-  wire [STATE_W-1:0] state_up = {
-    q_triple_up, q_half_up, mean_up[6], rate1, rate0, estimate1_up, estimate0_up
-  };
-  wire [STATE_W-1:0] state_down = {
-    q_triple_down, q_half_down, mean_down[6], rate1, rate0, estimate1_down, estimate0_down
-  };
+  wire borrow0 = estimate0[8:0] < decay0[8:0];
+  wire borrow1 = estimate1[8:0] < decay1[8:0];
+  /* verilator lint_off UNUSEDSIGNAL */  // q >> 1 drops the low bit of the mean
+  wire [6:0] mean_up = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
+      {1'b0, growth0[14:9]} + {1'b0, growth1[14:9]} + {6'd0, low0_up[9]} + {6'd0, low1_up[9]};
+  wire [6:0] mean_down = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
+      ~{1'b0, decay0[14:9]} + ~{1'b0, decay1[14:9]} + {6'd0, !borrow0} + {6'd0, !borrow1};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A renormalization read that fails belongs to this bin
   wire context_bad = (bad_position < {1'b0, shift_lps});
@@ -316,29 +323,65 @@ module jk_ad (
   // ===========================================================================
   // Bypass bins: k bins divide (V << k | bits) by R in one step
   // ===========================================================================
+  // The new offset V' is {A, W} >> (10 - n), with A the current offset, W the
+  // top ten window bits and n the pending shift plus k, because A << n never
+  // loses a bit. The shift is taken in two steps steered by the registers
+  // themselves, so that it waits for no sum of the two.
+  wire [3:0] bypass_shift = {1'b0, shift_reg} + {1'b0, decode_count_reg};
+  wire [17:0] window_offset = {offset_reg[7:0], bits_window[31:22]};
+  reg [12:0] offset_pending;
+  always @(*) begin
+    case (shift_reg)
+      3'd0:    offset_pending = {offset_current, bits_window[31:28]};
+      3'd1:    offset_pending = window_offset[17:5];
+      3'd2:    offset_pending = window_offset[16:4];
+      3'd3:    offset_pending = window_offset[15:3];
+      3'd4:    offset_pending = window_offset[14:2];
+      3'd5:    offset_pending = window_offset[13:1];
+      default: offset_pending = window_offset[12:0];
+    endcase
+  end
+
+  // V' is below 16 x R, so it has 13 bits
+  reg [12:0] offset_bypass;
+  always @(*) begin
+    case (decode_count_reg)
+      3'd1:    offset_bypass = {3'd0, offset_pending[12:3]};
+      3'd2:    offset_bypass = {2'd0, offset_pending[12:2]};
+      3'd3:    offset_bypass = {1'd0, offset_pending[12:1]};
+      default: offset_bypass = offset_pending;
+    endcase
+  end
+
   wire [15:1] bypass_at_least;
-  wire [13:0] bypass_difference[1:15];
+  wire [ 8:0] bypass_multiple [0:15];
+  assign bypass_multiple[0] = 9'd0;
   genvar multiple;
   generate
     for (multiple = 1; multiple < 16; multiple = multiple + 1) begin : g_bypass
       localparam [4:0] FACTOR = multiple;
-      wire [13:0] multiple_of_range = {5'b00000, range_reg} * {9'd0, FACTOR};
-      assign bypass_difference[multiple] = {1'b0, offset_bypass} - multiple_of_range;
-      assign bypass_at_least[multiple]   = !bypass_difference[multiple][13];
+      wire [12:0] multiple_of_range = {4'd0, range_reg} * {8'd0, FACTOR};
+      assign bypass_at_least[multiple] = offset_bypass >= multiple_of_range;
+      assign bypass_multiple[multiple] = multiple_of_range[8:0];
     end
   endgenerate
 
+  // The compares are a thermometer code, so the quotient is its length. The
+  // new offset keeps its multiple of R pending, taken modulo 512 because the
+  // remainder is below R.
+  wire [15:0] bypass_select = {
+    bypass_at_least[15], bypass_at_least[14:1] & ~bypass_at_least[15:2], !bypass_at_least[1]
+  };
   reg [3:0] bypass_quotient;
-  reg [8:0] bypass_remainder;
+  reg [8:0] bypass_subtrahend;
   integer quotient;
   always @(*) begin
-    bypass_quotient  = 4'd0;
-    bypass_remainder = offset_bypass[8:0];
-    for (quotient = 1; quotient < 16; quotient = quotient + 1) begin
-      if (bypass_at_least[quotient]) begin
-        bypass_quotient  = quotient[3:0];
-        bypass_remainder = bypass_difference[quotient][8:0];
-      end
+    bypass_quotient   = 4'd0;
+    bypass_subtrahend = 9'd0;
+    for (quotient = 0; quotient < 16; quotient = quotient + 1) begin
+      bypass_quotient = bypass_quotient | ({4{bypass_select[quotient]}} & quotient[3:0]);
+      bypass_subtrahend = bypass_subtrahend |
+          ({9{bypass_select[quotient]}} & bypass_multiple[quotient]);
     end
   end
 
@@ -348,7 +391,7 @@ module jk_ad (
   // Terminate bin and initialization
   // ===========================================================================
   wire [8:0] range_terminate = range_reg - 9'd2;
-  wire       bin_terminate = offset_reg >= range_terminate;
+  wire       bin_terminate = offset_current >= range_terminate;
   wire       terminate_error = !(bin_terminate && bits_at_end);
 
   wire       init_bad = bad_position != NO_BAD_BIT;
@@ -366,30 +409,25 @@ module jk_ad (
     result_status = `JK_STATUS_OK;
     result_values = 4'd0;
     result_count  = 3'd0;
-    case (decode_kind_reg)
-      `JK_BIN_CONTEXT: begin
-        result_values = {3'b000, bin_context};
-        result_count  = 3'd1;
-        result_error  = context_error;
-        result_status = context_error ? bad_status : `JK_STATUS_OK;
-      end
-      `JK_BIN_BYPASS: begin
-        result_values = bypass_quotient;
-        result_count  = decode_count_reg;
-        result_error  = bypass_error;
-        result_status = bypass_error ? bad_status : `JK_STATUS_OK;
-      end
-      `JK_BIN_TERMINATE: begin
-        result_values = {3'b000, bin_terminate};
-        result_count  = 3'd1;
-        result_error  = terminate_error;
-        result_status = terminate_error ? `JK_STATUS_TERMINATE : `JK_STATUS_OK;
-      end
-      default: begin
-        result_error  = init_bad || init_syntax;
-        result_status = init_bad ? bad_status : init_syntax ? `JK_STATUS_SYNTAX : `JK_STATUS_OK;
-      end
-    endcase
+    if (decode_context) begin
+      result_values = {3'b000, bin_context};
+      result_count  = 3'd1;
+      result_error  = context_error;
+      result_status = context_error ? bad_status : `JK_STATUS_OK;
+    end else if (decode_bypass) begin
+      result_values = bypass_quotient;
+      result_count  = decode_count_reg;
+      result_error  = bypass_error;
+      result_status = bypass_error ? bad_status : `JK_STATUS_OK;
+    end else if (decode_terminate) begin
+      result_values = {3'b000, bin_terminate};
+      result_count  = 3'd1;
+      result_error  = terminate_error;
+      result_status = terminate_error ? `JK_STATUS_TERMINATE : `JK_STATUS_OK;
+    end else begin
+      result_error  = init_bad || init_syntax;
+      result_status = init_bad ? bad_status : init_syntax ? `JK_STATUS_SYNTAX : `JK_STATUS_OK;
+    end
     if (bits_length_zero) begin
       result_error  = 1'b1;
       result_status = `JK_STATUS_OVERRUN;
@@ -402,12 +440,13 @@ module jk_ad (
     if (pending_only) begin
       consume = {3'b000, shift_reg};
     end else if (decode_ok) begin
-      case (decode_kind_reg)
-        `JK_BIN_CONTEXT: consume = {3'b000, shift_reg};
-        `JK_BIN_BYPASS:  consume = bits_present ? {2'b00, bypass_shift} : {3'b000, shift_reg};
-        `JK_BIN_INIT:    consume = bits_present ? 6'd9 : 6'd0;
-        default:         consume = 6'd0;
-      endcase
+      if (decode_context) begin
+        consume = {3'b000, shift_reg};
+      end else if (decode_bypass) begin
+        consume = bits_present ? {2'b00, bypass_shift} : {3'b000, shift_reg};
+      end else if (decode_init) begin
+        consume = bits_present ? 6'd9 : 6'd0;
+      end
     end
   end
 
@@ -426,14 +465,23 @@ module jk_ad (
     end
   end
 
-  // The bank misses the write-back of a bin decoding now, so a request on
-  // the same context takes the state from state_last instead
+  // A request on the context decoding now takes its state from the bypass.
+  // The select is held in four copies, one per group of multiplexers,
+  // because one register cannot reach them all in time. Each copy is
+  // qualified by another kind that never reads the state, so that the
+  // copies stay apart in synthesis.
+  wire same_context = context_fire && (s_bin_context == decode_context_reg);
   always @(posedge clk) begin
     if (accept) begin
-      decode_kind_reg             <= s_bin_kind;
-      decode_context_reg          <= s_bin_context;
-      decode_count_reg            <= s_bin_count;
-      decode_bypass_reg           <= context_fire && (s_bin_context == decode_context_reg);
+      decode_kinds_reg <= 4'b0001 << s_bin_kind;
+      decode_context_reg <= s_bin_context;
+      decode_count_reg <= s_bin_count;
+      decode_bypass_reg <= {
+        same_context && (s_bin_kind != `JK_BIN_INIT),
+        same_context && (s_bin_kind != `JK_BIN_TERMINATE),
+        same_context && (s_bin_kind != `JK_BIN_BYPASS),
+        same_context
+      };
       decode_admitted_stopped_reg <= stop_reg;
     end
   end
@@ -443,35 +491,32 @@ module jk_ad (
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      range_reg  <= RANGE_INIT;
-      offset_reg <= 9'd0;
-      shift_reg  <= 3'd0;
-      stop_reg   <= 1'b0;
+      range_reg      <= RANGE_INIT;
+      offset_reg     <= 9'd0;
+      subtrahend_reg <= 9'd0;
+      shift_reg      <= 3'd0;
+      stop_reg       <= 1'b0;
     end else begin
       if (pending_only) begin
-        offset_reg <= offset_full;
-        shift_reg  <= 3'd0;
+        offset_reg     <= offset_full;
+        subtrahend_reg <= 9'd0;
+        shift_reg      <= 3'd0;
       end else if (decode_ok) begin
-        case (decode_kind_reg)
-          `JK_BIN_CONTEXT: begin
-            range_reg  <= lps ? range_lps : range_mps_normal;
-            offset_reg <= lps ? offset_full : offset_mps;
-            shift_reg  <= lps ? shift_lps : {2'b00, shift_mps};
-          end
-          `JK_BIN_BYPASS: begin
-            offset_reg <= bypass_remainder;
-            shift_reg  <= 3'd0;
-          end
-          `JK_BIN_INIT: begin
-            if (!init_bad && !init_syntax) begin
-              range_reg  <= RANGE_INIT;
-              offset_reg <= offset_init;
-              shift_reg  <= 3'd0;
-            end
-          end
-          default: begin
-          end
-        endcase
+        if (decode_context) begin
+          range_reg      <= lps ? range_lps : range_mps_normal;
+          offset_reg     <= lps ? offset_full : offset_mps;
+          subtrahend_reg <= 9'd0;
+          shift_reg      <= lps ? shift_lps : {2'b00, shift_mps};
+        end else if (decode_bypass) begin
+          offset_reg     <= offset_bypass[8:0];
+          subtrahend_reg <= bypass_subtrahend;
+          shift_reg      <= 3'd0;
+        end else if (decode_init && !init_bad && !init_syntax) begin
+          range_reg      <= RANGE_INIT;
+          offset_reg     <= offset_init;
+          subtrahend_reg <= 9'd0;
+          shift_reg      <= 3'd0;
+        end
       end
       if (decode_fire) begin
         stop_reg <= result_error;
@@ -484,11 +529,30 @@ module jk_ad (
   // ===========================================================================
   always @(posedge clk) begin
     if (context_fire) begin
-      state_up_reg      <= state_up;
-      state_down_reg    <= state_down;
-      bin_reg           <= bin_context;
-      write_address_reg <= decode_context_reg;
+      estimate0_up_reg   <= estimate0_up;
+      estimate1_up_reg   <= estimate1_up;
+      mean_up_reg        <= mean_up[6:1];
+      estimate0_down_reg <= estimate0_down;
+      estimate1_down_reg <= estimate1_down;
+      mean_down_reg      <= mean_down[6:1];
+      rate0_reg          <= rate0;
+      rate1_reg          <= rate1;
+      bin_reg            <= {3{bin_context}};
+      write_address_reg  <= decode_context_reg;
     end
+  end
+
+  reg [63:0] write_data;
+  always @(*) begin
+    write_data = 64'd0;
+    write_data[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB] = estimate0_last;
+    write_data[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB] = estimate1_last;
+    write_data[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB] = rate0_reg;
+    write_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB] = rate1_reg;
+    write_data[`JK_STATE_MPS] = mps_last;
+    write_data[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB] = q_half_last;
+    write_data[`JK_STATE_QTRIPLE_MSB:`JK_STATE_QTRIPLE_LSB] =
+        {2'b00, q_half_last} + {1'b0, q_half_last, 1'b0};
   end
 
   always @(posedge clk) begin
@@ -501,7 +565,7 @@ module jk_ad (
 
   assign bank_write_enable  = write_enable_reg;
   assign bank_write_address = write_address_reg;
-  assign bank_write_data    = {{64 - STATE_W{1'b0}}, state_last};
+  assign bank_write_data    = write_data;
 
   // ===========================================================================
   // Result register

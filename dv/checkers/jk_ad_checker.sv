@@ -24,6 +24,7 @@ module jk_ad_checker (
     // Internal state
     input wire [8:0] range_value,
     input wire [8:0] offset_value,
+    input wire [8:0] subtrahend_value,
     input wire [2:0] shift_value,
     input wire       stopped,
     input wire       decode_valid,
@@ -118,6 +119,11 @@ module jk_ad_checker (
   assert property (shift_value <= 3'd6)
   else $error("jk_ad: pending shift %0d", shift_value);
 
+  // A bypass step leaves a subtraction pending, a context bin a shift
+  one_pending :
+  assert property (subtrahend_value != 9'd0 |-> shift_value == 3'd0)
+  else $error("jk_ad: subtraction and shift %0d both pending", shift_value);
+
   // The offset after its pending shift stays below the range, whatever bits come
   offset_below_range :
   assert property (!stopped |->
@@ -150,11 +156,12 @@ bind jk_ad jk_ad_checker u_jk_ad_checker (
     .bits_length_zero (bits_length_zero),
     .bits_consume     (bits_consume),
     .range_value      (range_reg),
-    .offset_value     (offset_reg),
+    .offset_value     (offset_current),
+    .subtrahend_value (subtrahend_reg),
     .shift_value      (shift_reg),
     .stopped          (stop_reg),
     .decode_valid     (decode_valid_reg),
-    .decode_kind      (decode_kind_reg),
+    .decode_kind      ({decode_terminate | decode_init, decode_bypass | decode_init}),
     .decode_fire      (decode_fire),
     .decode_drop      (decode_drop)
 );
