@@ -76,6 +76,11 @@ the context back. A request accepted in cycle t returns its result in cycle
 t + 2. A request whose context does not depend on the bin in flight is
 issued in t + 1, so a partition sustains one context bin per cycle. A
 request that branches on a result is issued in t + 2, one bubble later.
+A request is held until jk_ad takes it, except that a partition halting on
+its stop point or an error may withdraw it, because jk_ad samples a request
+only when it takes it. The partitions, their decoders and the FIFOs between
+them are reset at the start of every frame, so no request of a stopped
+slice survives into the next.
 
 3.2 Arithmetic Decoder
 ----------------------

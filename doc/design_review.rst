@@ -40,8 +40,8 @@ The faults of the first review are given below.
        partitions 3 and 4, and partition 4 emits each ahead of its
        run-level records. The assembler drains partition 1, then partition
        4, per CTU.
-     - Slice-engine test, dense CTU case with the lane stalled. Top-level
-       case not built yet.
+     - Slice-engine test (``jk_se``), dense CTU case with the lane stalled.
+       Top-level case not built yet.
    * - 2
      - An even split of the frame budget fails legal frames (2160p in four
        slices has 9, 9, 8 and 8 rows).
@@ -56,8 +56,9 @@ The faults of the first review are given below.
      - Context loads own 16 return slots, reads complete in any order, the
        context set is at most 256 words, and a bank of more than 64
        contexts is written as even and odd halves.
-     - Context store unit test, load time measured at 200-cycle latency.
-       Two gangs loading together: not built yet.
+     - Context store unit test (``jk_ctx``, 266 cycles at 200-cycle
+       latency) and memory-interface unit test (``jk_memif``). Two gangs
+       loading together at the top level: not built yet.
    * - 4
      - Fairness read as 5 % of the total lets a weight-1 channel starve.
      - high
@@ -111,14 +112,14 @@ The faults of the first review are given below.
      - medium
      - The wavefront applies across rows only. Partition 0 runs up to four
        CTUs ahead of the last commit.
-     - Slice-engine test checking the four-CTU lead.
+     - Slice-engine test (``jk_se``) checking the four-CTU lead.
    * - 11
      - The line buffer is one word short when MAX_WIDTH is not a multiple
        of 64.
      - low
      - Depth and column counters are ceil(MAX_WIDTH / 64).
-     - Slice-engine test in the MAX_WIDTH = 2000 build with a 2000-wide
-       frame over several rows.
+     - Slice-engine test in the MAX_WIDTH = 2000 build (``jk_se_w2000``)
+       with a 2000-wide frame over several rows.
 
 3. Second Review
 ================
@@ -141,7 +142,8 @@ The faults of the second review are given below. All six held for the plan.
      - Every read is issued only with landing space reserved at its
        requester, so a returned slot always drains. Context loads own 16
        slots and all other reads share the other 16.
-     - Memory-interface unit test and an 8-slice top-level case: not
+     - Memory-interface unit test (``jk_memif``), whose streams that never
+       drain do not block the others. The 8-slice top-level case is not
        built yet.
    * - 2.2
      - An 8-slice frame that fails early idles a reservation for many
@@ -167,7 +169,8 @@ The faults of the second review are given below. All six held for the plan.
      - A CTU commits only after all five partitions report it finished,
        the terminate bin included. BUDGET is decided at the same point and
        ranks after every partition error.
-     - Slice-engine test with an error in the slice's last CTU.
+     - Slice-engine test (``jk_se``) with an error in the slice's last
+       CTU.
    * - 2.5
      - A failed completion write lets the host read a stale entry as
        valid.

@@ -42,12 +42,11 @@ module jk_ad_checker (
   // ===========================================================================
   // Request handshake
   // ===========================================================================
-  request_held :
-  assert property (s_bin_valid && !s_bin_ready |=> s_bin_valid)
-  else $error("jk_ad: request withdrawn before it was taken");
-
+  // A partition that halts on a stop point or an error may withdraw a request
+  // that was not taken; the decoder samples a request only when it takes it,
+  // and the partitions' own checkers hold their requests everywhere else
   request_stable :
-  assert property (s_bin_valid && !s_bin_ready |=> $stable(
+  assert property (s_bin_valid && !s_bin_ready ##1 s_bin_valid |-> $stable(
       {s_bin_kind, s_bin_context, s_bin_count}
   ))
   else $error("jk_ad: request changed while waiting");
