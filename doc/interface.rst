@@ -1,0 +1,792 @@
+.. ============================================================================
+.. interface.rst
+.. Jackstay-CABAC port and register specification
+.. ============================================================================
+
+==========================================
+Jackstay-CABAC Interface Specification
+==========================================
+
+1. Design
+=========
+
+Jackstay-CABAC decodes frames coded as in the Jackstay-CABAC Bitstream Format
+for up to sixteen channels. Host software places frames, context images and
+32-byte descriptors in memory, rings a channel's doorbell, and later reads one
+completion entry and the decoded records of each frame from the channel's
+output ring. The block reads and writes memory through one AXI4 manager port,
+is configured through one AXI4-Lite subordinate port, and signals completions
+on one level interrupt.
+
+A frame of S slices (1, 2, 4 or 8) runs on an aligned gang of S slice engines.
+Frames of one channel can run on several gangs at once and can finish in any
+order, but they become visible to the host in descriptor order.
+
+This document is the reference for everything seen at the ports of jk_cabac.
+The Jackstay-CABAC Bitstream Format decides the content of frames and records
+and the stream error codes.
+
+2. Parameters and Ports
+=======================
+
+2.1 Parameters
+--------------
+
+The parameters of jk_cabac are listed below. The largest gang G is the
+largest power of two not above NUM_ENGINES.
+
+.. table:: Parameters
+
+   ============  ============  =======  ========================================
+   Parameter     Range         Default  Meaning
+   ============  ============  =======  ========================================
+   NUM_ENGINES   1 to 8        8        slice engines, and so the largest gang G
+   NUM_CHANNELS  1 to 16       16       channels, each with a register page
+   MAX_WIDTH     1920 to 8192  8192     widest picture, in luma samples
+   ============  ============  =======  ========================================
+
+2.2 Ports
+---------
+
+The ports of jk_cabac are listed below. Every port is synchronous to clk.
+Directions are seen from the block.
+
+.. table:: Ports of jk_cabac
+
+   ===================  =====  =====  =========================================
+   Port                 Dir    Width  Description
+   ===================  =====  =====  =========================================
+   clk                  in     1      clock, 533 MHz
+   rst_n                in     1      synchronous reset, active low
+   s_axil_awvalid       in     1      register write address valid
+   s_axil_awready       out    1      register write address ready
+   s_axil_awaddr        in     12     register write byte address
+   s_axil_awprot        in     3      ignored
+   s_axil_wvalid        in     1      register write data valid
+   s_axil_wready        out    1      register write data ready
+   s_axil_wdata         in     32     register write data
+   s_axil_wstrb         in     4      ignored, every write is a whole word
+   s_axil_bvalid        out    1      write response valid
+   s_axil_bready        in     1      write response ready
+   s_axil_bresp         out    2      OKAY, or SLVERR for an unmapped address
+   s_axil_arvalid       in     1      register read address valid
+   s_axil_arready       out    1      register read address ready
+   s_axil_araddr        in     12     register read byte address
+   s_axil_arprot        in     3      ignored
+   s_axil_rvalid        out    1      read data valid
+   s_axil_rready        in     1      read data ready
+   s_axil_rdata         out    32     read data
+   s_axil_rresp         out    2      OKAY, or SLVERR for an unmapped address
+   m_axi_arvalid        out    1      read address valid
+   m_axi_arready        in     1      read address ready
+   m_axi_arid           out    4      read ID
+   m_axi_araddr         out    40     read byte address
+   m_axi_arlen          out    8      0 or 1 (one or two beats)
+   m_axi_arsize         out    3      5 (32 bytes)
+   m_axi_arburst        out    2      1 (INCR)
+   m_axi_arcache        out    4      4'b0011 (normal, non-cacheable, bufferable)
+   m_axi_arprot         out    3      3'b000
+   m_axi_rvalid         in     1      read data valid
+   m_axi_rready         out    1      read data ready, high outside reset
+   m_axi_rid            in     4      read data ID
+   m_axi_rdata          in     256    read data, byte i at bits 8i+7:8i
+   m_axi_rresp          in     2      SLVERR and DECERR poison the beat
+   m_axi_rlast          in     1      last beat of a read
+   m_axi_awvalid        out    1      write address valid
+   m_axi_awready        in     1      write address ready
+   m_axi_awid           out    4      write ID (section 4.2)
+   m_axi_awaddr         out    40     write byte address
+   m_axi_awlen          out    8      0 or 1 (one or two beats)
+   m_axi_awsize         out    3      5 (32 bytes)
+   m_axi_awburst        out    2      1 (INCR)
+   m_axi_awcache        out    4      4'b0011
+   m_axi_awprot         out    3      3'b000
+   m_axi_wvalid         out    1      write data valid
+   m_axi_wready         in     1      write data ready
+   m_axi_wdata          out    256    write data, byte i at bits 8i+7:8i
+   m_axi_wstrb          out    32     write strobes, bit i for byte i
+   m_axi_wlast          out    1      last beat of a write
+   m_axi_bvalid         in     1      write response valid
+   m_axi_bready         out    1      write response ready
+   m_axi_bid            in     4      write response ID
+   m_axi_bresp          in     2      SLVERR and DECERR fail the write
+   irq                  out    1      level interrupt (section 5.6)
+   ===================  =====  =====  =========================================
+
+The AXI4 signals that are not listed (lock, QoS, region, user) are not
+driven by the block. The integrator ties them to their defaults.
+
+3. Clock and Reset
+==================
+
+The block has one clock domain. Every flip-flop is clocked by clk, and rst_n
+is sampled on the rising edge of clk.
+
+While rst_n is low, every channel is disabled, every engine is free, and all
+control state returns to the reset values of section 5. RAM contents are not
+cleared. Every RAM word is written before it is read, and the valid bits and
+pointers that qualify it are control state, so a RAM never gives stale data
+after reset.
+
+No port accepts a transfer while rst_n is low: s_axil_awready, s_axil_wready
+and s_axil_arready are low, and so are s_axil_bvalid, s_axil_rvalid and every
+valid output of the AXI4 manager port. The register port can accept a
+transfer in the first cycle after rst_n returns high.
+
+A transfer that is in flight across a reset can be neither completed nor
+retried. The integrator must therefore reset the AXI4-Lite manager that drives
+the register port, the interconnect and the memory subordinates together with
+the block. A write response or read beat that arrives after reset for a
+transfer issued before it is outside this specification.
+
+4. Memory Interface
+===================
+
+4.1 Reads
+---------
+
+Reads are either one beat of 32 bytes at a 32-byte aligned address, or two
+beats of 32 bytes at a 64-byte aligned address. At most 32 reads are
+outstanding, and at most two of them share an ID. Read data of different IDs
+can return in any order and interleaved. Beats of one ID must return in
+request order, as AXI4 requires. m_axi_rready is high whenever rst_n is high.
+
+A beat returned with SLVERR or DECERR is poisoned. Every read is checked
+against the window of its channel before it is issued (section 5.4). A read
+outside the window is not issued, and its data is delivered inside the block
+as poisoned.
+
+4.2 Writes
+----------
+
+Record and completion writes are combined into 64-byte lines. A whole line is
+written as one burst of two beats at a 64-byte aligned address with every
+strobe set. A line that is only partly written is sent as single beats
+(m_axi_awlen 0), one for each 32-byte half that holds written bytes, with
+m_axi_wstrb marking exactly the bytes written.
+
+Records of engine e use m_axi_awid e. Completion entries use m_axi_awid
+NUM_ENGINES. A write response of SLVERR or DECERR fails the write. Every write
+is checked against the window of its channel and a write outside it is not
+issued and counts as failed.
+
+The completion entry of a frame is written only after every record write of
+the frame has received its write response, and the frame becomes visible
+(section 7.4) only after the completion entry's write response.
+
+5. Registers
+============
+
+5.1 Register Map
+----------------
+
+The register space is 4 KB. The global page is at offset 0x000 and the page of
+channel c is at 0x100 + 0x80 x c. Registers are 32 bits wide at word-aligned
+offsets, and address bits 1:0 are ignored.
+
+The register port handles one write and one read at a time, each through to
+its response. An access to an address outside the map (a global offset above
+0x01C, a channel offset above 0x064, a channel page at or above NUM_CHANNELS,
+or an offset at or above 0x100 + 0x80 x NUM_CHANNELS) gets SLVERR. Such a read
+returns zero and such a write changes nothing. A write to a read-only register
+gets OKAY and changes nothing.
+
+The access types used below are as follows.
+
+.. table:: Access types
+
+   ======  ==================================================================
+   Access  Meaning
+   ======  ==================================================================
+   RO      read only, writes ignored
+   RW      read and write
+   W1C     read, and writing 1 to a bit clears it
+   CFG     channel configuration: read and write, but a write is taken only
+           while the channel is disabled and idle (section 5.4)
+   ======  ==================================================================
+
+5.2 Global Page
+---------------
+
+The global page holds the registers below.
+
+.. table:: Global registers
+
+   ======  ==============  ======  ===========  ==================================
+   Offset  Name            Access  Reset        Fields
+   ======  ==============  ======  ===========  ==================================
+   0x000   ID              RO      0x4A4B4342   identification
+   0x004   VERSION         RO      0x00010000   interface version 1.0
+   0x008   PARAMS          RO      parameters   3:0 NUM_ENGINES, 12:8
+                                                NUM_CHANNELS, 29:16 MAX_WIDTH
+   0x00C   CONTROL         RW      0x00000000   0 RUN
+   0x010   IRQ_STATUS      W1C     0x00000000   15:0 COMPLETE of channel 0 to
+                                                15, 31:16 ERROR of channel 0
+                                                to 15
+   0x014   IRQ_ENABLE      RW      0x00000000   as IRQ_STATUS
+   0x018   WATCHDOG_LIMIT  RW      0x00010000   31:0 limit in cycles
+   0x01C   ENGINE_BUSY     RO      0x00000000   7:0 engine e owned by a gang
+   ======  ==============  ======  ===========  ==================================
+
+PARAMS reads 0x20001008 in the default build. Frames are admitted only while
+CONTROL.RUN is 1. Clearing RUN stops admission and lets every frame in flight
+finish. Descriptor fetches go on while RUN is 0.
+
+WATCHDOG_LIMIT is given to each engine of a gang when its frame starts. An
+engine fires its dependency watchdog when it has had work and made no progress
+for that many consecutive cycles. A limit of zero disables the watchdog.
+
+Bits of IRQ_STATUS and IRQ_ENABLE for channels at or above NUM_CHANNELS read
+as zero. ENGINE_BUSY bits at or above NUM_ENGINES read as zero.
+
+5.3 Channel Page
+----------------
+
+Each channel page holds the registers below. Offsets are from the page base.
+Bits not listed read as zero and are ignored on write.
+
+.. table:: Channel registers
+
+   ======  ==============  ======  ==========  ===================================
+   Offset  Name            Access  Reset       Fields
+   ======  ==============  ======  ==========  ===================================
+   0x00    CONTROL         RW      0x00000000  0 ENABLE
+   0x04    STATUS          RO/W1C  0x00000004  0 ENABLED, 1 BUSY, 2 IDLE,
+                                               3 STOPPED (RO), 8 LOCKED,
+                                               9 REFUSED, 10 WRITE_FAILED (W1C)
+   0x08    WEIGHT          CFG     0x00000001  7:0 weight
+   0x0C    BIN_CAP         CFG     0x000FFFFF  19:0 bins per partition per CTU
+   0x10    WINDOW_BASE     CFG     0x00000000  27:0 first 4 KB granule (address
+                                               bits 39:12)
+   0x14    WINDOW_LIMIT    CFG     0x00000000  27:0 last 4 KB granule, inclusive
+   0x18    DESC_BASE_LO    CFG     0x00000000  31:5 descriptor ring address bits
+                                               31:5, bits 4:0 read as zero
+   0x1C    DESC_BASE_HI    CFG     0x00000000  7:0 address bits 39:32
+   0x20    DESC_SIZE       CFG     0x00000000  3:0 log2 of ring entries, n
+   0x24    DESC_PRODUCER   RW      0x00000000  15:0 producer index (doorbell)
+   0x28    DESC_CONSUMER   CFG     0x00000000  15:0 consumer index
+   0x2C    OUT_BASE_LO     CFG     0x00000000  31:6 output ring address bits
+                                               31:6, bits 5:0 read as zero
+   0x30    OUT_BASE_HI     CFG     0x00000000  7:0 address bits 39:32
+   0x34    OUT_SIZE        CFG     0x0000000C  4:0 log2 of ring bytes, m
+   0x38    OUT_CONSUMER    RW      0x00000000  31:0 consumer index (doorbell)
+   0x3C    OUT_PRODUCER    CFG     0x00000000  31:0 producer index
+   0x40    FRAMES_LO       RO      0x00000000  retired frames, bits 31:0
+   0x44    FRAMES_HI       RO      0x00000000  bits 63:32 (latched)
+   0x48    FAILED_LO       RO      0x00000000  retired frames with a status
+                                               other than OK, bits 31:0
+   0x4C    FAILED_HI       RO      0x00000000  bits 63:32 (latched)
+   0x50    BINS_LO         RO      0x00000000  decoded bins, bits 31:0
+   0x54    BINS_HI         RO      0x00000000  bits 63:32 (latched)
+   0x58    CYCLES_LO       RO      0x00000000  engine-cycles, bits 31:0
+   0x5C    CYCLES_HI       RO      0x00000000  bits 63:32 (latched)
+   0x60    LAST_TAG        RO      0x00000000  tag of the last reported frame
+   0x64    LAST_STATUS     RO      0x00000000  status word of that frame
+   ======  ==============  ======  ==========  ===================================
+
+The STATUS bits mean the following.
+
+.. table:: Channel STATUS bits
+
+   ===  ============  ==========================================================
+   Bit  Name          Set when
+   ===  ============  ==========================================================
+   0    ENABLED       CONTROL.ENABLE is 1
+   1    BUSY          the channel has a descriptor fetch in flight, a fetched
+                      descriptor in its head slot, or a frame not yet visible
+                      or discarded
+   2    IDLE          neither ENABLED nor BUSY
+   3    STOPPED       a completion write failed (section 10.7), until the
+                      channel is idle again
+   8    LOCKED        a CFG write was ignored because the channel was enabled
+                      or busy
+   9    REFUSED       a write of CONTROL.ENABLE = 1 was refused (section 5.4)
+   10   WRITE_FAILED  a completion write of the channel failed for good
+   ===  ============  ==========================================================
+
+DESC_CONSUMER and OUT_PRODUCER are advanced by the block. They are CFG
+registers so that software can set both rings' positions while the channel is
+disabled and idle. A write of OUT_PRODUCER also sets the point from which the
+next reservation is made.
+
+LAST_TAG and LAST_STATUS hold the tag and status word (section 8) of the last
+frame of the channel that became visible, or of the frame whose completion
+write failed.
+
+FRAMES counts frames that retired, that is frames whose completion entry write
+ended, successfully or not. FAILED counts those of them whose status is not
+OK, WRITE included. BINS adds, every cycle, the bins decoded by every engine
+running a frame of the channel. CYCLES adds, every cycle, the number of
+engines that belong to gangs running frames of the channel, from admission to
+the cycle the gang is freed. The counters are cleared only by reset.
+
+5.4 Configuration and Enable
+----------------------------
+
+A CFG register can be written only while the channel is disabled
+(CONTROL.ENABLE 0) and not busy (STATUS.BUSY 0). A CFG write at any other
+time is ignored, gets OKAY, and sets STATUS.LOCKED. DESC_PRODUCER,
+OUT_CONSUMER, CONTROL, STATUS and the global registers are never locked.
+
+A write of 1 to CONTROL.ENABLE of a disabled channel checks the channel's
+configuration. The channel is enabled only if every check below holds.
+Otherwise ENABLE stays 0 and STATUS.REFUSED is set. The checks are:
+
+* WINDOW_BASE is not above WINDOW_LIMIT;
+* the descriptor ring, bytes DESC_BASE to DESC_BASE + 32 x 2^n - 1, lies
+  inside the window;
+* OUT_SIZE is 12 to 31;
+* the output ring, bytes OUT_BASE to OUT_BASE + 2^m - 1, lies inside the
+  window;
+* STATUS.STOPPED is 0.
+
+A byte address A lies inside the window when WINDOW_BASE x 4096 <= A <=
+WINDOW_LIMIT x 4096 + 4095. A range lies inside when its first and last bytes
+do and its end does not pass 2^40. The checks use the register values at the
+time of the write. A write of 1 to an enabled channel does nothing.
+
+A write of 0 to CONTROL.ENABLE disables the channel (section 10.6).
+
+5.5 Doorbells and Counters
+--------------------------
+
+Software writes DESC_PRODUCER after it has written descriptors, and
+OUT_CONSUMER after it has read frames from the output ring. Both are taken at
+any time and in any state. The block reads them only to decide on its next
+fetch or admission.
+
+A 64-bit counter is read low word first. A read of any counter's LO register
+returns its bits 31:0 and loads the channel's high-word latch with bits 63:32
+of the same counter in the same cycle. A read of any counter's HI register
+returns the latch. Software must therefore read LO and then HI of the same
+counter, with no read of another counter of that channel in between. The
+latch resets to zero.
+
+5.6 Interrupt
+-------------
+
+irq is high while any bit of IRQ_STATUS is set together with its bit in
+IRQ_ENABLE. It is a registered output and follows a change of IRQ_STATUS or
+IRQ_ENABLE one cycle later.
+
+IRQ_STATUS.COMPLETE of channel c is set when the channel's OUT_PRODUCER
+advances. IRQ_STATUS.ERROR of channel c is set when a frame with a status
+other than OK becomes visible, and when a completion write of the channel
+fails for good. Writing 1 to a bit clears it. When the block sets a bit in
+the same cycle as software clears it, the bit stays set.
+
+6. Descriptors
+==============
+
+6.1 Descriptor Ring
+-------------------
+
+The descriptor ring of a channel holds 2^n entries of 32 bytes at DESC_BASE,
+with n in DESC_SIZE (0 to 15). The producer and consumer indices are
+free-running 16-bit counts that wrap at 2^16. Entry i lies at DESC_BASE +
+32 x (i mod 2^n). The ring holds descriptors from the consumer index up to,
+not including, the producer index. Software must keep the producer index no
+more than 2^n ahead of the consumer index and must never move it back.
+
+The block holds at most one fetched descriptor per channel, in the channel's
+head slot, and that descriptor is always the one at the consumer index. It
+fetches the descriptor when the channel is enabled, its head slot is empty and
+the producer index differs from the consumer index. The consumer index
+advances by one when the head frame is admitted (section 10.1), DESC frames
+included.
+
+6.2 Descriptor Layout
+---------------------
+
+A descriptor is eight little-endian 32-bit words, given below. Reserved bits
+and words are ignored and should be written as zero.
+
+.. table:: Descriptor words
+
+   ====  =======  ===========================================================
+   Word  Bits     Field
+   ====  =======  ===========================================================
+   0     31:0     bitstream address, bits 31:0 (64-byte aligned)
+   1     7:0      bitstream address, bits 39:32
+   2     31:0     frame length L in bytes
+   3     1:0      log2 of the slice count S
+   3     14:8     CTU row count R
+   4     31:0     record budget B per CTU row, in bytes
+   5     31:0     tag, copied to the completion entry
+   6, 7           reserved
+   ====  =======  ===========================================================
+
+6.3 Descriptor Checks
+---------------------
+
+A fetched descriptor is checked before its frame can be admitted. Every
+failure below gives the frame the status DESC. A DESC frame uses no engine,
+produces no record, and reserves only the 64 bytes of its completion entry.
+
+.. table:: Descriptor checks
+
+   =========  ================================================================
+   Check      Condition for the frame to pass
+   =========  ================================================================
+   poison     the descriptor read returned its beat unpoisoned
+   alignment  the bitstream address is a multiple of 64
+   slices     S is at most the largest gang G
+   rows       R is 1 to 68
+   budget     B is not zero
+   length     L is at least 64 + 40 x S (header and length table)
+   window     the bitstream, bytes address to address + L - 1, lies inside
+              the channel window
+   ring       the reservation (section 7.2) is not larger than 2^m
+   =========  ================================================================
+
+A reservation larger than the ring could never be admitted, so it is a DESC
+error and not a wait. The checks of the frame header and length table belong
+to the engines and give HEADER (Bitstream Format, section 2.3).
+
+7. Output Ring
+==============
+
+7.1 Indices
+-----------
+
+The output ring of a channel holds 2^m bytes at OUT_BASE, with m in OUT_SIZE
+(12 to 31). The producer and consumer indices are free-running 32-bit byte
+counts that wrap at 2^32. Byte i of the ring lies at OUT_BASE + (i mod 2^m).
+The block writes OUT_PRODUCER, and the host writes OUT_CONSUMER. The ring
+holds frames from the consumer index up to, not including, the producer index,
+and the host must never move the consumer index past the producer index.
+
+7.2 Reservation
+---------------
+
+When a frame is admitted, the block reserves space for it at its allocation
+point, which starts at OUT_PRODUCER and moves past each reservation. The
+reservation of a frame of R rows in S slices with budget B is
+
+.. code-block:: text
+
+   rows(s)   = ceil((R - s) / S)              (0 when s >= R)
+   region(s) = 64 x ceil(rows(s) x B / 64)
+   size      = 64 + region(0) + region(1) + ... + region(S - 1)
+
+A DESC frame reserves 64 bytes. The reservation is laid out as the 64-byte
+completion entry, then the regions of slices 0 to S - 1 in order, each
+starting where the one before it ends. A reservation wraps at the end of the
+ring like any other byte, so an entry or a region can continue at OUT_BASE.
+Every reservation size is a multiple of 64 and the ring is at least 4 KB, so
+completion entries never wrap.
+
+A frame is admitted only when its whole reservation fits the free space:
+
+.. code-block:: text
+
+   allocation point - OUT_CONSUMER + size <= 2^m          (modulo 2^32)
+
+Space is released only by the host's consumer index, so the free space counts
+every reservation that the host has not yet consumed, whether its frame is
+running, retired or visible.
+
+7.3 Records
+-----------
+
+Each slice writes its records (Bitstream Format, section 7) in order at
+consecutive 8-byte positions from the start of its region, each record a
+little-endian 64-bit word. The committed byte count of slice s in the
+completion entry gives how many bytes of its region belong to the output.
+Bytes of the region after the committed count are undefined, and a slice
+never writes outside its region.
+
+7.4 Visibility
+--------------
+
+Frames of one channel become visible in admission order. When the oldest
+frame of the channel not yet visible has retired (its completion entry is in
+memory), OUT_PRODUCER advances past its whole reservation and
+IRQ_STATUS.COMPLETE of the channel is set. A frame that retires before an
+older frame of its channel waits for it. OUT_PRODUCER therefore always points
+at the entry of the oldest frame not yet visible, and it never passes an
+entry that has not been written.
+
+The host reads the completion entry at OUT_CONSUMER, then the records of each
+slice, and then advances OUT_CONSUMER by the reservation size given in the
+entry.
+
+8. Completion Entry
+===================
+
+8.1 Layout
+----------
+
+The completion entry is sixteen little-endian 32-bit words at the start of
+the frame's reservation. Its words are given below.
+
+.. table:: Completion entry words
+
+   ======  ======================================================================
+   Word    Content
+   ======  ======================================================================
+   0       tag from the descriptor
+   1       status word (section 8.2)
+   2       15:0 index of the frame's descriptor in the descriptor ring, 31:16
+           zero
+   3       reservation size in bytes, entry included
+   4-11    committed byte count of slice 0 to 7
+   12-15   committed CTU count of slice 2k in bits 15:0 and of slice 2k + 1 in
+           bits 31:16 of word 12 + k
+   ======  ======================================================================
+
+Counts of slices at or above S are zero. For the statuses DESC, HEADER, WRITE
+and WATCHDOG every count is zero. For any other status the counts are those of
+the Bitstream Format, section 8.2.
+
+8.2 Status Word
+---------------
+
+The status word holds the fields below.
+
+.. table:: Status word fields
+
+   =====  ==========  ===========================================================
+   Bits   Field       Content
+   =====  ==========  ===========================================================
+   3:0    status      status code (section 9)
+   6:4    location    0 to 4 the partition, 5 slice, 6 frame, 7 none
+   14:8   row         CTU row of the error
+   22:16  column      CTU column of the error
+   25:24  slices      log2 S from the descriptor
+   29:27  slice       slice of the error
+   =====  ==========  ===========================================================
+
+Other bits are zero. The location fields are filled as follows.
+
+.. table:: Location by status
+
+   ==================  ========  ========  ===================================
+   Status              Location  Row, col  Slice
+   ==================  ========  ========  ===================================
+   OK                  7         0, 0      0
+   DESC                6         0, 0      0
+   HEADER              6         0, 0      0
+   WINDOW to BINCAP    p         r, c      r mod S
+   BUDGET              5         r, c      r mod S
+   WRITE (record)      5         0, 0      the failing slice
+   WATCHDOG            5         0, 0      the failing slice
+   WRITE (completion)  6         0, 0      0
+   ==================  ========  ========  ===================================
+
+Here (r, c) is the CTU and p the partition of the frame's first error in the
+order of the Bitstream Format, section 8.2. WRITE of a completion entry is
+reported only in LAST_STATUS, because that entry is never made visible.
+
+9. Status Codes
+===============
+
+Every status code is listed below. Codes 2 to 9 are the stream errors of the
+Bitstream Format, section 8.1.
+
+.. table:: Status codes
+
+   ==========  ====  ==========================================================
+   Status      Code  Cause
+   ==========  ====  ==========================================================
+   OK          0     the frame decoded without error
+   DESC        1     a descriptor check of section 6.3 failed
+   HEADER      2     frame header or length table (Bitstream Format 2.3)
+   WINDOW      3     a consumed bit or the context image was outside the window
+   READ        4     a consumed bit or the context image returned SLVERR or
+                     DECERR
+   SYNTAX      5     Bitstream Format, section 8.1
+   OVERRUN     6     Bitstream Format, section 3.7
+   TERMINATE   7     Bitstream Format, section 3.5
+   BINCAP      8     a partition exceeded BIN_CAP bins in one CTU
+   BUDGET      9     a slice's records exceeded its region
+   WRITE       10    a record write of the frame failed
+   WATCHDOG    11    an engine of the gang fired its dependency watchdog
+   ==========  ====  ==========================================================
+
+WRITE and WATCHDOG come from a failing memory or an internal fault at times
+that the stream does not fix. They replace any other status of the frame, and
+the frame reports zero counts in every slice with the failing slice as the
+location, so that the result does not depend on timing and no count covers a
+line whose write failed. When several slices fail, the lowest one is
+reported, and WRITE is reported ahead of WATCHDOG. HEADER replaces every
+stream error.
+
+10. Operation
+=============
+
+10.1 Admission
+--------------
+
+A channel is eligible when all of the following hold: CONTROL.RUN and the
+channel's ENABLE are 1, its head slot holds a checked descriptor, its output
+ring has room for the reservation (section 7.2), the channel has fewer than
+NUM_ENGINES frames in flight, the block has a free frame slot (2 x
+NUM_ENGINES in all), and, for a frame that is not DESC, an aligned block of S
+free engines exists. One eligible channel is admitted at a time. Admission
+takes the reservation, advances DESC_CONSUMER, assigns the gang and starts
+its engines together.
+
+10.2 Selection and Fairness
+---------------------------
+
+Service is counted in engine-cycles: a running gang of S engines charges S to
+its channel every cycle. The block's rule is deficit round robin by weight.
+Each channel has a signed deficit. A channel may start a frame while its
+deficit is positive, and the running charge drives it down. When no eligible
+channel has a positive deficit, every eligible channel gains WEIGHT times a
+fixed quantum, and the quantum is no larger than one frame's engine-cycles. A
+channel that is not eligible keeps at most one quantum of credit.
+
+The fairness target is that, for each backlogged channel and over every
+window of 100 consecutive frames of that channel, its share of the
+engine-cycles spent in the window is within 5% (relative) of its weight
+divided by the total weight of the backlogged channels.
+
+The frame selected next is the head. When no aligned block of its size is
+free, the block reserves the aligned block of that size with the fewest busy
+engines (the lowest on a tie). No frame is placed on a reserved engine, and
+other frames can still be placed outside the block. The head starts as soon
+as its block is free, so it waits no longer than the longest frame running
+on the block when the reservation was made. At most one reservation exists at
+a time.
+
+Note that the current RTL has neither the deficit accounting nor the
+head-of-line reservation. It selects among eligible channels in plain round
+robin, and WEIGHT is stored but not used.
+
+10.3 Gangs
+----------
+
+A gang of S engines occupies engines kS to kS + S - 1 for some k, and the
+lowest free block of the frame's size is taken. Slice s of the frame runs on
+engine kS + s. Engine e passes neighbor properties to engine e + 1 of its
+gang, and the gang's last engine passes them back to the first engine's line
+buffer. No engine belongs to two gangs. An engine is freed only after its
+slice has ended, all its reads have been delivered, and all its record writes
+have their responses, so late data never reaches the next frame.
+
+10.4 Frame End and Retire Bound
+-------------------------------
+
+The frame's result is the one of the Bitstream Format, section 8.2. The block
+keeps the earliest error reported by the gang's engines, in raster order and
+then rank, and broadcasts it to every engine of the gang. The error becomes
+final in the cycle in which every engine of the gang has stopped. From that
+cycle until the completion entry's write response is received and the gang is
+freed takes at most 2,000 cycles, with a memory whose read and write latency
+is at most 400 cycles. The time from the first error flag to the cycle the
+error becomes final is not bounded, because older CTUs of the frame are still
+decoded in it. The testbench reports both intervals for every bad frame.
+
+10.5 Context Load
+-----------------
+
+The context image of a frame is read once for its gang. Loads of different
+gangs are served one at a time. A load ends, with every bank of every engine
+of the gang written, within 300 cycles of its first read request at a 200-cycle
+read latency. The wait from the gang's start to that first request is not
+bounded by this figure and is reported separately.
+
+10.6 Disable
+------------
+
+A write of 0 to CONTROL.ENABLE stops admission on the channel at once. A
+descriptor in the head slot is discarded, and a descriptor read in flight is
+discarded when its data returns. The consumer index is not changed, so the
+same descriptor is fetched again when the channel is enabled. A head-of-line
+reservation held for the channel is cancelled. Frames already admitted run to
+completion and become visible as usual. The channel reports IDLE once no frame
+is in flight, no fetch is in flight and the head slot is empty.
+
+10.7 Completion Write Failure
+-----------------------------
+
+A completion entry whose write fails is written again, up to three attempts
+in all. When the third attempt fails, the frame retires with status WRITE and
+is never made visible, so OUT_PRODUCER stays at its entry. The gang is freed,
+the channel's ENABLE is cleared, STATUS.STOPPED and STATUS.WRITE_FAILED are
+set, LAST_TAG and LAST_STATUS report the frame with status WRITE, and
+IRQ_STATUS.ERROR of the channel is set. Older frames of the channel still
+become visible. Frames of the channel in flight run to completion, and those
+younger than the failed one are discarded without becoming visible. When none
+is left, the allocation point returns to OUT_PRODUCER, STOPPED is cleared and
+the channel reports IDLE. DESC_CONSUMER counts the discarded frames, so
+software rewrites it to submit them again.
+
+11. Concurrent Requests
+=======================
+
+The outcome of every case in which two requests meet on one register, index or
+resource is given below.
+
+.. table:: Concurrent requests
+
+   ==========================================  ==================================
+   Case                                        Outcome
+   ==========================================  ==================================
+   DESC_PRODUCER written while a descriptor    the fetch in flight is not
+   fetch is in flight                          affected, and the new index is
+                                               used for the next fetch
+   OUT_CONSUMER written during an admission    the admission uses the value from
+                                               before the write, and the freed
+                                               space counts from the next one
+   DESC_CONSUMER written during an admission   cannot happen, because the
+                                               channel is enabled, so the write
+                                               is ignored and flagged LOCKED
+   CFG write to an enabled or busy channel     ignored, OKAY, STATUS.LOCKED set
+   enable written in the cycle a completion    the stop wins and ENABLE is 0
+   write fails for good
+   two frames of one channel retire out of     both become visible in admission
+   order on different gangs                    order
+   two gangs start their context loads in the  the loads are served one at a
+   same cycle                                  time, the lower first engine
+                                               first
+   two completion entries ready in the same    written in turn, the lower frame
+   cycle                                       slot first, each frame's
+                                               visibility still in order
+   channel disabled with a fetched descriptor  head slot discarded, consumer
+                                               index unchanged
+   channel disabled with a descriptor read in  the data is discarded on return,
+   flight                                      and BUSY stays set until then
+   channel disabled with a head-of-line        the reservation is cancelled
+   reservation
+   channel disabled while its head is being    the admission is taken if it
+   admitted                                    reached its commit cycle before
+                                               the disable, otherwise not
+   W1C write in the cycle a bit is set         the bit stays set
+   counter update in the cycle its LO is read  the LO value and the latched HI
+                                               value are from the same cycle
+   register read and write in the same cycle   order free: the read returns the
+   to one register                             old or the new value
+   ==========================================  ==================================
+
+12. Internal Interfaces
+=======================
+
+This section is informative for the users of the block and normative for its
+units.
+
+12.1 Scheduler and Registers
+----------------------------
+
+jk_regs gives jk_sched every channel's configuration, the doorbell indices,
+CONTROL.RUN, each channel's ENABLE and WATCHDOG_LIMIT. jk_sched gives jk_regs
+the block-owned indices, each channel's BUSY and STOPPED, the owner table for
+ENGINE_BUSY, and the following one-cycle events: a frame retired (channel,
+failed), a frame became visible (channel, tag, status word), a completion
+write failed for good (channel, tag, status word), and per channel the bins
+and engine count of each cycle. A CFG write of DESC_CONSUMER or OUT_PRODUCER
+is passed to jk_sched as a one-cycle write with its value.
+
+12.2 Scheduler and Record Writer
+--------------------------------
+
+At the start of a frame jk_sched gives jk_rec, for each engine of the gang,
+the channel, the ring index of the slice's region and its size. jk_rec writes
+each record of engine e at the next 8 bytes of that region and reports, per
+engine, that the lane has ended and every write has its response, and whether
+any failed. jk_sched hands each completion entry to jk_rec as 64 bytes with
+its channel and ring index, and jk_rec answers once the entry's write
+response has arrived, with its outcome. jk_rec may accept a new entry before
+an older one has been answered, and it answers in order.
