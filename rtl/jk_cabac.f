@@ -30,3 +30,10 @@ rtl/jk_memif_read.v
 rtl/jk_memif_write.v
 rtl/jk_memif.v
 rtl/jk_rec.v
+rtl/jk_regs.v
+rtl/jk_sched_fetch.v
+rtl/jk_sched_admit.v
+rtl/jk_sched_frame.v
+rtl/jk_sched_retire.v
+rtl/jk_sched.v
+rtl/jk_gang.v

@@ -1,0 +1,86 @@
+// =============================================================================
+// jk_gang_checker.sv
+// Assertions on neighbor routes and their handshakes
+// =============================================================================
+
+module jk_gang_checker #(
+    parameter NUM_ENGINES = 8
+) (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire [   NUM_ENGINES-1:0] engine_owned,
+    input wire [ NUM_ENGINES*3-1:0] engine_gang_base,
+    input wire [ NUM_ENGINES*2-1:0] engine_gang_size_log2,
+    input wire [   NUM_ENGINES-1:0] s_neighbor_valid,
+    input wire [   NUM_ENGINES-1:0] s_neighbor_ready,
+    input wire [NUM_ENGINES*64-1:0] s_neighbor_data,
+    input wire [   NUM_ENGINES-1:0] m_neighbor_valid,
+    input wire [   NUM_ENGINES-1:0] m_neighbor_ready,
+    input wire [NUM_ENGINES*64-1:0] m_neighbor_data,
+    input wire [ NUM_ENGINES*7-1:0] m_neighbor_column,
+    input wire [   NUM_ENGINES-1:0] m_neighbor_to_line_buffer
+);
+
+  // The routes follow the owner table one cycle later
+  `define JK_GANG_SETTLED(e) \
+  (engine_owned[e] && $past(engine_owned[e]) && \
+   $past(engine_gang_base[e*3+:3]) == engine_gang_base[e*3+:3] && \
+   $past(engine_gang_size_log2[e*2+:2]) == engine_gang_size_log2[e*2+:2])
+
+  genvar e;
+  generate
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_engine
+      wire [2:0] base = engine_gang_base[e*3+:3];
+      wire [3:0] size = 4'd1 << engine_gang_size_log2[e*2+:2];
+      // Neighbors in the ring of the gang
+      wire [2:0] previous = (e == base) ? base + size[2:0] - 3'd1 : e - 1;
+      wire [2:0] next = (e + 1 == base + size) ? base : e + 1;
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+      `JK_GANG_SETTLED(e)
+      |-> m_neighbor_valid[e] == s_neighbor_valid[previous] &&
+          m_neighbor_data[e*64+:64] == s_neighbor_data[previous*64+:64])
+      else $error("engine %0d does not receive from engine %0d", e, previous);
+      assert property (@(posedge clk) disable iff (!rst_n)
+      `JK_GANG_SETTLED(e)
+      |-> s_neighbor_ready[e] == m_neighbor_ready[next])
+      else $error("engine %0d does not see the ready of engine %0d", e, next);
+      assert property (@(posedge clk) disable iff (!rst_n)
+      `JK_GANG_SETTLED(e)
+      |-> m_neighbor_to_line_buffer[e] == (e == base))
+      else $error("line buffer flag of engine %0d is wrong", e);
+
+      // Properties arriving at an engine are held and stable until taken
+      assert property (@(posedge clk) disable iff (!rst_n)
+      `JK_GANG_SETTLED(e)
+      && m_neighbor_valid[e] &&
+          !m_neighbor_ready[e] |=> !engine_owned[e] || (m_neighbor_valid[e] && $stable(
+          m_neighbor_data[e*64+:64]
+      ) && $stable(
+          m_neighbor_column[e*7+:7]
+      )))
+      else $error("neighbor properties into engine %0d dropped or changed before ready", e);
+    end
+  endgenerate
+
+  `undef JK_GANG_SETTLED
+
+endmodule
+
+bind jk_gang jk_gang_checker #(
+    .NUM_ENGINES(NUM_ENGINES)
+) assertions (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .engine_owned             (engine_owned),
+    .engine_gang_base         (engine_gang_base),
+    .engine_gang_size_log2    (engine_gang_size_log2),
+    .s_neighbor_valid         (s_neighbor_valid),
+    .s_neighbor_ready         (s_neighbor_ready),
+    .s_neighbor_data          (s_neighbor_data),
+    .m_neighbor_valid         (m_neighbor_valid),
+    .m_neighbor_ready         (m_neighbor_ready),
+    .m_neighbor_data          (m_neighbor_data),
+    .m_neighbor_column        (m_neighbor_column),
+    .m_neighbor_to_line_buffer(m_neighbor_to_line_buffer)
+);

@@ -1,0 +1,58 @@
+// =============================================================================
+// jk_sched_frame_checker.sv
+// Assertions on gang control, release and broadcast
+// =============================================================================
+
+module jk_sched_frame_checker #(
+    parameter NUM_ENGINES = 8,
+    parameter SLOTS       = 16
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [NUM_ENGINES-1:0] engine_owned,
+    input wire [NUM_ENGINES-1:0] engine_release,
+    input wire [NUM_ENGINES-1:0] frame_abort,
+    input wire [NUM_ENGINES-1:0] frame_stop_valid,
+    input wire [NUM_ENGINES-1:0] gang_ready,
+    input wire [NUM_ENGINES-1:0] slice_done
+);
+
+  genvar e;
+  generate
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_engine
+      // Only engines of a live gang are released, aborted or stopped
+      assert property (@(posedge clk) disable iff (!rst_n) engine_release[e] |-> engine_owned[e])
+      else $error("engine %0d released while free", e);
+      assert property (@(posedge clk) disable iff (!rst_n) frame_abort[e] |-> $past(
+          engine_owned[e]
+      ))
+      else $error("engine %0d aborted while free", e);
+      assert property (@(posedge clk) disable iff (!rst_n) frame_stop_valid[e] |-> $past(
+          engine_owned[e]
+      ))
+      else $error("stop broadcast to free engine %0d", e);
+
+      // A gang is ready only once its first engine has stopped
+      assert property (@(posedge clk) disable iff (!rst_n) gang_ready[e] |-> $past(slice_done[e]))
+      else $error("gang at engine %0d ready before its engines stopped", e);
+      // and is released only after it was ready
+      assert property (@(posedge clk) disable iff (!rst_n) gang_ready[e] |=> !engine_release[e])
+      else $error("gang at engine %0d released in the cycle after it was ready", e);
+    end
+  endgenerate
+
+endmodule
+
+bind jk_sched_frame jk_sched_frame_checker #(
+    .NUM_ENGINES(NUM_ENGINES),
+    .SLOTS      (SLOTS)
+) assertions (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .engine_owned    (engine_owned),
+    .engine_release  (engine_release),
+    .frame_abort     (frame_abort),
+    .frame_stop_valid(frame_stop_valid),
+    .gang_ready      (gang_ready),
+    .slice_done      (slice_done)
+);

@@ -1,0 +1,15 @@
++define+TB_ENGINES=1
++incdir+rtl/include
+rtl/jk_ram_1r1w.v
+rtl/jk_fifo.v
+rtl/jk_sched.v
+rtl/jk_sched_fetch.v
+rtl/jk_sched_admit.v
+rtl/jk_sched_frame.v
+rtl/jk_sched_retire.v
+dv/checkers/jk_fifo_checker.sv
+dv/checkers/jk_sched_checker.sv
+dv/checkers/jk_sched_fetch_checker.sv
+dv/checkers/jk_sched_frame_checker.sv
+dv/checkers/jk_sched_retire_checker.sv
+dv/unit/jk_sched/tb_jk_sched.sv

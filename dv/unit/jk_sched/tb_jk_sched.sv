@@ -1,0 +1,1225 @@
+// =============================================================================
+// tb_jk_sched.sv
+// Scheduler test with behavioral engines, memory and record writer
+// =============================================================================
+
+`include "jk_defs.vh"
+
+`ifndef TB_ENGINES
+`define TB_ENGINES 8
+`endif
+
+module tb_jk_sched;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam NE = `TB_ENGINES;
+  localparam NC = 4;
+  localparam GANG_LOG2 = (NE >= 8) ? 3 : (NE >= 4) ? 2 : (NE >= 2) ? 1 : 0;
+  localparam longint CYCLE_LIMIT = 400000;
+
+  // Status codes and locations
+  localparam int OK = 0, DESC = 1, HEADER = 2, WINDOW = 3, READ = 4, SYNTAX = 5, OVERRUN = 6;
+  localparam int TERMINATE = 7, BINCAP = 8, BUDGET = 9, WRITE = 10, WATCHDOG = 11;
+  localparam int LOCATION_SLICE = 5, LOCATION_FRAME = 6, LOCATION_NONE = 7;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, cycle count
+  // ---------------------------------------------------------------------------
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: test did not finish in %0d cycles", CYCLE_LIMIT);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frames
+  // ---------------------------------------------------------------------------
+  class Frame;
+    int channel;
+    int slices_log2;
+    int rows;
+    longint budget;
+    longint address;
+    longint length;
+    int tag;
+    bit poison;
+    int index;
+    longint start;
+    longint size;
+    bit desc;
+    // per slice behaviour
+    int duration[8];
+    bit error_valid[8];
+    int error_time[8];
+    int error_row[8];
+    int error_column[8];
+    int error_rank[8];
+    int error_status[8];
+    bit header_error[8];
+    bit watchdog[8];
+    bit lane_failed[8];
+    int bytes[8];
+    int ctus[8];
+    int completion_failures;
+    // observed
+    int attempts;
+    bit started;
+    bit visible;
+    bit retired;
+    bit expect_visible;
+    bit expect_stop;
+    int engines_done;
+  endclass
+
+  Frame                           frames                [ $];
+  Frame                           frame_by_tag          [int];
+  Frame                           frame_by_address      [longint];
+  Frame                           order                 [NC]      [$];
+  int                             next_tag = 1;
+
+  // ---------------------------------------------------------------------------
+  // Configuration, played by the testbench as the registers
+  // ---------------------------------------------------------------------------
+  reg                             run;
+  reg   [                 NC-1:0] channel_enable;
+  reg   [                   31:0] watchdog_limit;
+  reg   [    NC*`JK_WEIGHT_W-1:0] weight;
+  reg   [   NC*`JK_BIN_CAP_W-1:0] bin_cap;
+  reg   [              NC*40-1:0] desc_base;
+  reg   [               NC*4-1:0] desc_size_log2;
+  reg   [              NC*16-1:0] desc_producer;
+  reg   [              NC*32-1:0] out_consumer;
+  reg   [                 NC-1:0] desc_consumer_write;
+  reg   [                 NC-1:0] out_producer_write;
+  reg   [                   31:0] config_write_value;
+  reg   [`JK_MAX_CHANNELS*28-1:0] window_base;
+  reg   [`JK_MAX_CHANNELS*28-1:0] window_limit;
+  reg   [ `JK_MAX_CHANNELS*5-1:0] ring_size_log2;
+
+  wire  [              NC*16-1:0] desc_consumer;
+  wire  [              NC*32-1:0] out_producer;
+  wire  [                 NC-1:0] channel_busy;
+  wire  [                 NC-1:0] channel_stopped;
+  wire  [                 NE-1:0] engine_busy;
+  wire                            retire_valid;
+  wire  [                    3:0] retire_channel;
+  wire                            retire_failed;
+  wire                            visible_valid;
+  wire  [                    3:0] visible_channel;
+  wire  [                   31:0] visible_tag;
+  wire  [                   31:0] visible_status;
+  wire                            stop_valid;
+  wire  [                    3:0] stop_channel;
+  wire  [                   31:0] stop_tag;
+  wire  [                   31:0] stop_status;
+  wire  [               NC*9-1:0] count_bins;
+  wire  [               NC*4-1:0] count_engines;
+
+  // Memory side
+  wire                            m_read_valid;
+  reg                             m_read_ready;
+  wire  [                   39:0] m_read_address;
+  wire                            m_read_beats;
+  wire  [                    3:0] m_read_channel;
+  reg                             return_valid;
+  reg   [                    2:0] return_kind;
+  reg   [                  255:0] return_data;
+  reg                             return_poison;
+  reg   [                 NE-1:0] engine_reads_idle;
+
+  // Engines
+  wire  [                 NE-1:0] start_valid;
+  wire  [               NE*4-1:0] start_channel;
+  wire  [              NE*40-1:0] start_frame_address;
+  wire  [              NE*32-1:0] start_frame_length;
+  wire  [               NE*2-1:0] start_slices_log2;
+  wire  [               NE*3-1:0] start_slice_index;
+  wire  [               NE*7-1:0] start_rows;
+  wire  [              NE*20-1:0] start_bin_cap;
+  wire  [              NE*32-1:0] start_region_bytes;
+  wire  [                 NE-1:0] start_first;
+  wire  [              NE*NE-1:0] start_gang_mask;
+  wire  [               NE*3-1:0] start_gang_base;
+  wire  [              NE*32-1:0] start_watchdog_limit;
+  wire  [                 NE-1:0] frame_abort;
+  wire  [                 NE-1:0] frame_stop_valid;
+  wire  [               NE*7-1:0] frame_stop_row;
+  wire  [               NE*7-1:0] frame_stop_column;
+  wire  [               NE*3-1:0] frame_stop_rank;
+  reg   [                 NE-1:0] header_error;
+  reg   [                 NE-1:0] error_valid;
+  reg   [               NE*4-1:0] error_status;
+  reg   [               NE*7-1:0] error_row;
+  reg   [               NE*7-1:0] error_column;
+  reg   [               NE*3-1:0] error_rank;
+  reg   [                 NE-1:0] slice_done;
+  reg   [              NE*32-1:0] committed_bytes;
+  reg   [              NE*16-1:0] committed_ctus;
+  reg   [               NE*6-1:0] bins_decoded;
+  wire  [                 NE-1:0] engine_owned;
+  wire  [               NE*3-1:0] engine_gang_base;
+  wire  [               NE*2-1:0] engine_gang_size_log2;
+
+  // Record writer
+  wire  [                 NE-1:0] region_valid;
+  wire  [               NE*4-1:0] region_channel;
+  wire  [              NE*32-1:0] region_offset;
+  wire  [              NE*32-1:0] region_bytes;
+  reg   [                 NE-1:0] lane_done;
+  reg   [                 NE-1:0] lane_failed;
+  wire                            completion_valid;
+  reg                             completion_ready;
+  wire  [                    3:0] completion_channel;
+  wire  [                   31:0] completion_offset;
+  wire  [                  511:0] completion_data;
+  reg                             completion_done;
+  reg                             completion_failed;
+
+  jk_sched #(
+      .NUM_ENGINES (NE),
+      .NUM_CHANNELS(NC)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .run                  (run),
+      .channel_enable       (channel_enable),
+      .watchdog_limit       (watchdog_limit),
+      .weight               (weight),
+      .bin_cap              (bin_cap),
+      .desc_base            (desc_base),
+      .desc_size_log2       (desc_size_log2),
+      .desc_producer        (desc_producer),
+      .out_consumer         (out_consumer),
+      .desc_consumer_write  (desc_consumer_write),
+      .out_producer_write   (out_producer_write),
+      .config_write_value   (config_write_value),
+      .window_base          (window_base),
+      .window_limit         (window_limit),
+      .ring_size_log2       (ring_size_log2),
+      .desc_consumer        (desc_consumer),
+      .out_producer         (out_producer),
+      .channel_busy         (channel_busy),
+      .channel_stopped      (channel_stopped),
+      .engine_busy          (engine_busy),
+      .retire_valid         (retire_valid),
+      .retire_channel       (retire_channel),
+      .retire_failed        (retire_failed),
+      .visible_valid        (visible_valid),
+      .visible_channel      (visible_channel),
+      .visible_tag          (visible_tag),
+      .visible_status       (visible_status),
+      .stop_valid           (stop_valid),
+      .stop_channel         (stop_channel),
+      .stop_tag             (stop_tag),
+      .stop_status          (stop_status),
+      .count_bins           (count_bins),
+      .count_engines        (count_engines),
+      .m_read_valid         (m_read_valid),
+      .m_read_ready         (m_read_ready),
+      .m_read_address       (m_read_address),
+      .m_read_beats         (m_read_beats),
+      .m_read_channel       (m_read_channel),
+      .return_valid         (return_valid),
+      .return_kind          (return_kind),
+      .return_data          (return_data),
+      .return_poison        (return_poison),
+      .engine_reads_idle    (engine_reads_idle),
+      .start_valid          (start_valid),
+      .start_channel        (start_channel),
+      .start_frame_address  (start_frame_address),
+      .start_frame_length   (start_frame_length),
+      .start_slices_log2    (start_slices_log2),
+      .start_slice_index    (start_slice_index),
+      .start_rows           (start_rows),
+      .start_bin_cap        (start_bin_cap),
+      .start_region_bytes   (start_region_bytes),
+      .start_first          (start_first),
+      .start_gang_mask      (start_gang_mask),
+      .start_gang_base      (start_gang_base),
+      .start_watchdog_limit (start_watchdog_limit),
+      .frame_abort          (frame_abort),
+      .frame_stop_valid     (frame_stop_valid),
+      .frame_stop_row       (frame_stop_row),
+      .frame_stop_column    (frame_stop_column),
+      .frame_stop_rank      (frame_stop_rank),
+      .header_error         (header_error),
+      .error_valid          (error_valid),
+      .error_status         (error_status),
+      .error_row            (error_row),
+      .error_column         (error_column),
+      .error_rank           (error_rank),
+      .slice_done           (slice_done),
+      .committed_bytes      (committed_bytes),
+      .committed_ctus       (committed_ctus),
+      .bins_decoded         (bins_decoded),
+      .engine_owned         (engine_owned),
+      .engine_gang_base     (engine_gang_base),
+      .engine_gang_size_log2(engine_gang_size_log2),
+      .region_valid         (region_valid),
+      .region_channel       (region_channel),
+      .region_offset        (region_offset),
+      .region_bytes         (region_bytes),
+      .lane_done            (lane_done),
+      .lane_failed          (lane_failed),
+      .completion_valid     (completion_valid),
+      .completion_ready     (completion_ready),
+      .completion_channel   (completion_channel),
+      .completion_offset    (completion_offset),
+      .completion_data      (completion_data),
+      .completion_done      (completion_done),
+      .completion_failed    (completion_failed)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference rules, written from the interface specification
+  // ---------------------------------------------------------------------------
+  function automatic longint region_of(int rows, int slices_log2, longint budget, int slice);
+    int count;
+    longint slice_rows;
+    count = 1 << slices_log2;
+    slice_rows = (rows > slice) ? (rows - slice + count - 1) / count : 0;
+    return ((slice_rows * budget + 63) / 64) * 64;
+  endfunction
+
+  function automatic longint reservation_of(Frame f);
+    longint total;
+    total = 64;
+    for (int s = 0; s < (1 << f.slices_log2); s++)
+    total += region_of(f.rows, f.slices_log2, f.budget, s);
+    return total;
+  endfunction
+
+  function automatic longint window_low(int channel);
+    return longint'(window_base[channel*28+:28]) << 12;
+  endfunction
+
+  function automatic longint window_high(int channel);
+    return ((longint'(window_limit[channel*28+:28]) + 1) << 12) - 1;
+  endfunction
+
+  function automatic bit descriptor_bad(Frame f);
+    int count;
+    count = 1 << f.slices_log2;
+    if (f.poison) return 1;
+    if (f.address % 64 != 0) return 1;
+    if (f.slices_log2 > GANG_LOG2) return 1;
+    if (f.rows < 1 || f.rows > 68) return 1;
+    if (f.budget == 0) return 1;
+    if (f.length < 64 + 40 * count) return 1;
+    if (f.address < window_low(f.channel) || f.address + f.length - 1 > window_high(f.channel))
+      return 1;
+    if (reservation_of(f) > (longint'(1) << ring_size_log2[f.channel*5+:5])) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit [31:0] status_word(int status, int location, int row, int column,
+                                            int slices_log2, int slice);
+    bit [31:0] word;
+    word = 0;
+    word[3:0] = status;
+    word[6:4] = location;
+    word[14:8] = row;
+    word[22:16] = column;
+    word[25:24] = slices_log2;
+    word[29:27] = slice;
+    return word;
+  endfunction
+
+  function automatic bit zero_counts(Frame f);
+    bit [31:0] word;
+    word = expected_status(f);
+    return word[3:0] == DESC || word[3:0] == HEADER || word[3:0] == WRITE || word[3:0] == WATCHDOG;
+  endfunction
+
+  function automatic bit [31:0] expected_status(Frame f);
+    int count;
+    int best;
+    count = 1 << f.slices_log2;
+    if (f.desc) return status_word(DESC, LOCATION_FRAME, 0, 0, f.slices_log2, 0);
+    for (int s = 0; s < count; s++)
+    if (f.lane_failed[s]) return status_word(WRITE, LOCATION_SLICE, 0, 0, f.slices_log2, s);
+    for (int s = 0; s < count; s++)
+    if (f.watchdog[s]) return status_word(WATCHDOG, LOCATION_SLICE, 0, 0, f.slices_log2, s);
+    for (int s = 0; s < count; s++)
+    if (f.header_error[s]) return status_word(HEADER, LOCATION_FRAME, 0, 0, f.slices_log2, 0);
+    best = -1;
+    for (int s = 0; s < count; s++) begin
+      if (f.error_valid[s]) begin
+        if (best < 0 || error_key(f, s) < error_key(f, best)) best = s;
+      end
+    end
+    if (best >= 0) begin
+      return status_word(
+          f.error_status[best],
+          f.error_rank[best],
+          f.error_row[best],
+          f.error_column[best],
+          f.slices_log2,
+          f.error_row[best] % count
+      );
+    end
+    return status_word(OK, LOCATION_NONE, 0, 0, f.slices_log2, 0);
+  endfunction
+
+  function automatic int error_key(Frame f, int s);
+    return (f.error_row[s] << 10) | (f.error_column[s] << 3) | f.error_rank[s];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame construction and posting
+  // ---------------------------------------------------------------------------
+  bit [255:0] descriptor_memory[longint];
+  bit poison_memory[longint];
+  int reads_of[longint];
+  longint read_queue_address[$];
+  longint read_queue_due[$];
+  int read_latency_extra = 0;
+  longint allocation[NC];
+  int posted[NC];
+  longint bitstream_next[NC];
+
+  function automatic Frame new_frame(int channel, int slices_log2, int rows, longint budget);
+    Frame f;
+    int   count;
+    f = new();
+    f.channel = channel;
+    f.slices_log2 = slices_log2;
+    f.rows = rows;
+    f.budget = budget;
+    f.address = bitstream_next[channel];
+    bitstream_next[channel] += 64'h10000;
+    f.length = 4096;
+    f.tag = next_tag;
+    next_tag++;
+    count = 1 << slices_log2;
+    for (int s = 0; s < 8; s++) begin
+      f.duration[s] = 60 + $urandom_range(0, 900);
+      f.error_valid[s] = 0;
+      f.header_error[s] = 0;
+      f.watchdog[s] = 0;
+      f.lane_failed[s] = 0;
+      f.bytes[s] = (s < count) ? 8 * $urandom_range(0, 200) : 0;
+      f.ctus[s] = (s < count) ? $urandom_range(0, 600) : 0;
+    end
+    f.completion_failures = 0;
+    f.expect_visible = 1;
+    return f;
+  endfunction
+
+  task automatic post(Frame f);
+    longint entry_address;
+    bit [255:0] entry;
+    int channel;
+    int entries;
+    channel = f.channel;
+    entries = 1 << desc_size_log2[channel*4+:4];
+    f.index = posted[channel] & 16'hFFFF;
+    entry_address = desc_base[channel*40+:40] + 32 * (posted[channel] % entries);
+    entry = 0;
+    entry[39:0] = f.address;
+    entry[95:64] = f.length;
+    entry[97:96] = f.slices_log2;
+    entry[110:104] = f.rows;
+    entry[159:128] = f.budget;
+    entry[191:160] = f.tag;
+    descriptor_memory[entry_address] = entry;
+    poison_memory[entry_address] = f.poison;
+    f.desc = descriptor_bad(f);
+    f.size = f.desc ? 64 : reservation_of(f);
+    f.start = allocation[channel];
+    allocation[channel] = (allocation[channel] + f.size) & 64'hFFFF_FFFF;
+    frames.push_back(f);
+    frame_by_tag[f.tag] = f;
+    frame_by_address[f.address] = f;
+    order[channel].push_back(f);
+    posted[channel]++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Descriptor memory
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    m_read_ready  <= ($urandom_range(0, 99) < 70);
+    return_valid  <= 1'b0;
+    return_poison <= 1'b0;
+    return_kind   <= `JK_READ_HEADER;
+    return_data   <= {8{$urandom}};
+    if (rst_n && m_read_valid && m_read_ready) begin
+      if (m_read_beats !== 1'b0) begin
+        $error("descriptor read of two beats");
+        errors++;
+      end
+      read_queue_address.push_back(m_read_address);
+      read_queue_due.push_back(cycle + $urandom_range(5, 40) + read_latency_extra);
+      reads_of[m_read_address]++;
+    end
+    if (read_queue_due.size() > 0 && read_queue_due[0] <= cycle) begin
+      return_valid <= 1'b1;
+      return_kind <= `JK_READ_DESCRIPTOR;
+      return_data <= descriptor_memory.exists(
+          read_queue_address[0]
+      ) ? descriptor_memory[read_queue_address[0]] : 256'd0;
+      return_poison <= poison_memory.exists(
+          read_queue_address[0]
+      ) ? poison_memory[read_queue_address[0]] : 1'b0;
+      void'(read_queue_address.pop_front());
+      void'(read_queue_due.pop_front());
+    end else if ($urandom_range(0, 99) < 15) begin
+      // Traffic of other requesters on the shared bus
+      return_valid  <= 1'b1;
+      return_kind   <= ($urandom_range(0, 1) == 0) ? `JK_READ_HEADER : `JK_READ_STREAM_0;
+      return_poison <= $urandom_range(0, 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Behavioral engines
+  // ---------------------------------------------------------------------------
+  Frame engine_frame[NE];
+  int engine_slice[NE];
+  longint engine_start[NE];
+  longint engine_done_at[NE];
+  longint engine_idle_at[NE];
+  longint engine_lane_at[NE];
+  bit engine_active[NE];
+  bit engine_aborted[NE];
+  longint bins_expected[NC];
+  longint bins_counted[NC];
+
+  for (genvar e = 0; e < NE; e++) begin : gen_engine
+    always @(posedge clk) begin
+      Frame f;
+      int   s;
+      int   bin_count;
+      if (!rst_n) begin
+        engine_active[e] <= 0;
+        slice_done[e] <= 1'b0;
+        header_error[e] <= 1'b0;
+        error_valid[e] <= 1'b0;
+        engine_reads_idle[e] <= 1'b1;
+        lane_done[e] <= 1'b0;
+        lane_failed[e] <= 1'b0;
+        bins_decoded[e*6+:6] <= 6'd0;
+        error_status[e*4+:4] <= 0;
+        error_row[e*7+:7] <= 0;
+        error_column[e*7+:7] <= 0;
+        error_rank[e*3+:3] <= 0;
+        committed_bytes[e*32+:32] <= 0;
+        committed_ctus[e*16+:16] <= 0;
+      end else if (start_valid[e]) begin
+        if (!frame_by_address.exists(start_frame_address[e*40+:40])) begin
+          $error("engine %0d started with unknown frame address %h", e,
+                 start_frame_address[e*40+:40]);
+          errors++;
+        end else begin
+          f = frame_by_address[start_frame_address[e*40+:40]];
+          s = start_slice_index[e*3+:3];
+          check_start(e, f, s);
+          f.started = 1;
+          engine_frame[e] = f;
+          engine_slice[e] = s;
+          engine_start[e] = cycle;
+          engine_active[e] <= 1;
+          engine_aborted[e] = 0;
+          engine_done_at[e] = f.watchdog[s] ? -1 : cycle + f.duration[s];
+          engine_idle_at[e] = -1;
+          engine_lane_at[e] = -1;
+          slice_done[e] <= 1'b0;
+          header_error[e] <= 1'b0;
+          error_valid[e] <= 1'b0;
+          engine_reads_idle[e] <= 1'b0;
+          lane_done[e] <= 1'b0;
+          lane_failed[e] <= 1'b0;
+          committed_bytes[e*32+:32] <= $urandom;
+          committed_ctus[e*16+:16] <= $urandom;
+        end
+      end else if (engine_active[e]) begin
+        f = engine_frame[e];
+        s = engine_slice[e];
+        bins_decoded[e*6+:6] <= 6'd0;
+        if (frame_abort[e]) begin
+          if (!f.watchdog[s] && !engine_has_watchdog_gang(e)) begin
+            $error(
+                "engine %0d aborted in frame %0d (slice %0d of %0d, started %0d) without a watchdog",
+                e, f.tag, s, 1 << f.slices_log2, engine_start[e]);
+            errors++;
+          end
+          engine_aborted[e] = 1;
+          if (engine_done_at[e] < 0 || engine_done_at[e] > cycle + 10)
+            engine_done_at[e] = cycle + 10;
+        end
+        if (engine_done_at[e] < 0 || cycle < engine_done_at[e]) begin
+          bin_count = $urandom_range(0, 12);
+          bins_decoded[e*6+:6] <= bin_count;
+          bins_expected[f.channel] += bin_count;
+          if (f.header_error[s] && cycle == engine_start[e] + 20) header_error[e] <= 1'b1;
+          if (f.error_valid[s] && cycle == engine_start[e] + f.error_time[s]) begin
+            error_valid[e] <= 1'b1;
+            error_status[e*4+:4] <= f.error_status[s];
+            error_row[e*7+:7] <= f.error_row[s];
+            error_column[e*7+:7] <= f.error_column[s];
+            error_rank[e*3+:3] <= f.error_rank[s];
+          end
+          if (f.watchdog[s] && cycle == engine_start[e] + 40) begin
+            error_valid[e] <= 1'b1;
+            error_status[e*4+:4] <= WATCHDOG;
+            error_rank[e*3+:3] <= 5;
+          end
+        end else if (cycle == engine_done_at[e]) begin
+          slice_done[e] <= 1'b1;
+          committed_bytes[e*32+:32] <= f.bytes[s];
+          committed_ctus[e*16+:16] <= f.ctus[s];
+          engine_idle_at[e] = cycle + $urandom_range(1, 30);
+          engine_lane_at[e] = cycle + $urandom_range(1, 60);
+        end else begin
+          if (cycle == engine_idle_at[e]) engine_reads_idle[e] <= 1'b1;
+          if (cycle == engine_lane_at[e]) begin
+            lane_done[e]   <= 1'b1;
+            lane_failed[e] <= f.lane_failed[s];
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit engine_has_watchdog_gang(int e);
+    Frame f;
+    f = engine_frame[e];
+    for (int s = 0; s < (1 << f.slices_log2); s++) if (f.watchdog[s]) return 1;
+    return 0;
+  endfunction
+
+  function automatic void check_start(int e, Frame f, int s);
+    int count;
+    int base;
+    longint offset;
+    count = 1 << f.slices_log2;
+    base  = e - s;
+    if (f.desc) begin
+      $error("frame %0d with a bad descriptor started engines", f.tag);
+      errors++;
+    end
+    if (base % count != 0 || s >= count) begin
+      $error("frame %0d slice %0d on engine %0d: gang not aligned", f.tag, s, e);
+      errors++;
+    end
+    if (start_channel[e*4+:4] != f.channel || start_frame_length[e*32+:32] != f.length ||
+        start_slices_log2[e*2+:2] != f.slices_log2 || start_rows[e*7+:7] != f.rows ||
+        start_bin_cap[e*20+:20] != bin_cap[f.channel*20+:20] ||
+        start_watchdog_limit[e*32+:32] != watchdog_limit || start_gang_base[e*3+:3] != base ||
+        start_first[e] != (s == 0)) begin
+      $error("frame %0d slice %0d: start fields differ", f.tag, s);
+      errors++;
+    end
+    if (start_region_bytes[e*32+:32] != region_of(
+            f.rows, f.slices_log2, f.budget, s
+        ) || region_bytes[e*32+:32] != region_of(
+            f.rows, f.slices_log2, f.budget, s
+        )) begin
+      $error("frame %0d slice %0d: region %0d bytes, expected %0d", f.tag, s,
+             start_region_bytes[e*32+:32], region_of(f.rows, f.slices_log2, f.budget, s));
+      errors++;
+    end
+    offset = f.start + 64;
+    for (int j = 0; j < s; j++) offset += region_of(f.rows, f.slices_log2, f.budget, j);
+    if (region_offset[e*32+:32] != offset[31:0] || region_channel[e*4+:4] != f.channel) begin
+      $error("frame %0d slice %0d: region at %h, expected %h", f.tag, s, region_offset[e*32+:32],
+             offset[31:0]);
+      errors++;
+    end
+    for (int j = 0; j < NE; j++) begin
+      if (start_gang_mask[e*NE+j] != (j >= base && j < base + count)) begin
+        $error("frame %0d: gang mask %b", f.tag, start_gang_mask[e*NE+:NE]);
+        errors++;
+        break;
+      end
+    end
+    // Engines of a new gang were free: the previous frame on them has retired
+    if (engine_frame[e] != null && engine_frame[e] != f && !engine_frame[e].retired) begin
+      $error("engine %0d given to frame %0d before frame %0d retired", e, f.tag,
+             engine_frame[e].tag);
+      errors++;
+    end
+    // Credit: the reservation fits the ring from the consumer index
+    if (((f.start + f.size - out_consumer[f.channel*32+:32]) & 64'hFFFF_FFFF) >
+        (longint'(1) << ring_size_log2[f.channel*5+:5])) begin
+      $error("frame %0d admitted without ring credit", f.tag);
+      errors++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Record writer and completion entries
+  // ---------------------------------------------------------------------------
+  int completion_queue_tag[$];
+  longint completion_queue_due[$];
+  int retire_queue_tag[$];
+
+  always @(posedge clk) begin
+    Frame f;
+    completion_ready  <= ($urandom_range(0, 99) < 70);
+    completion_done   <= 1'b0;
+    completion_failed <= 1'b0;
+    if (rst_n && completion_valid && completion_ready) begin
+      f = check_completion();
+      if (f != null) begin
+        completion_queue_tag.push_back(f.tag);
+        completion_queue_due.push_back(cycle + $urandom_range(3, 40));
+      end
+    end
+    if (completion_queue_due.size() > 0 && completion_queue_due[0] <= cycle) begin
+      f = frame_by_tag[completion_queue_tag[0]];
+      completion_done   <= 1'b1;
+      completion_failed <= (f.completion_failures > 0);
+      if (f.completion_failures == 0 || f.attempts >= 3) retire_queue_tag.push_back(f.tag);
+      if (f.completion_failures > 0) f.completion_failures--;
+      void'(completion_queue_tag.pop_front());
+      void'(completion_queue_due.pop_front());
+    end
+  end
+
+  function automatic Frame check_completion();
+    Frame f;
+    int tag;
+    int count;
+    bit [31:0] word;
+    tag = completion_data[31:0];
+    if (!frame_by_tag.exists(tag)) begin
+      $error("completion entry with unknown tag %0d", tag);
+      errors++;
+      return null;
+    end
+    f = frame_by_tag[tag];
+    f.attempts++;
+    count = 1 << f.slices_log2;
+    if (completion_channel != f.channel || completion_offset != f.start[31:0]) begin
+      $error("frame %0d: entry of channel %0d at %h, expected %0d at %h", tag, completion_channel,
+             completion_offset, f.channel, f.start[31:0]);
+      errors++;
+    end
+    if (completion_data[63:32] != expected_status(f)) begin
+      $error("frame %0d: status word %h, expected %h", tag, completion_data[63:32],
+             expected_status(f));
+      errors++;
+    end
+    if (completion_data[95:64] != f.index || completion_data[127:96] != f.size[31:0]) begin
+      $error("frame %0d: index %0d size %0d, expected %0d %0d", tag, completion_data[95:64],
+             completion_data[127:96], f.index, f.size);
+      errors++;
+    end
+    for (int s = 0; s < 8; s++) begin
+      longint bytes;
+      longint ctus;
+      bytes = (s < count && !zero_counts(f)) ? f.bytes[s] : 0;
+      ctus  = (s < count && !zero_counts(f)) ? f.ctus[s] : 0;
+      if (completion_data[(4+s)*32+:32] != bytes || completion_data[384+s*16+:16] != ctus) begin
+        $error("frame %0d slice %0d: counts %0d %0d, expected %0d %0d", tag, s,
+               completion_data[(4+s)*32+:32], completion_data[384+s*16+:16], bytes, ctus);
+        errors++;
+      end
+    end
+    if (f.attempts > 3) begin
+      $error("frame %0d: completion written %0d times", tag, f.attempts);
+      errors++;
+    end
+    // Every engine of the gang has drained, and the broadcast names the earliest error
+    if (!f.desc) begin
+      for (int e = 0; e < NE; e++) begin
+        if (engine_frame[e] == f) begin
+          if (!slice_done[e] || !engine_reads_idle[e] || !lane_done[e]) begin
+            $error("frame %0d: entry written before engine %0d drained", tag, e);
+            errors++;
+          end
+          check_broadcast(e, f);
+        end
+      end
+    end
+    if (((f.start + f.size - out_consumer[f.channel*32+:32]) & 64'hFFFF_FFFF) >
+        (longint'(1) << ring_size_log2[f.channel*5+:5])) begin
+      $error("frame %0d: entry written outside the ring credit", tag);
+      errors++;
+    end
+    return f;
+  endfunction
+
+  function automatic void check_broadcast(int e, Frame f);
+    int best;
+    bit header;
+    best   = -1;
+    header = 0;
+    for (int s = 0; s < (1 << f.slices_log2); s++) begin
+      if (f.header_error[s]) header = 1;
+      if (f.error_valid[s] && (best < 0 || error_key(f, s) < error_key(f, best))) best = s;
+    end
+    if (header) begin
+      if (!frame_stop_valid[e] || frame_stop_row[e*7+:7] != 0 || frame_stop_column[e*7+:7] != 0 ||
+          frame_stop_rank[e*3+:3] != 0) begin
+        $error("frame %0d engine %0d: no stop at the header", f.tag, e);
+        errors++;
+      end
+    end else if (best >= 0) begin
+      if (!frame_stop_valid[e] || frame_stop_row[e*7+:7] != f.error_row[best] ||
+          frame_stop_column[e*7+:7] != f.error_column[best] ||
+          frame_stop_rank[e*3+:3] != f.error_rank[best]) begin
+        $error("frame %0d engine %0d: stop (%0d %0d %0d %0d), expected (%0d %0d %0d)", f.tag, e,
+               frame_stop_valid[e], frame_stop_row[e*7+:7], frame_stop_column[e*7+:7],
+               frame_stop_rank[e*3+:3], f.error_row[best], f.error_column[best],
+               f.error_rank[best]);
+        errors++;
+      end
+    end else if (frame_stop_valid[e]) begin
+      $error("frame %0d engine %0d: stop broadcast without an error", f.tag, e);
+      errors++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Visibility, retirement, stops and the host's consumer
+  // ---------------------------------------------------------------------------
+  int consumer_delay[NC];
+  bit [31:0] consumer_value[NC];
+
+  // Doorbells, packed once a cycle from the host's own copies
+  always @(posedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      desc_producer[c*16+:16] <= posted[c][15:0];
+      out_consumer[c*32+:32]  <= consumer_value[c];
+    end
+  end
+  longint consumer_due[NC];
+  bit consumer_stalled[NC];
+
+  always @(posedge clk) begin
+    Frame f;
+    if (rst_n && visible_valid) begin
+      if (order[visible_channel].size() == 0) begin
+        $error("channel %0d: frame %0d visible with none expected", visible_channel, visible_tag);
+        errors++;
+      end else begin
+        f = order[visible_channel].pop_front();
+        if (visible_tag != f.tag || !f.expect_visible) begin
+          $error("channel %0d: frame %0d visible, expected %0d", visible_channel, visible_tag,
+                 f.tag);
+          errors++;
+        end
+        if (visible_status != expected_status(f)) begin
+          $error("frame %0d: visible status %h, expected %h", f.tag, visible_status,
+                 expected_status(f));
+          errors++;
+        end
+        if (out_producer[visible_channel*32+:32] != ((f.start + f.size) & 64'hFFFF_FFFF)) begin
+          $error("frame %0d: producer %h, expected %h", f.tag,
+                 out_producer[visible_channel*32+:32], (f.start + f.size) & 64'hFFFF_FFFF);
+          errors++;
+        end
+        if (!f.retired) begin
+          $error("frame %0d visible before it retired", f.tag);
+          errors++;
+        end
+        f.visible = 1;
+        consumer_due[visible_channel] = cycle + consumer_delay[visible_channel];
+      end
+    end
+    if (rst_n && retire_valid) begin
+      f = (retire_queue_tag.size() > 0) ? frame_by_tag[retire_queue_tag.pop_front()] : null;
+      if (f == null || f.channel != retire_channel) begin
+        $error("channel %0d: retirement with no frame", retire_channel);
+        errors++;
+      end else begin
+        f.retired = 1;
+        if (retire_failed != (expected_status(
+                f
+            ) != status_word(
+                OK, LOCATION_NONE, 0, 0, f.slices_log2, 0
+            ) || f.expect_stop)) begin
+          $error("frame %0d: retired failed=%0d", f.tag, retire_failed);
+          errors++;
+        end
+      end
+    end
+    if (rst_n && stop_valid) begin
+      f = frame_by_tag.exists(stop_tag) ? frame_by_tag[stop_tag] : null;
+      if (f == null || !f.expect_stop) begin
+        $error("channel %0d stopped on frame %0d", stop_channel, stop_tag);
+        errors++;
+      end else if (stop_status != status_word(
+              WRITE, LOCATION_FRAME, 0, 0, f.slices_log2, 0
+          ) || stop_channel != f.channel) begin
+        $error("frame %0d: stop status %h", f.tag, stop_status);
+        errors++;
+      end
+    end
+    for (int c = 0; c < NC; c++) begin
+      if (rst_n && !consumer_stalled[c] && consumer_due[c] <= cycle) begin
+        consumer_value[c] = out_producer[c*32+:32];
+      end
+    end
+  end
+
+  // Bins counted for each channel
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NC; c++) bins_counted[c] += count_bins[c*9+:9];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_reads(longint address, int count);
+    while (!reads_of.exists(address) || reads_of[address] < count) @(posedge clk);
+  endtask
+
+  // Waits until every frame is settled and the channels are quiet
+  task automatic wait_quiet(string phase);
+    bit settled;
+    longint limit;
+    limit = cycle + 150000;
+    do begin
+      @(posedge clk);
+      settled = (channel_busy == 0);
+      foreach (frames[i]) begin
+        if (frames[i].expect_visible && !frames[i].visible) settled = 0;
+      end
+      if (cycle > limit) begin
+        foreach (frames[i]) begin
+          if (frames[i].expect_visible && !frames[i].visible) begin
+            $display(
+                "frame %0d channel %0d slices %0d desc %0d started %0d attempts %0d retired %0d",
+                frames[i].tag, frames[i].channel, frames[i].slices_log2, frames[i].desc,
+                frames[i].started, frames[i].attempts, frames[i].retired);
+          end
+        end
+        $display("enable %b producer %h consumer %h", channel_enable, desc_producer, desc_consumer);
+        $display("busy %b owned %b consumers %h producers %h", channel_busy, engine_busy,
+                 out_consumer, out_producer);
+        $fatal(1, "%s: frames did not settle", phase);
+      end
+    end while (!settled);
+    wait_cycles(100);
+    $display("[%0d] %s done", cycle, phase);
+  endtask
+
+  task automatic setup_channel(int c, int ring_log2, int desc_log2);
+    window_base[c*28+:28] <= 28'h10000 * (c + 1);
+    window_limit[c*28+:28] <= 28'h10000 * (c + 1) + 28'hFFFF;
+    desc_base[c*40+:40] <= (40'h1000_0000 * (c + 1));
+    desc_size_log2[c*4+:4] <= desc_log2;
+    ring_size_log2[c*5+:5] <= ring_log2;
+    bin_cap[c*20+:20] <= 20'h100 + c;
+    weight[c*8+:8] <= 8'd1;
+    bitstream_next[c] = 40'h1000_0000 * (c + 1) + 40'h10_0000;
+    @(posedge clk);
+    channel_enable[c] <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Random frame with an optional fault
+  function automatic Frame random_frame(int c);
+    Frame f;
+    int   kind;
+    int   count;
+    int   s;
+    f = new_frame(c, $urandom_range(0, GANG_LOG2), $urandom_range(1, 20),
+                  8 * $urandom_range(8, 300));
+    count = 1 << f.slices_log2;
+    kind = $urandom_range(0, 9);
+    s = $urandom_range(0, count - 1);
+    case (kind)
+      0: f.header_error[s] = 1;
+      1: f.watchdog[s] = 1;
+      2: f.lane_failed[s] = 1;
+      3, 4, 5: begin
+        for (int j = 0; j < count; j++) begin
+          if ($urandom_range(0, 1) == 0 || j == s) begin
+            f.error_valid[j] = 1;
+            f.error_row[j] = j + count * $urandom_range(0, 3);
+            f.error_column[j] = $urandom_range(0, 30);
+            f.error_rank[j] = $urandom_range(0, 5);
+            f.error_status[j] = (f.error_rank[j] == 5) ? BUDGET : $urandom_range(WINDOW, BINCAP);
+            f.error_time[j] = 30 + $urandom_range(0, f.duration[j] - 40);
+          end
+        end
+      end
+      default: ;
+    endcase
+    return f;
+  endfunction
+
+  initial begin
+    Frame f;
+    Frame elder;
+    Frame younger[$];
+    longint saved_consumer;
+
+    run = 1'b0;
+    channel_enable = 0;
+    watchdog_limit = 32'd5000;
+    weight = 0;
+    bin_cap = 0;
+    desc_base = 0;
+    desc_size_log2 = 0;
+    desc_consumer_write = 0;
+    out_producer_write = 0;
+    config_write_value = 0;
+    window_base = 0;
+    window_limit = 0;
+    ring_size_log2 = {16{5'd12}};
+    for (int c = 0; c < NC; c++) begin
+      allocation[c] = 0;
+      posted[c] = 0;
+      consumer_delay[c] = 20;
+      consumer_due[c] = 0;
+      consumer_stalled[c] = 0;
+      consumer_value[c] = 0;
+      bins_expected[c] = 0;
+      bins_counted[c] = 0;
+    end
+    for (int e = 0; e < NE; e++) engine_frame[e] = null;
+
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(5);
+
+    // A stopped channel loses its enable, as in the registers
+    fork
+      forever begin
+        @(posedge clk);
+        if (stop_valid) channel_enable[stop_channel] <= 1'b0;
+      end
+    join_none
+
+    setup_channel(0, 20, 4);
+    setup_channel(1, 14, 4);
+    setup_channel(2, 16, 5);
+    setup_channel(3, 13, 4);
+    consumer_delay[3] = 400;
+    run <= 1'b1;
+
+    // Mixed traffic over every channel and gang size
+    for (int k = 0; k < 12; k++) begin
+      for (int c = 0; c < NC; c++) post(random_frame(c));
+    end
+    wait_quiet("mixed traffic");
+
+    // Every descriptor check, each followed by a good frame
+    f = new_frame(2, 0, 4, 256);
+    f.poison = 1;
+    post(f);
+    post(new_frame(2, 0, 4, 256));
+    f = new_frame(2, 0, 4, 256);
+    f.address += 32;
+    post(f);
+    post(new_frame(2, 1, 4, 256));
+    if (GANG_LOG2 < 3) begin
+      f = new_frame(2, GANG_LOG2 + 1, 4, 256);
+      post(f);
+      post(new_frame(2, GANG_LOG2, 4, 256));
+    end
+    post(new_frame(2, 0, 0, 256));
+    post(new_frame(2, 0, 69, 256));
+    post(new_frame(2, 0, 127, 256));
+    post(new_frame(2, 0, 68, 64));
+    post(new_frame(2, 0, 1, 0));
+    f = new_frame(2, 1, 3, 128);
+    f.length = 64 + 80 - 1;
+    post(f);
+    f = new_frame(2, 1, 3, 128);
+    f.length = 64 + 80;
+    post(f);
+    f = new_frame(2, 0, 2, 128);
+    f.address = window_low(2) - 64;
+    post(f);
+    f = new_frame(2, 0, 2, 128);
+    f.address = window_high(2) + 1 - 4096;
+    f.length = 4097;
+    post(f);
+    f = new_frame(2, 0, 2, 128);
+    f.address = window_high(2) + 1 - 4096;
+    f.length = 4096;
+    post(f);
+    // Reservations just over and exactly at the 64 KB ring
+    f = new_frame(2, 0, 1, 65536 - 64 + 1);
+    post(f);
+    f = new_frame(2, 0, 1, 65536 - 64);
+    post(f);
+    f = new_frame(2, 2, 9, 32'hFFFF_FFFF);
+    post(f);
+    post(new_frame(2, 2, 3, 1000));
+    wait_quiet("descriptor checks");
+
+    // Out-of-order retirement on one channel
+    elder = new_frame(0, 0, 2, 512);
+    elder.duration[0] = 3000;
+    post(elder);
+    younger.delete();
+    for (int k = 0; k < 3; k++) begin
+      f = new_frame(0, 0, 2, 512);
+      f.duration[0] = 100 + 50 * k;
+      post(f);
+      younger.push_back(f);
+    end
+    while (!younger[2].retired) @(posedge clk);
+    // With one engine the frames run one after another
+    if (NE > 1 && (elder.retired || younger[0].visible)) begin
+      $error("younger frames became visible ahead of the elder");
+      errors++;
+    end
+    if (NE > 1 && out_producer[31:0] != elder.start[31:0]) begin
+      $error("producer moved past an unretired frame");
+      errors++;
+    end
+    wait_quiet("out-of-order retirement");
+
+    // Disable with a fetched descriptor: the head slot is discarded
+    run <= 1'b0;
+    f = new_frame(1, 0, 2, 256);
+    post(f);
+    wait_reads(desc_base[1*40+:40] + 32 * ((posted[1] - 1) % 16), 1);
+    wait_cycles(60);
+    if (!channel_busy[1]) begin
+      $error("channel 1 not busy with a fetched descriptor");
+      errors++;
+    end
+    channel_enable[1] <= 1'b0;
+    wait_cycles(5);
+    if (channel_busy[1] || desc_consumer[1*16+:16] != f.index) begin
+      $error("disable left the channel busy or moved its consumer index");
+      errors++;
+    end
+    // Disable with the read in flight: busy until the data is back and dropped
+    channel_enable[1] <= 1'b1;
+    read_latency_extra = 300;
+    wait_reads(desc_base[1*40+:40] + 32 * ((posted[1] - 1) % 16), 2);
+    wait_cycles(2);
+    channel_enable[1] <= 1'b0;
+    wait_cycles(100);
+    if (!channel_busy[1]) begin
+      $error("channel 1 idle with a descriptor read in flight");
+      errors++;
+    end
+    while (read_queue_due.size() != 0) @(posedge clk);
+    wait_cycles(20);
+    if (channel_busy[1] || f.started) begin
+      $error("descriptor read in flight was not discarded");
+      errors++;
+    end
+    // Disabled and enabled again while the read is in flight: its data is
+    // still discarded and the descriptor is read once more
+    channel_enable[1] <= 1'b1;
+    wait_reads(desc_base[1*40+:40] + 32 * ((posted[1] - 1) % 16), 3);
+    wait_cycles(2);
+    channel_enable[1] <= 1'b0;
+    wait_cycles(10);
+    channel_enable[1] <= 1'b1;
+    read_latency_extra = 0;
+    wait_reads(desc_base[1*40+:40] + 32 * ((posted[1] - 1) % 16), 4);
+    run <= 1'b1;
+    wait_quiet("disable");
+    if (reads_of[desc_base[1*40+:40]+32*((posted[1]-1)%16)] != 4) begin
+      $error("descriptor after disable read %0d times",
+             reads_of[desc_base[1*40+:40]+32*((posted[1]-1)%16)]);
+      errors++;
+    end
+
+    // Completion failures: one retry, then a stop after three attempts
+    f = new_frame(2, 1, 4, 256);
+    f.completion_failures = 1;
+    post(f);
+    wait_quiet("completion retry");
+    if (f.attempts != 2) begin
+      $error("frame %0d written %0d times", f.tag, f.attempts);
+      errors++;
+    end
+
+    elder = new_frame(3, 0, 2, 256);
+    elder.duration[0] = 2500;
+    post(elder);
+    f = new_frame(3, 1, 2, 256);
+    f.duration[0] = 600;
+    f.duration[1] = 600;
+    f.error_valid[1] = 1;
+    f.error_row[1] = 1;
+    f.error_column[1] = 2;
+    f.error_rank[1] = 5;
+    f.error_status[1] = BUDGET;
+    f.error_time[1] = 100;
+    f.completion_failures = 3;
+    f.expect_visible = 0;
+    f.expect_stop = 1;
+    post(f);
+    younger.delete();
+    younger.push_back(new_frame(3, 0, 2, 256));
+    younger[0].duration[0] = 300;
+    younger[0].expect_visible = 0;
+    post(younger[0]);
+    wait (stop_valid);
+    if (!channel_stopped[3]) begin
+      $error("channel 3 not stopped after the failed completion");
+      errors++;
+    end
+    wait_cycles(2);
+    if (channel_enable[3]) begin
+      $error("channel 3 still enabled after the stop");
+      errors++;
+    end
+    wait (!channel_busy[3]);
+    if (!elder.visible || f.visible || younger[0].visible) begin
+      $error("visibility around the failed completion is wrong");
+      errors++;
+    end
+    if (out_producer[3*32+:32] != f.start[31:0]) begin
+      $error("channel 3 producer %h, expected the failed entry at %h", out_producer[3*32+:32],
+             f.start[31:0]);
+      errors++;
+    end
+    // Drop the discarded frames from the expected order and start again. A
+    // frame not yet admitted at the stop is fetched again after the enable.
+    order[3].delete();
+    allocation[3] = f.start;
+    if (!younger[0].started) begin
+      younger[0].expect_visible = 1;
+      younger[0].start = allocation[3];
+      allocation[3] = (allocation[3] + younger[0].size) & 64'hFFFF_FFFF;
+      order[3].push_back(younger[0]);
+    end
+    wait_cycles(20);
+    channel_enable[3] <= 1'b1;
+    post(new_frame(3, 0, 2, 256));
+    wait_quiet("completion failure");
+
+    // Totals
+    wait_cycles(20);
+    for (int c = 0; c < NC; c++) begin
+      if (bins_counted[c] != bins_expected[c]) begin
+        $error("channel %0d: %0d bins counted, expected %0d", c, bins_counted[c], bins_expected[c]);
+        errors++;
+      end
+      if (order[c].size() != 0) begin
+        $error("channel %0d: %0d frames never became visible", c, order[c].size());
+        errors++;
+      end
+    end
+    if (engine_busy != 0) begin
+      $error("engines still owned at the end: %b", engine_busy);
+      errors++;
+    end
+
+    $display("%0d frames, %0d cycles", frames.size(), cycle);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
