@@ -37,3 +37,4 @@ rtl/jk_sched_frame.v
 rtl/jk_sched_retire.v
 rtl/jk_sched.v
 rtl/jk_gang.v
+rtl/jk_cabac.v

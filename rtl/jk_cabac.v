@@ -1,0 +1,621 @@
+// =============================================================================
+// jk_cabac.v
+// Multi-channel entropy decoding subsystem, top level
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_cabac #(
+    parameter NUM_ENGINES  = 8,
+    parameter NUM_CHANNELS = 16,
+    parameter MAX_WIDTH    = 8192
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Register port
+    input  wire                      s_axil_awvalid,
+    output wire                      s_axil_awready,
+    input  wire [`JK_REG_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [               2:0] s_axil_awprot,
+    input  wire                      s_axil_wvalid,
+    output wire                      s_axil_wready,
+    input  wire [              31:0] s_axil_wdata,
+    input  wire [               3:0] s_axil_wstrb,
+    output wire                      s_axil_bvalid,
+    input  wire                      s_axil_bready,
+    output wire [               1:0] s_axil_bresp,
+    input  wire                      s_axil_arvalid,
+    output wire                      s_axil_arready,
+    input  wire [`JK_REG_ADDR_W-1:0] s_axil_araddr,
+    input  wire [               2:0] s_axil_arprot,
+    output wire                      s_axil_rvalid,
+    input  wire                      s_axil_rready,
+    output wire [              31:0] s_axil_rdata,
+    output wire [               1:0] s_axil_rresp,
+
+    // Memory port
+    output wire                        m_axi_arvalid,
+    input  wire                        m_axi_arready,
+    output wire [    `JK_AXI_ID_W-1:0] m_axi_arid,
+    output wire [      `JK_ADDR_W-1:0] m_axi_araddr,
+    output wire [                 7:0] m_axi_arlen,
+    output wire [                 2:0] m_axi_arsize,
+    output wire [                 1:0] m_axi_arburst,
+    output wire [                 3:0] m_axi_arcache,
+    output wire [                 2:0] m_axi_arprot,
+    input  wire                        m_axi_rvalid,
+    output wire                        m_axi_rready,
+    input  wire [    `JK_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `JK_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                 1:0] m_axi_rresp,
+    input  wire                        m_axi_rlast,
+    output wire                        m_axi_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [    `JK_AXI_ID_W-1:0] m_axi_awid,
+    output wire [      `JK_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                 7:0] m_axi_awlen,
+    output wire [                 2:0] m_axi_awsize,
+    output wire [                 1:0] m_axi_awburst,
+    output wire [                 3:0] m_axi_awcache,
+    output wire [                 2:0] m_axi_awprot,
+    output wire                        m_axi_wvalid,
+    input  wire                        m_axi_wready,
+    output wire [  `JK_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`JK_AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output wire                        m_axi_wlast,
+    input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
+    input  wire [    `JK_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                 1:0] m_axi_bresp,
+
+    output wire irq
+);
+
+  localparam NE = NUM_ENGINES;
+  localparam NC = NUM_CHANNELS;
+  localparam LANES = NE + 1;
+  localparam P = `JK_PARTITIONS;
+
+  // ---------------------------------------------------------------------------
+  // Registers to scheduler and memory units
+  // ---------------------------------------------------------------------------
+  wire                                   run;
+  wire [                         NC-1:0] channel_enable;
+  wire [                           31:0] watchdog_limit;
+  wire [            NC*`JK_WEIGHT_W-1:0] weight;
+  wire [           NC*`JK_BIN_CAP_W-1:0] bin_cap;
+  wire [                      NC*40-1:0] desc_base;
+  wire [                       NC*4-1:0] desc_size_log2;
+  wire [                      NC*16-1:0] desc_producer;
+  wire [                      NC*32-1:0] out_consumer;
+  wire [                         NC-1:0] desc_consumer_write;
+  wire [                         NC-1:0] out_producer_write;
+  wire [                           31:0] config_write_value;
+  wire [        `JK_MAX_CHANNELS*28-1:0] window_base;
+  wire [        `JK_MAX_CHANNELS*28-1:0] window_limit;
+  wire [`JK_MAX_CHANNELS*`JK_ADDR_W-1:0] ring_base;
+  wire [         `JK_MAX_CHANNELS*5-1:0] ring_size_log2;
+
+  wire [                      NC*16-1:0] desc_consumer;
+  wire [                      NC*32-1:0] out_producer;
+  wire [                         NC-1:0] channel_busy;
+  wire [                         NC-1:0] channel_stopped;
+  wire [                         NE-1:0] engine_busy;
+  wire                                   retire_valid;
+  wire [              `JK_CHANNEL_W-1:0] retire_channel;
+  wire                                   retire_failed;
+  wire                                   visible_valid;
+  wire [              `JK_CHANNEL_W-1:0] visible_channel;
+  wire [                           31:0] visible_tag;
+  wire [                           31:0] visible_status;
+  wire                                   stop_valid;
+  wire [              `JK_CHANNEL_W-1:0] stop_channel;
+  wire [                           31:0] stop_tag;
+  wire [                           31:0] stop_status;
+  wire [                       NC*9-1:0] count_bins;
+  wire [                       NC*4-1:0] count_engines;
+
+  // ---------------------------------------------------------------------------
+  // Scheduler to engines, gang routes and record writer
+  // ---------------------------------------------------------------------------
+  wire [                         NE-1:0] start_valid;
+  wire [           NE*`JK_CHANNEL_W-1:0] start_channel;
+  wire [              NE*`JK_ADDR_W-1:0] start_frame_address;
+  wire [                      NE*32-1:0] start_frame_length;
+  wire [                       NE*2-1:0] start_slices_log2;
+  wire [            NE*`JK_ENGINE_W-1:0] start_slice_index;
+  wire [               NE*`JK_ROW_W-1:0] start_rows;
+  wire [           NE*`JK_BIN_CAP_W-1:0] start_bin_cap;
+  wire [                      NE*32-1:0] start_region_bytes;
+  wire [                         NE-1:0] start_first;
+  wire [                      NE*NE-1:0] start_gang_mask;
+  wire [            NE*`JK_ENGINE_W-1:0] start_gang_base;
+  wire [                      NE*32-1:0] start_watchdog_limit;
+  wire [                         NE-1:0] frame_abort;
+  wire [                         NE-1:0] frame_stop_valid;
+  wire [               NE*`JK_ROW_W-1:0] frame_stop_row;
+  wire [            NE*`JK_COLUMN_W-1:0] frame_stop_column;
+  wire [         NE*`JK_PARTITION_W-1:0] frame_stop_rank;
+  wire [                         NE-1:0] header_error;
+  wire [                         NE-1:0] error_valid;
+  wire [            NE*`JK_STATUS_W-1:0] error_status;
+  wire [               NE*`JK_ROW_W-1:0] error_row;
+  wire [            NE*`JK_COLUMN_W-1:0] error_column;
+  wire [         NE*`JK_PARTITION_W-1:0] error_rank;
+  wire [                         NE-1:0] slice_done;
+  wire [                      NE*32-1:0] committed_bytes;
+  wire [                      NE*16-1:0] committed_ctus;
+  wire [                       NE*6-1:0] bins_decoded;
+  wire [                         NE-1:0] engine_owned;
+  wire [            NE*`JK_ENGINE_W-1:0] engine_gang_base;
+  wire [                       NE*2-1:0] engine_gang_size_log2;
+
+  wire [                         NE-1:0] region_valid;
+  wire [           NE*`JK_CHANNEL_W-1:0] region_channel;
+  wire [                      NE*32-1:0] region_offset;
+  wire [                      NE*32-1:0] region_bytes;
+  wire [                         NE-1:0] lane_done;
+  wire [                         NE-1:0] lane_failed;
+  wire                                   completion_valid;
+  wire                                   completion_ready;
+  wire [              `JK_CHANNEL_W-1:0] completion_channel;
+  wire [                           31:0] completion_offset;
+  wire [     `JK_COMPLETION_BYTES*8-1:0] completion_data;
+  wire                                   completion_done;
+  wire                                   completion_failed;
+
+  // ---------------------------------------------------------------------------
+  // Memory requests and returns
+  // ---------------------------------------------------------------------------
+  wire                                   descriptor_read_valid;
+  wire                                   descriptor_read_ready;
+  wire [                 `JK_ADDR_W-1:0] descriptor_read_address;
+  wire                                   descriptor_read_beats;
+  wire [              `JK_CHANNEL_W-1:0] descriptor_read_channel;
+
+  wire [                         NE-1:0] header_read_valid;
+  wire [                         NE-1:0] header_read_ready;
+  wire [              NE*`JK_ADDR_W-1:0] header_read_address;
+  wire [                         NE-1:0] header_read_beats;
+  wire [           NE*`JK_CHANNEL_W-1:0] header_read_channel;
+  wire [                         NE-1:0] context_read_valid;
+  wire [                         NE-1:0] context_read_ready;
+  wire [              NE*`JK_ADDR_W-1:0] context_read_address;
+  wire [                         NE-1:0] context_read_beats;
+  wire [           NE*`JK_CHANNEL_W-1:0] context_read_channel;
+  wire [                      NE*NE-1:0] context_read_mask;
+  wire [                       P*NE-1:0] stream_read_valid;
+  wire [                       P*NE-1:0] stream_read_ready;
+  wire [            P*NE*`JK_ADDR_W-1:0] stream_read_address;
+  wire [                       P*NE-1:0] stream_read_beats;
+  wire [         P*NE*`JK_CHANNEL_W-1:0] stream_read_channel;
+
+  wire                                   return_valid;
+  wire [            `JK_READ_KIND_W-1:0] return_kind;
+  wire [                         NE-1:0] return_engine_mask;
+  wire [             `JK_AXI_DATA_W-1:0] return_data;
+  wire                                   return_poison;
+  wire                                   return_poison_window;
+  wire [                         NE-1:0] engine_reads_idle;
+
+  // Record lanes and write lanes
+  wire [                         NE-1:0] lane_valid;
+  wire [                         NE-1:0] lane_ready;
+  wire [            NE*`JK_RECORD_W-1:0] lane_data;
+  wire [                         NE-1:0] lane_end;
+  wire [                      LANES-1:0] write_valid;
+  wire [                      LANES-1:0] write_ready;
+  wire [           LANES*`JK_ADDR_W-1:0] write_address;
+  wire [         LANES*`JK_RECORD_W-1:0] write_data;
+  wire [        LANES*`JK_CHANNEL_W-1:0] write_channel;
+  wire [                      LANES-1:0] write_flush;
+  wire [                      LANES-1:0] write_lane_idle;
+  wire [                      LANES-1:0] write_lane_failed;
+  wire [                      LANES-1:0] write_lane_clear;
+
+  // Neighbor properties: engine outputs into the crossbar and back
+  wire [                         NE-1:0] neighbor_out_valid;
+  wire [                         NE-1:0] neighbor_out_ready;
+  wire [            NE*`JK_RECORD_W-1:0] neighbor_out_data;
+  wire [            NE*`JK_COLUMN_W-1:0] neighbor_out_column;
+  wire [                         NE-1:0] neighbor_out_row_end;
+  wire [                         NE-1:0] neighbor_in_valid;
+  wire [                         NE-1:0] neighbor_in_ready;
+  wire [            NE*`JK_RECORD_W-1:0] neighbor_in_data;
+  wire [            NE*`JK_COLUMN_W-1:0] neighbor_in_column;
+  wire [                         NE-1:0] neighbor_in_row_end;
+  wire [                         NE-1:0] neighbor_in_to_line_buffer;
+
+  // Engine statistics kept for a later counter
+  wire [                         NE-1:0] header_done;
+  wire [                         NE-1:0] engine_active;
+  wire [                      NE*15-1:0] partition_bins;
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+  jk_regs #(
+      .NUM_ENGINES (NE),
+      .NUM_CHANNELS(NC),
+      .MAX_WIDTH   (MAX_WIDTH)
+  ) regs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awprot      (s_axil_awprot),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arprot      (s_axil_arprot),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .irq                (irq),
+      .run                (run),
+      .channel_enable     (channel_enable),
+      .watchdog_limit     (watchdog_limit),
+      .weight             (weight),
+      .bin_cap            (bin_cap),
+      .desc_base          (desc_base),
+      .desc_size_log2     (desc_size_log2),
+      .desc_producer      (desc_producer),
+      .out_consumer       (out_consumer),
+      .desc_consumer_write(desc_consumer_write),
+      .out_producer_write (out_producer_write),
+      .config_write_value (config_write_value),
+      .window_base        (window_base),
+      .window_limit       (window_limit),
+      .ring_base          (ring_base),
+      .ring_size_log2     (ring_size_log2),
+      .desc_consumer      (desc_consumer),
+      .out_producer       (out_producer),
+      .channel_busy       (channel_busy),
+      .channel_stopped    (channel_stopped),
+      .engine_busy        (engine_busy),
+      .retire_valid       (retire_valid),
+      .retire_channel     (retire_channel),
+      .retire_failed      (retire_failed),
+      .visible_valid      (visible_valid),
+      .visible_channel    (visible_channel),
+      .visible_tag        (visible_tag),
+      .visible_status     (visible_status),
+      .stop_valid         (stop_valid),
+      .stop_channel       (stop_channel),
+      .stop_tag           (stop_tag),
+      .stop_status        (stop_status),
+      .count_bins         (count_bins),
+      .count_engines      (count_engines)
+  );
+
+  jk_sched #(
+      .NUM_ENGINES (NE),
+      .NUM_CHANNELS(NC)
+  ) sched (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .run                  (run),
+      .channel_enable       (channel_enable),
+      .watchdog_limit       (watchdog_limit),
+      .weight               (weight),
+      .bin_cap              (bin_cap),
+      .desc_base            (desc_base),
+      .desc_size_log2       (desc_size_log2),
+      .desc_producer        (desc_producer),
+      .out_consumer         (out_consumer),
+      .desc_consumer_write  (desc_consumer_write),
+      .out_producer_write   (out_producer_write),
+      .config_write_value   (config_write_value),
+      .window_base          (window_base),
+      .window_limit         (window_limit),
+      .ring_size_log2       (ring_size_log2),
+      .desc_consumer        (desc_consumer),
+      .out_producer         (out_producer),
+      .channel_busy         (channel_busy),
+      .channel_stopped      (channel_stopped),
+      .engine_busy          (engine_busy),
+      .retire_valid         (retire_valid),
+      .retire_channel       (retire_channel),
+      .retire_failed        (retire_failed),
+      .visible_valid        (visible_valid),
+      .visible_channel      (visible_channel),
+      .visible_tag          (visible_tag),
+      .visible_status       (visible_status),
+      .stop_valid           (stop_valid),
+      .stop_channel         (stop_channel),
+      .stop_tag             (stop_tag),
+      .stop_status          (stop_status),
+      .count_bins           (count_bins),
+      .count_engines        (count_engines),
+      .m_read_valid         (descriptor_read_valid),
+      .m_read_ready         (descriptor_read_ready),
+      .m_read_address       (descriptor_read_address),
+      .m_read_beats         (descriptor_read_beats),
+      .m_read_channel       (descriptor_read_channel),
+      .return_valid         (return_valid),
+      .return_kind          (return_kind),
+      .return_data          (return_data),
+      .return_poison        (return_poison),
+      .engine_reads_idle    (engine_reads_idle),
+      .start_valid          (start_valid),
+      .start_channel        (start_channel),
+      .start_frame_address  (start_frame_address),
+      .start_frame_length   (start_frame_length),
+      .start_slices_log2    (start_slices_log2),
+      .start_slice_index    (start_slice_index),
+      .start_rows           (start_rows),
+      .start_bin_cap        (start_bin_cap),
+      .start_region_bytes   (start_region_bytes),
+      .start_first          (start_first),
+      .start_gang_mask      (start_gang_mask),
+      .start_gang_base      (start_gang_base),
+      .start_watchdog_limit (start_watchdog_limit),
+      .frame_abort          (frame_abort),
+      .frame_stop_valid     (frame_stop_valid),
+      .frame_stop_row       (frame_stop_row),
+      .frame_stop_column    (frame_stop_column),
+      .frame_stop_rank      (frame_stop_rank),
+      .header_error         (header_error),
+      .error_valid          (error_valid),
+      .error_status         (error_status),
+      .error_row            (error_row),
+      .error_column         (error_column),
+      .error_rank           (error_rank),
+      .slice_done           (slice_done),
+      .committed_bytes      (committed_bytes),
+      .committed_ctus       (committed_ctus),
+      .bins_decoded         (bins_decoded),
+      .engine_owned         (engine_owned),
+      .engine_gang_base     (engine_gang_base),
+      .engine_gang_size_log2(engine_gang_size_log2),
+      .region_valid         (region_valid),
+      .region_channel       (region_channel),
+      .region_offset        (region_offset),
+      .region_bytes         (region_bytes),
+      .lane_done            (lane_done),
+      .lane_failed          (lane_failed),
+      .completion_valid     (completion_valid),
+      .completion_ready     (completion_ready),
+      .completion_channel   (completion_channel),
+      .completion_offset    (completion_offset),
+      .completion_data      (completion_data),
+      .completion_done      (completion_done),
+      .completion_failed    (completion_failed)
+  );
+
+  jk_gang #(
+      .NUM_ENGINES(NE)
+  ) gang (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .engine_owned             (engine_owned),
+      .engine_gang_base         (engine_gang_base),
+      .engine_gang_size_log2    (engine_gang_size_log2),
+      .s_neighbor_valid         (neighbor_out_valid),
+      .s_neighbor_ready         (neighbor_out_ready),
+      .s_neighbor_data          (neighbor_out_data),
+      .s_neighbor_column        (neighbor_out_column),
+      .s_neighbor_row_end       (neighbor_out_row_end),
+      .m_neighbor_valid         (neighbor_in_valid),
+      .m_neighbor_ready         (neighbor_in_ready),
+      .m_neighbor_data          (neighbor_in_data),
+      .m_neighbor_column        (neighbor_in_column),
+      .m_neighbor_row_end       (neighbor_in_row_end),
+      .m_neighbor_to_line_buffer(neighbor_in_to_line_buffer)
+  );
+
+  jk_memif #(
+      .NUM_ENGINES (NE),
+      .NUM_CHANNELS(NC)
+  ) memif (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .descriptor_read_valid  (descriptor_read_valid),
+      .descriptor_read_ready  (descriptor_read_ready),
+      .descriptor_read_address(descriptor_read_address),
+      .descriptor_read_beats  (descriptor_read_beats),
+      .descriptor_read_channel(descriptor_read_channel),
+      .header_read_valid      (header_read_valid),
+      .header_read_ready      (header_read_ready),
+      .header_read_address    (header_read_address),
+      .header_read_beats      (header_read_beats),
+      .header_read_channel    (header_read_channel),
+      .context_read_valid     (context_read_valid),
+      .context_read_ready     (context_read_ready),
+      .context_read_address   (context_read_address),
+      .context_read_beats     (context_read_beats),
+      .context_read_channel   (context_read_channel),
+      .context_read_mask      (context_read_mask),
+      .stream_read_valid      (stream_read_valid),
+      .stream_read_ready      (stream_read_ready),
+      .stream_read_address    (stream_read_address),
+      .stream_read_beats      (stream_read_beats),
+      .stream_read_channel    (stream_read_channel),
+      .return_valid           (return_valid),
+      .return_kind            (return_kind),
+      .return_engine_mask     (return_engine_mask),
+      .return_data            (return_data),
+      .return_poison          (return_poison),
+      .return_poison_window   (return_poison_window),
+      .engine_reads_idle      (engine_reads_idle),
+      .write_valid            (write_valid),
+      .write_ready            (write_ready),
+      .write_address          (write_address),
+      .write_data             (write_data),
+      .write_channel          (write_channel),
+      .write_flush            (write_flush),
+      .lane_idle              (write_lane_idle),
+      .lane_failed            (write_lane_failed),
+      .lane_clear             (write_lane_clear),
+      .window_base            (window_base),
+      .window_limit           (window_limit),
+      .m_axi_arvalid          (m_axi_arvalid),
+      .m_axi_arready          (m_axi_arready),
+      .m_axi_arid             (m_axi_arid),
+      .m_axi_araddr           (m_axi_araddr),
+      .m_axi_arlen            (m_axi_arlen),
+      .m_axi_arsize           (m_axi_arsize),
+      .m_axi_arburst          (m_axi_arburst),
+      .m_axi_arcache          (m_axi_arcache),
+      .m_axi_arprot           (m_axi_arprot),
+      .m_axi_rvalid           (m_axi_rvalid),
+      .m_axi_rready           (m_axi_rready),
+      .m_axi_rid              (m_axi_rid),
+      .m_axi_rdata            (m_axi_rdata),
+      .m_axi_rresp            (m_axi_rresp),
+      .m_axi_rlast            (m_axi_rlast),
+      .m_axi_awvalid          (m_axi_awvalid),
+      .m_axi_awready          (m_axi_awready),
+      .m_axi_awid             (m_axi_awid),
+      .m_axi_awaddr           (m_axi_awaddr),
+      .m_axi_awlen            (m_axi_awlen),
+      .m_axi_awsize           (m_axi_awsize),
+      .m_axi_awburst          (m_axi_awburst),
+      .m_axi_awcache          (m_axi_awcache),
+      .m_axi_awprot           (m_axi_awprot),
+      .m_axi_wvalid           (m_axi_wvalid),
+      .m_axi_wready           (m_axi_wready),
+      .m_axi_wdata            (m_axi_wdata),
+      .m_axi_wstrb            (m_axi_wstrb),
+      .m_axi_wlast            (m_axi_wlast),
+      .m_axi_bvalid           (m_axi_bvalid),
+      .m_axi_bready           (m_axi_bready),
+      .m_axi_bid              (m_axi_bid),
+      .m_axi_bresp            (m_axi_bresp)
+  );
+
+  jk_rec #(
+      .NUM_ENGINES (NE),
+      .NUM_CHANNELS(NC)
+  ) rec (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .region_valid      (region_valid),
+      .region_channel    (region_channel),
+      .region_offset     (region_offset),
+      .region_bytes      (region_bytes),
+      .ring_base         (ring_base),
+      .ring_size_log2    (ring_size_log2),
+      .s_lane_valid      (lane_valid),
+      .s_lane_ready      (lane_ready),
+      .s_lane_data       (lane_data),
+      .s_lane_end        (lane_end),
+      .lane_done         (lane_done),
+      .lane_failed       (lane_failed),
+      .completion_valid  (completion_valid),
+      .completion_ready  (completion_ready),
+      .completion_channel(completion_channel),
+      .completion_offset (completion_offset),
+      .completion_data   (completion_data),
+      .completion_done   (completion_done),
+      .completion_failed (completion_failed),
+      .m_write_valid     (write_valid),
+      .m_write_ready     (write_ready),
+      .m_write_address   (write_address),
+      .m_write_data      (write_data),
+      .m_write_channel   (write_channel),
+      .m_write_flush     (write_flush),
+      .write_lane_idle   (write_lane_idle),
+      .write_lane_failed (write_lane_failed),
+      .write_lane_clear  (write_lane_clear)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slice engines
+  // ---------------------------------------------------------------------------
+  genvar e;
+  generate
+    for (e = 0; e < NE; e = e + 1) begin : gen_engine
+      jk_se #(
+          .NUM_ENGINES(NE),
+          .MAX_WIDTH  (MAX_WIDTH)
+      ) engine (
+          .clk                      (clk),
+          .rst_n                    (rst_n),
+          .start_valid              (start_valid[e]),
+          .start_channel            (start_channel[e*`JK_CHANNEL_W+:`JK_CHANNEL_W]),
+          .start_frame_address      (start_frame_address[e*`JK_ADDR_W+:`JK_ADDR_W]),
+          .start_frame_length       (start_frame_length[e*32+:32]),
+          .start_slices_log2        (start_slices_log2[e*2+:2]),
+          .start_slice_index        (start_slice_index[e*`JK_ENGINE_W+:`JK_ENGINE_W]),
+          .start_rows               (start_rows[e*`JK_ROW_W+:`JK_ROW_W]),
+          .start_bin_cap            (start_bin_cap[e*`JK_BIN_CAP_W+:`JK_BIN_CAP_W]),
+          .start_region_bytes       (start_region_bytes[e*32+:32]),
+          .start_first              (start_first[e]),
+          .start_gang_mask          (start_gang_mask[e*NE+:NE]),
+          .start_gang_base          (start_gang_base[e*`JK_ENGINE_W+:`JK_ENGINE_W]),
+          .watchdog_limit           (start_watchdog_limit[e*32+:32]),
+          .abort                    (frame_abort[e]),
+          .header_done              (header_done[e]),
+          .header_error             (header_error[e]),
+          .error_valid              (error_valid[e]),
+          .error_status             (error_status[e*`JK_STATUS_W+:`JK_STATUS_W]),
+          .error_row                (error_row[e*`JK_ROW_W+:`JK_ROW_W]),
+          .error_column             (error_column[e*`JK_COLUMN_W+:`JK_COLUMN_W]),
+          .error_rank               (error_rank[e*`JK_PARTITION_W+:`JK_PARTITION_W]),
+          .slice_done               (slice_done[e]),
+          .committed_bytes          (committed_bytes[e*32+:32]),
+          .committed_ctus           (committed_ctus[e*16+:16]),
+          .bins_decoded             (bins_decoded[e*6+:6]),
+          .busy                     (engine_active[e]),
+          .partition_bins           (partition_bins[e*15+:15]),
+          .frame_stop_valid         (frame_stop_valid[e]),
+          .frame_stop_row           (frame_stop_row[e*`JK_ROW_W+:`JK_ROW_W]),
+          .frame_stop_column        (frame_stop_column[e*`JK_COLUMN_W+:`JK_COLUMN_W]),
+          .frame_stop_rank          (frame_stop_rank[e*`JK_PARTITION_W+:`JK_PARTITION_W]),
+          .m_lane_valid             (lane_valid[e]),
+          .m_lane_ready             (lane_ready[e]),
+          .m_lane_data              (lane_data[e*`JK_RECORD_W+:`JK_RECORD_W]),
+          .m_lane_end               (lane_end[e]),
+          .m_neighbor_valid         (neighbor_out_valid[e]),
+          .m_neighbor_ready         (neighbor_out_ready[e]),
+          .m_neighbor_data          (neighbor_out_data[e*`JK_RECORD_W+:`JK_RECORD_W]),
+          .m_neighbor_column        (neighbor_out_column[e*`JK_COLUMN_W+:`JK_COLUMN_W]),
+          .m_neighbor_row_end       (neighbor_out_row_end[e]),
+          .s_neighbor_valid         (neighbor_in_valid[e]),
+          .s_neighbor_ready         (neighbor_in_ready[e]),
+          .s_neighbor_data          (neighbor_in_data[e*`JK_RECORD_W+:`JK_RECORD_W]),
+          .s_neighbor_column        (neighbor_in_column[e*`JK_COLUMN_W+:`JK_COLUMN_W]),
+          .s_neighbor_row_end       (neighbor_in_row_end[e]),
+          .s_neighbor_to_line_buffer(neighbor_in_to_line_buffer[e]),
+          .m_header_read_valid      (header_read_valid[e]),
+          .m_header_read_ready      (header_read_ready[e]),
+          .m_header_read_address    (header_read_address[e*`JK_ADDR_W+:`JK_ADDR_W]),
+          .m_header_read_beats      (header_read_beats[e]),
+          .m_header_read_channel    (header_read_channel[e*`JK_CHANNEL_W+:`JK_CHANNEL_W]),
+          .m_context_read_valid     (context_read_valid[e]),
+          .m_context_read_ready     (context_read_ready[e]),
+          .m_context_read_address   (context_read_address[e*`JK_ADDR_W+:`JK_ADDR_W]),
+          .m_context_read_beats     (context_read_beats[e]),
+          .m_context_read_channel   (context_read_channel[e*`JK_CHANNEL_W+:`JK_CHANNEL_W]),
+          .m_context_read_mask      (context_read_mask[e*NE+:NE]),
+          .m_stream_read_valid      (stream_read_valid[e*P+:P]),
+          .m_stream_read_ready      (stream_read_ready[e*P+:P]),
+          .m_stream_read_address    (stream_read_address[e*P*`JK_ADDR_W+:P*`JK_ADDR_W]),
+          .m_stream_read_beats      (stream_read_beats[e*P+:P]),
+          .m_stream_read_channel    (stream_read_channel[e*P*`JK_CHANNEL_W+:P*`JK_CHANNEL_W]),
+          .return_valid             (return_valid),
+          .return_kind              (return_kind),
+          .return_engine_mask       (return_engine_mask),
+          .return_data              (return_data),
+          .return_poison            (return_poison),
+          .return_poison_window     (return_poison_window)
+      );
+    end
+  endgenerate
+
+  // Engine status not used at this level: header progress, activity and
+  // per-partition bins, which a later statistics counter can take
+  wire unused_engine_status = &{1'b0, header_done, engine_active, partition_bins};
+
+endmodule
