@@ -163,6 +163,20 @@ module jk_pe_lvl_checker (
   assert property (slice_done && !slice_start |-> !m_record_valid)
   else $error("jk_pe_lvl: record offered after slice_done");
 
+  // Nothing is finished before the first slice since reset
+  reg slice_seen_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_seen_reg <= 1'b0;
+    end else if (slice_start) begin
+      slice_seen_reg <= 1'b1;
+    end
+  end
+
+  done_inside_slice :
+  assert property (ctu_done_valid |-> slice_seen_reg)
+  else $error("jk_pe_lvl: CTU reported done before any slice start");
+
   // ===========================================================================
   // Errors and the stop point
   // ===========================================================================

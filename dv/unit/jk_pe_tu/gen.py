@@ -55,6 +55,7 @@ TOKEN_CTU_END = 1
 TOKEN_GROUP = 2
 NO_ERROR = None
 BIN_CAP_OFF = (1 << 20) - 1
+CONTEXT_CBF_CB = 6
 
 
 # =============================================================================
@@ -353,14 +354,38 @@ def split_cap(case):
     raise SystemExit("no CTU with a bypass run for the split cap")
 
 
-def partition_bins(case, partition, ctu):
+def exact_cap(case):
+    """A bin cap equal to the most bins partition 2 decodes in one CTU, which
+    partition 3 never exceeds: the slice must decode clean."""
+    cap = max(case.stats[c][2][0] for c in case.ctus)
+    if any(case.stats[c][3][0] > cap for c in case.ctus):
+        raise SystemExit("partition 3 exceeds the exact cap")
+    return cap
+
+
+def wait_cap(case):
+    """A bin cap that falls on the bin after a context bin whose value picks
+    the next element, so no bin is in flight when the cap is reached."""
+    for index, ctu in enumerate(case.ctus):
+        bins = partition_bins(case, 2, ctu, contexts=True)
+        for j in range(max(1, len(bins) // 2), len(bins)):
+            kind, context = bins[j - 1]
+            if kind != "context" or context == CONTEXT_CBF_CB:
+                continue
+            if all(max(case.stats[c][2][0], case.stats[c][3][0]) <= j
+                   for c in case.ctus[:index]):
+                return j
+    raise SystemExit("no CTU with a decision bin for the wait cap")
+
+
+def partition_bins(case, partition, ctu, contexts=False):
     trace = case.traces[case.tested][partition]
     bins, inside = [], False
     for kind, a, b in trace:
         if kind == "ctu":
             inside = (a, b) == ctu
         elif inside:
-            bins.append(kind)
+            bins.append((kind, a) if contexts else kind)
     return bins
 
 
@@ -404,6 +429,12 @@ def cases():
     result.append(case)
     case = Case("bincap_split", 192, 64, seed=23, preset="fine", stall=0)
     case.cap(split_cap(case))
+    result.append(case)
+    case = Case("bincap_exact", 192, 64, seed=34, edit=dc_only)
+    case.cap(exact_cap(case))
+    result.append(case)
+    case = Case("bincap_wait", 192, 64, seed=34, edit=dc_only)
+    case.cap(wait_cap(case))
     result.append(case)
 
     # Stop points from outside, from the start and arriving late
