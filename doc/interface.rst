@@ -636,7 +636,10 @@ Each channel has a signed deficit. A channel may start a frame while its
 deficit is positive, and the running charge drives it down. When no eligible
 channel has a positive deficit, every eligible channel gains WEIGHT times a
 fixed quantum, and the quantum is no larger than one frame's engine-cycles. A
-channel that is not eligible keeps at most one quantum of credit.
+channel that is not eligible keeps at most one quantum of credit. For credit,
+a channel counts as eligible while its next descriptor is queued or being
+fetched, so the cap and a skipped replenishment apply only when its
+descriptor ring is empty or its output ring lacks room for the head frame.
 
 The fairness target is that, for each backlogged channel and over every
 window of 100 consecutive frames of that channel, its share of the
@@ -649,7 +652,10 @@ engines (the lowest on a tie). No frame is placed on a reserved engine, and
 other frames can still be placed outside the block. The head starts as soon
 as its block is free, so it waits no longer than the longest frame running
 on the block when the reservation was made. At most one reservation exists at
-a time.
+a time. The engine-cycles that a reservation holds idle are charged to the
+waiting frame's channel in the same deficit as its running cycles, so a
+frame that reserves a wide block and then fails early still pays for the
+idle engines.
 
 Note that the current RTL has neither the deficit accounting nor the
 head-of-line reservation. It selects among eligible channels in plain round
