@@ -213,8 +213,7 @@ module jk_se_control (
   // Next state
   // ===========================================================================
   wire all_partitions_done = &partition_slice_done;
-  wire frame_stop_earlier = frame_stop_valid &&
-      (!own_valid_reg || ({frame_stop_row, frame_stop_column, frame_stop_rank} < own_key_reg));
+  wire stop_at_first = stop_valid_reg && (stop_key_reg == {KEY_W{1'b0}});
 
   always @* begin
     state_next = state_reg;
@@ -348,7 +347,9 @@ module jk_se_control (
       end
 
       STATE_LOAD: begin
-        if (halt_reg) begin
+        // A stop at the frame's first CTU and partition can come from a
+        // HEADER error of the issuer, whose image load then never starts
+        if (halt_reg || stop_at_first) begin
           state_next = STATE_FINISH;
           settle_next = SETTLE_CYCLES;
           slice_skip_next = 1'b1;
@@ -422,13 +423,21 @@ module jk_se_control (
     end
   end
 
-  // Stop point: the earlier of the engine's own error and the frame's
+  // Stop point: the earliest of the engine's own error and the frame's. It
+  // is held until the next start, because the frame broadcast ends when the
+  // gang is released.
+  wire [KEY_W-1:0] frame_stop_key = {frame_stop_row, frame_stop_column, frame_stop_rank};
+  wire own_stop_earlier = own_valid_reg && (!stop_valid_reg || (own_key_reg < stop_key_reg));
+  reg held_valid;
+  reg [KEY_W-1:0] held_key;
+
   always @* begin
-    stop_valid_next = own_valid_reg || frame_stop_valid;
-    if (frame_stop_earlier) begin
-      stop_key_next = {frame_stop_row, frame_stop_column, frame_stop_rank};
-    end else begin
-      stop_key_next = own_key_reg;
+    held_valid = stop_valid_reg || own_valid_reg;
+    held_key = own_stop_earlier ? own_key_reg : stop_key_reg;
+    stop_valid_next = held_valid || frame_stop_valid;
+    stop_key_next = held_key;
+    if (frame_stop_valid && (!held_valid || (frame_stop_key < held_key))) begin
+      stop_key_next = frame_stop_key;
     end
     if (halt_reg || abort) begin
       stop_valid_next = 1'b1;

@@ -21,7 +21,9 @@ module jk_gang_checker #(
     input wire [   NUM_ENGINES-1:0] m_neighbor_to_line_buffer
 );
 
-  // The routes follow the owner table one cycle later
+  // The routes follow the owner table one cycle later. Data is compared with
+  // === because an idle sender's FIFO output is unknown in a four-state
+  // simulator, and a route must pass it on unchanged all the same.
   `define JK_GANG_SETTLED(e) \
   (engine_owned[e] && $past(engine_owned[e]) && \
    $past(engine_gang_base[e*3+:3]) == engine_gang_base[e*3+:3] && \
@@ -39,7 +41,7 @@ module jk_gang_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
       `JK_GANG_SETTLED(e)
       |-> m_neighbor_valid[e] == s_neighbor_valid[previous] &&
-          m_neighbor_data[e*64+:64] == s_neighbor_data[previous*64+:64])
+          m_neighbor_data[e*64+:64] === s_neighbor_data[previous*64+:64])
       else $error("engine %0d does not receive from engine %0d", e, previous);
       assert property (@(posedge clk) disable iff (!rst_n)
       `JK_GANG_SETTLED(e)
