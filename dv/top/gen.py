@@ -1,0 +1,393 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py
+# Case folders of the top-level tests
+# =============================================================================
+"""Writes the case folder of one top-level test.
+
+usage: gen.py OUTDIR [TEST]
+
+Without TEST the test is named by the folder above OUTDIR, as the test runner
+lays out its work folders (build/test/NAME/vectors). The folder receives the
+files of the reference model's case (see dv/model/casefile.py) and three more:
+
+============  ================================================================
+File          Content
+============  ================================================================
+entries.hex   512-bit expected completion entry of every frame, in the order
+              of frames.hex (32-bit word k at bits 32k+31:32k)
+regions.hex   256-bit ring index of each slice's region of every frame
+              (word s for slice s), in the order of frames.hex
+tb.cfg        testbench options, one "name value" pair a line (decimal)
+============  ================================================================
+"""
+
+import struct
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT))
+
+from dv.model.casefile import ChannelJob, FrameJob, build_system, write_case  # noqa: E402
+from dv.model.errors import (BINCAP, BUDGET, DESC, HEADER, LOCATION_SLICE, OK,  # noqa: E402
+                             OVERRUN, READ, STATUS_NAMES, SYNTAX, TERMINATE, WATCHDOG,
+                             WINDOW, WRITE)
+from dv.model.frame import encode_frame  # noqa: E402
+from dv.model.generate import generate_picture  # noqa: E402
+from dv.model.ring import unpack_descriptor  # noqa: E402
+from dv.model.syntax import ctu_columns  # noqa: E402
+
+# Testbench options and their defaults; each can be overridden by a plusarg
+# +name=value. Latencies are in cycles, backpressure in percent of cycles.
+OPTIONS = {
+    "seed": 1,
+    "engines": 8,                   # NUM_ENGINES the case was made for
+    "read_latency_min": 50,
+    "read_latency_max": 400,
+    "write_latency_min": 50,
+    "write_latency_max": 400,
+    "fixed_latency": 0,             # nonzero: every read and write response
+    "backpressure": 0,              # every AXI4 channel of the memory
+    "lite_backpressure": 0,         # BREADY and RREADY of the host
+    "reset_cycles": 8,
+    "reset_after_frames": 0,        # reset once that many frames were seen
+    "reset_delay": 0,               # cycles from that frame to the reset
+    "consumer_start": 0,            # cycle from which consumers read frames
+    "consumer_delay": 0,            # cycles between a frame and its release
+    "poll_interval": 50,
+    "hold_address": 0,              # reads touching [address, +bytes) wait
+    "hold_bytes": 0,                # hold_cycles longer
+    "hold_cycles": 0,
+    "stop_at": 0,                   # memory answers nothing from this cycle
+    "stop_cycles": 0,               # for this many cycles
+    "write_error_id": -1,           # SLVERR on write number write_error_index
+    "write_error_index": 0,         # of this AWID
+    "read_error_address": 0,        # SLVERR on the read beat holding it
+    "write_error_address": 0,       # SLVERR on every write of its line
+    "doorbell_step": 0,             # descriptors a doorbell, 0 for all
+    "doorbell_delay": 0,            # cycles between doorbells
+    "engines_busy_least": 0,        # ENGINE_BUSY must once show this many
+    "cycle_limit": 0,               # 0: derived from the case
+}
+
+
+def picture(width, height, slices, seed, preset="typical"):
+    return generate_picture(width, height, slices, seed=seed, params=preset)
+
+
+def statuses(system, channel=0):
+    return [o.status for o in system.outcomes[channel]]
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+def test_e1_frames():
+    """One channel of one-slice frames on a single engine."""
+    frames = [FrameJob(picture(w, h, 1, 10 + k)) for k, (w, h) in
+              enumerate([(256, 128), (128, 128), (192, 64), (64, 64), (256, 64)])]
+    frames.append(FrameJob(picture(128, 64, 2, 20), "desc_slices"))
+    frames.append(FrameJob(picture(128, 128, 1, 21)))
+    # A dense frame last, whose bins per engine-cycle stand for the decoder's rate
+    frames.append(FrameJob(picture(512, 128, 1, 22, "broadcast")))
+    system = build_system([ChannelJob(frames)], num_engines=1, seed=1)
+    assert statuses(system)[-3] == DESC
+    return system, {"engines": 1, "backpressure": 20}
+
+
+def test_e8_frames():
+    """One channel of one-slice frames of mixed sizes on eight engines.
+
+    A large frame is followed by small ones, so later frames retire first
+    and must wait to become visible.
+    """
+    sizes = [(320, 256), (64, 64), (64, 64), (128, 64), (256, 192), (64, 64), (64, 128),
+             (64, 64), (384, 128), (64, 64), (128, 64), (64, 64), (64, 64), (192, 128),
+             (64, 64), (64, 64)]
+    frames = [FrameJob(picture(w, h, 1, 30 + k)) for k, (w, h) in enumerate(sizes)]
+    system = build_system([ChannelJob(frames)], seed=2, fast=True)
+    return system, {"fixed_latency": 200, "doorbell_step": 3, "doorbell_delay": 3000,
+                    "engines_busy_least": 2}
+
+
+def test_synthetic():
+    """Three channels of realistic synthetic streams in 1, 2 and 4 slices."""
+    jobs = [
+        ChannelJob([FrameJob(picture(320, 256, 2, 40 + k, "typical")) for k in range(3)]),
+        ChannelJob([FrameJob(picture(256, 512, 4, 50 + k, "fine")) for k in range(2)]),
+        ChannelJob([FrameJob(picture(512, 128, 1, 60 + k, preset))
+                    for k, preset in enumerate(("coarse", "broadcast", "stress"))]),
+    ]
+    system = build_system(jobs, seed=3, fast=True)
+    return system, {"backpressure": 25, "lite_backpressure": 30, "doorbell_step": 1,
+                    "doorbell_delay": 500}
+
+
+def test_pattern():
+    """ffmpeg test-source streams: intra then inter frames."""
+    from dv.model.pattern import pattern_pictures
+    jobs = [
+        ChannelJob([FrameJob(p) for p in pattern_pictures("testsrc2", 256, 128, 2, 3, qp=30)]),
+        ChannelJob([FrameJob(p) for p in pattern_pictures("smptebars", 192, 136, 1, 2, qp=24)]),
+        ChannelJob([FrameJob(p) for p in pattern_pictures("mandelbrot", 128, 192, 4, 2, qp=34)]),
+    ]
+    system = build_system(jobs, seed=4, fast=True)
+    return system, {"backpressure": 10}
+
+
+def test_all_skip():
+    """All-skip frames, whose residual partitions stay empty (zero length)."""
+    frames = [FrameJob(picture(w, h, s, 70 + k, "skip")) for k, (w, h, s) in
+              enumerate([(200, 136, 4), (72, 8, 1), (256, 128, 2), (64, 64, 8), (1000, 72, 1)])]
+    system = build_system([ChannelJob(frames)], seed=5, fast=True)
+    empty = 0
+    for job in frames:
+        encoded = encode_frame(job.picture, 0x40)
+        empty += sum(1 for s in encoded.substreams for stream in s if not stream)
+    assert empty > 0, "no zero-length partition"
+    return system, {}
+
+
+def test_odd_sizes():
+    """Widths and heights that are not multiples of 64."""
+    sizes = [(8, 8, 1), (136, 72, 2), (328, 200, 2), (1928, 8, 8), (520, 264, 4), (72, 456, 8)]
+    frames = [FrameJob(picture(w, h, s, 80 + k)) for k, (w, h, s) in enumerate(sizes)]
+    system = build_system([ChannelJob(frames)], seed=6, fast=True)
+    return system, {"backpressure": 15}
+
+
+def test_status_desc():
+    """Every descriptor check, each followed by a good frame."""
+    names = ["desc_alignment", "desc_rows_zero", "desc_rows_over", "desc_budget_zero",
+             "desc_length", "desc_window", "desc_ring", "desc_poison"]
+    frames = []
+    for k, name in enumerate(names):
+        frames.append(FrameJob(picture(128, 128, 2, 90 + k), name))
+        frames.append(FrameJob(picture(64, 128, 1, 100 + k)))
+    system = build_system([ChannelJob(frames)], seed=7, fast=True)
+    assert statuses(system) == [DESC, OK] * len(names), statuses(system)
+    return system, {"backpressure": 10}
+
+
+def test_status_header():
+    """Every kind of frame header and length table error."""
+    names = ["header_magic", "header_version", "header_reserved_format", "header_rows",
+             "header_offset_alignment", "header_length_past_end", "header_descriptor_rows",
+             "header_poisoned", "table_poisoned"]
+    frames = []
+    for k, name in enumerate(names):
+        frames.append(FrameJob(picture(128, 136, 2, 110 + k), name))
+        if k % 3 == 2:
+            frames.append(FrameJob(picture(64, 64, 1, 120 + k)))
+    system = build_system([ChannelJob(frames)], seed=8, fast=True)
+    assert all(s in (HEADER, OK) for s in statuses(system)), statuses(system)
+    return system, {}
+
+
+def test_status_stream():
+    """WINDOW, READ, SYNTAX, OVERRUN, TERMINATE, BUDGET and BINCAP."""
+    variants = ["context_outside", "poison", "context_poison", "flip", "flip", "truncated",
+                "extended", "budget", "last_ctu", "clean"]
+    wanted = {WINDOW, READ, SYNTAX, OVERRUN, TERMINATE, BUDGET}
+    # Seed 7 is the first that gives every status
+    for seed in range(7, 200):
+        frames = [FrameJob(picture(136, 136, 2, 1000 * seed + k), v)
+                  for k, v in enumerate(variants)]
+        capped = [FrameJob(picture(128, 128, 1, 1000 * seed + 50 + k)) for k in range(2)]
+        system = build_system([ChannelJob(frames), ChannelJob(capped, bin_cap=300)], seed=seed)
+        found = set(statuses(system, 0)) | set(statuses(system, 1))
+        if wanted <= found and BINCAP in statuses(system, 1):
+            return system, {"backpressure": 10}
+    raise SystemExit("no seed gives every stream status")
+
+
+def test_budget():
+    """A budget larger than the ring, then frames exactly at their budget.
+
+    The 3840-wide frames have one row a slice, and the second has fewer rows
+    than slices. Each budget is the largest row's record bytes, a multiple of
+    64, so that slice fills its region exactly.
+    """
+    chosen = []
+    # The searches start at the first seed that fits
+    for height, first in ((256, 21), (128, 23)):
+        for seed in range(first, 400):
+            p = picture(3840, height, 4, 5000 + seed + height)
+            encoded = encode_frame(p, 0x40)
+            rows = [sum(8 * len(encoded.records_of(r, c)) for c in range(ctu_columns(3840)))
+                    for r in range(encoded.rows)]
+            if max(rows) % 64 == 0:
+                chosen.append((p, max(rows)))
+                break
+        else:
+            raise SystemExit(f"no 3840x{height} frame fills its region exactly")
+    frames = [FrameJob(picture(128, 128, 2, 140), "desc_ring"),
+              FrameJob(picture(128, 128, 2, 141))]
+    frames += [FrameJob(p, budget=budget) for p, budget in chosen]
+    system = build_system([ChannelJob(frames)], seed=9, fast=True)
+    outcomes = system.outcomes[0]
+    assert [o.status for o in outcomes] == [DESC, OK, OK, OK], statuses(system)
+    for outcome in outcomes[2:]:
+        full = [8 * len(r) == size for r, (_, size) in zip(outcome.records, outcome.regions)]
+        assert any(full), "no slice at its budget"
+    assert outcomes[3].regions[2][1] == 0 and outcomes[3].regions[3][1] == 0
+    return system, {}
+
+
+def test_write_error():
+    """SLVERR on a record write, on every attempt of a completion write, and
+    on one completion write that is retried."""
+    def jobs():
+        return [ChannelJob([FrameJob(picture(128, 128, 2, 150 + k)) for k in range(3)]),
+                ChannelJob([FrameJob(picture(128, 64, 1, 160 + k)) for k in range(4)]),
+                ChannelJob([FrameJob(picture(192, 64, 1, 170 + k)) for k in range(3)])]
+
+    clean = build_system(jobs(), seed=10, fast=True)
+    channel = clean.channels[0]
+    outcome = clean.outcomes[0][1]
+    start, _ = outcome.regions[1]
+    middle = start + 8 * (len(outcome.records[1]) // 2)
+    record_line = channel.ring_address(middle) & ~63
+    entry_line = clean.channels[1].ring_address(clean.outcomes[1][2].reservation)
+    system = build_system(jobs(), seed=10, failing_lines=[record_line, entry_line], fast=True)
+    first = system.outcomes[0][1]
+    assert (first.status, first.partition, first.slice) == (WRITE, LOCATION_SLICE, 1)
+    stopped = system.outcomes[1][-1]
+    assert stopped.status == WRITE and not stopped.visible
+    # The third completion write fails once and must be retried
+    return system, {"write_error_id": system.num_engines, "write_error_index": 2}
+
+
+def test_watchdog():
+    """Memory stops answering reads of one partition for longer than the
+    watchdog limit."""
+    frames = [FrameJob(picture(256, 128, 1, 180)), FrameJob(picture(128, 128, 1, 181))]
+    system = build_system([ChannelJob(frames)], seed=11, fast=True)
+    channel = system.channels[0]
+    descriptor = unpack_descriptor(system.memory.read_bytes(channel.descriptor_address(0), 32))
+    table = system.memory.read_bytes(descriptor["address"] + 64, 8)
+    offset, length = struct.unpack("<II", table)
+    assert length > 0
+    hold_address = (descriptor["address"] + offset) & ~63
+
+    # Expected outcome of the stalled frame
+    outcome = system.outcomes[0][0]
+    outcome.status, outcome.partition, outcome.row, outcome.column = WATCHDOG, 5, 0, 0
+    outcome.slice = 0
+    outcome.records = [[] for _ in outcome.records]
+    outcome.ctus = [0] * len(outcome.ctus)
+    system.register_writes.insert(1, (0x018, 3000))
+    # The good frame is submitted after the hold, so that no read of it can
+    # queue behind the held one on a shared ID
+    return system, {"hold_address": hold_address, "hold_bytes": 64, "hold_cycles": 12000,
+                    "read_latency_max": 300, "doorbell_step": 1, "doorbell_delay": 30000}
+
+
+def test_reset():
+    """Reset in mid-traffic, then the whole case again from the start."""
+    jobs = [ChannelJob([FrameJob(picture(192, 128, 2, 190 + k)) for k in range(4)]),
+            ChannelJob([FrameJob(picture(128, 64, 1, 200 + k)) for k in range(5)])]
+    system = build_system(jobs, seed=12, fast=True)
+    return system, {"reset_after_frames": 2, "reset_delay": 150, "backpressure": 10}
+
+
+def test_random_init():
+    """A one-cycle reset from a random start state."""
+    frames = [FrameJob(picture(128, 128, 2, 210 + k)) for k in range(3)]
+    system = build_system([ChannelJob(frames)], seed=13, fast=True)
+    return system, {"reset_cycles": 1}
+
+
+def test_ring_wrap():
+    """A 4 KB output ring that fills: admission waits for the consumer."""
+    frames = [FrameJob(picture(w, 64, s, 220 + k)) for k, (w, s) in
+              enumerate([(128, 1), (64, 1), (192, 1), (64, 1), (128, 1), (256, 1), (64, 1),
+                         (128, 1), (64, 1), (192, 1), (128, 1), (64, 1)])]
+    system = build_system([ChannelJob(frames, out_log2=12)], seed=14, fast=True)
+    total = sum(o.size for o in system.outcomes[0])
+    assert total > 2 * 4096, total
+    return system, {"consumer_start": 20000, "consumer_delay": 400, "backpressure": 10}
+
+
+TESTS = {
+    "top_e1_frames": test_e1_frames,
+    "top_e8_frames": test_e8_frames,
+    "top_synthetic": test_synthetic,
+    "top_pattern": test_pattern,
+    "top_all_skip": test_all_skip,
+    "top_odd_sizes": test_odd_sizes,
+    "top_status_desc": test_status_desc,
+    "top_status_header": test_status_header,
+    "top_status_stream": test_status_stream,
+    "top_budget": test_budget,
+    "top_write_error": test_write_error,
+    "top_watchdog": test_watchdog,
+    "top_reset": test_reset,
+    "top_random_init": test_random_init,
+    "top_ring_wrap": test_ring_wrap,
+}
+
+
+# =============================================================================
+# Writing
+# =============================================================================
+def frame_files(system):
+    entries = []
+    regions = []
+    for outcomes in system.outcomes:
+        for outcome in outcomes:
+            entries.append(sum(w << (32 * k) for k, w in enumerate(outcome.entry_words())))
+            starts = [start & 0xFFFF_FFFF for start, _ in outcome.regions] + [0] * 8
+            regions.append(sum(w << (32 * k) for k, w in enumerate(starts[:8])))
+    return entries, regions
+
+
+def write_hex(path, values, digits):
+    with open(path, "w") as handle:
+        handle.write(f"// {path.name}, {len(values)} values\n")
+        handle.writelines(f"{v:0{digits}x}\n" for v in values)
+
+
+def cycle_limit(system):
+    bins = sum(o.bins for outcomes in system.outcomes for o in outcomes)
+    frames = sum(len(outcomes) for outcomes in system.outcomes)
+    return 200_000 + 4 * bins + 20_000 * frames
+
+
+def main(argv):
+    if len(argv) not in (2, 3):
+        raise SystemExit(__doc__)
+    folder = Path(argv[1])
+    name = argv[2] if len(argv) == 3 else folder.resolve().parent.name
+    if name not in TESTS:
+        raise SystemExit(f"gen.py: unknown test {name}; known: {', '.join(TESTS)}")
+    system, options = TESTS[name]()
+
+    folder.mkdir(parents=True, exist_ok=True)
+    write_case(system, str(folder))
+    entries, regions = frame_files(system)
+    write_hex(folder / "entries.hex", entries, 128)
+    write_hex(folder / "regions.hex", regions, 64)
+
+    values = dict(OPTIONS)
+    values["engines"] = system.num_engines
+    values.update(options)
+    if not values["cycle_limit"]:
+        values["cycle_limit"] = cycle_limit(system)
+    with open(folder / "tb.cfg", "w") as handle:
+        for key, value in values.items():
+            handle.write(f"{key} {value}\n")
+
+    for c, outcomes in enumerate(system.outcomes):
+        for o in outcomes:
+            where = "" if o.status == OK else (f" location {o.partition} row {o.row}"
+                                               f" column {o.column} slice {o.slice}")
+            print(f"{name}: channel {c} frame {o.index} tag {o.tag:#x}"
+                  f" {STATUS_NAMES[o.status]}{where}, size {o.size},"
+                  f" records {[len(r) for r in o.records]}{'' if o.visible else ', not visible'}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,1081 @@
+// =============================================================================
+// tb_jk_cabac.sv
+// Top-level test of jk_cabac against the reference model
+// =============================================================================
+
+`include "jk_defs.vh"
+
+`ifndef JK_TB_ENGINES
+`define JK_TB_ENGINES 8
+`endif
+
+module tb_jk_cabac;
+
+  localparam int NUM_ENGINES = `JK_TB_ENGINES;
+  localparam int NUM_CHANNELS = 16;
+  localparam int MAX_WIDTH = 8192;
+
+  localparam [1:0] OKAY = 2'b00;
+  localparam int PAGE_BASE = 'h100;
+  localparam int PAGE_BYTES = 'h80;
+  localparam int MAX_ERROR_LINES = 20;
+
+  // Register offsets
+  localparam int REG_VERSION = int'(`JK_REG_VERSION);
+  localparam int REG_PARAMS = int'(`JK_REG_PARAMS);
+  localparam int REG_IRQ_STATUS = int'(`JK_REG_IRQ_STATUS);
+  localparam int REG_IRQ_ENABLE = int'(`JK_REG_IRQ_ENABLE);
+  localparam int REG_WATCHDOG_LIMIT = int'(`JK_REG_WATCHDOG_LIMIT);
+  localparam int REG_ENGINE_BUSY = int'(`JK_REG_ENGINE_BUSY);
+  localparam int CH_STATUS = int'(`JK_CH_STATUS);
+  localparam int CH_DESC_PRODUCER = int'(`JK_CH_DESC_PRODUCER);
+  localparam int CH_DESC_BASE_LO = int'(`JK_CH_DESC_BASE_LO);
+  localparam int CH_DESC_BASE_HI = int'(`JK_CH_DESC_BASE_HI);
+  localparam int CH_DESC_SIZE = int'(`JK_CH_DESC_SIZE);
+  localparam int CH_DESC_CONSUMER = int'(`JK_CH_DESC_CONSUMER);
+  localparam int CH_OUT_BASE_LO = int'(`JK_CH_OUT_BASE_LO);
+  localparam int CH_OUT_BASE_HI = int'(`JK_CH_OUT_BASE_HI);
+  localparam int CH_OUT_SIZE = int'(`JK_CH_OUT_SIZE);
+  localparam int CH_OUT_PRODUCER = int'(`JK_CH_OUT_PRODUCER);
+  localparam int CH_OUT_CONSUMER = int'(`JK_CH_OUT_CONSUMER);
+  localparam int CH_FRAMES_LO = int'(`JK_CH_FRAMES_LO);
+  localparam int CH_FAILED_LO = int'(`JK_CH_FAILED_LO);
+  localparam int CH_BINS_LO = int'(`JK_CH_BINS_LO);
+  localparam int CH_CYCLES_LO = int'(`JK_CH_CYCLES_LO);
+  localparam longint INDEX_MASK = 64'hFFFF_FFFF;
+
+  // ===========================================================================
+  // Clock, reset and cycle watchdog
+  // ===========================================================================
+  reg     clk;
+  reg     rst_n = 1'b0;
+  longint cycle;
+  longint cycle_limit = 1_000_000;
+  int     errors = 0;
+  int     epoch = 0;
+  int     frames_checked = 0;
+  int     visible_total = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > cycle_limit) begin
+        $fatal(1, "watchdog: no end after %0d cycles (frames seen %0d of %0d)", cycle_limit,
+               frames_checked, visible_total);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  reg                         s_axil_awvalid;
+  wire                        s_axil_awready;
+  reg  [  `JK_REG_ADDR_W-1:0] s_axil_awaddr;
+  reg                         s_axil_wvalid;
+  wire                        s_axil_wready;
+  reg  [                31:0] s_axil_wdata;
+  wire                        s_axil_bvalid;
+  reg                         s_axil_bready;
+  wire [                 1:0] s_axil_bresp;
+  reg                         s_axil_arvalid;
+  wire                        s_axil_arready;
+  reg  [  `JK_REG_ADDR_W-1:0] s_axil_araddr;
+  wire                        s_axil_rvalid;
+  reg                         s_axil_rready;
+  wire [                31:0] s_axil_rdata;
+  wire [                 1:0] s_axil_rresp;
+
+  wire                        m_axi_arvalid;
+  wire                        m_axi_arready;
+  wire [    `JK_AXI_ID_W-1:0] m_axi_arid;
+  wire [      `JK_ADDR_W-1:0] m_axi_araddr;
+  wire [                 7:0] m_axi_arlen;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fixed fields are checked by the bound checker
+  wire [                 2:0] m_axi_arsize;
+  wire [                 1:0] m_axi_arburst;
+  wire [                 3:0] m_axi_arcache;
+  wire [                 2:0] m_axi_arprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        m_axi_rvalid;
+  wire                        m_axi_rready;
+  wire [    `JK_AXI_ID_W-1:0] m_axi_rid;
+  wire [  `JK_AXI_DATA_W-1:0] m_axi_rdata;
+  wire [                 1:0] m_axi_rresp;
+  wire                        m_axi_rlast;
+  wire                        m_axi_awvalid;
+  wire                        m_axi_awready;
+  wire [    `JK_AXI_ID_W-1:0] m_axi_awid;
+  wire [      `JK_ADDR_W-1:0] m_axi_awaddr;
+  wire [                 7:0] m_axi_awlen;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fixed fields are checked by the bound checker
+  wire [                 2:0] m_axi_awsize;
+  wire [                 1:0] m_axi_awburst;
+  wire [                 3:0] m_axi_awcache;
+  wire [                 2:0] m_axi_awprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        m_axi_wvalid;
+  wire                        m_axi_wready;
+  wire [  `JK_AXI_DATA_W-1:0] m_axi_wdata;
+  wire [`JK_AXI_DATA_W/8-1:0] m_axi_wstrb;
+  wire                        m_axi_wlast;
+  wire                        m_axi_bvalid;
+  wire                        m_axi_bready;
+  wire [    `JK_AXI_ID_W-1:0] m_axi_bid;
+  wire [                 1:0] m_axi_bresp;
+  wire                        irq;
+
+  jk_cabac #(
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MAX_WIDTH   (MAX_WIDTH)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (4'hF),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .irq           (irq)
+  );
+
+  jk_tb_axi_memory u_memory (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_arid   (m_axi_arid),
+      .s_axi_araddr (m_axi_araddr),
+      .s_axi_arlen  (m_axi_arlen),
+      .s_axi_rvalid (m_axi_rvalid),
+      .s_axi_rready (m_axi_rready),
+      .s_axi_rid    (m_axi_rid),
+      .s_axi_rdata  (m_axi_rdata),
+      .s_axi_rresp  (m_axi_rresp),
+      .s_axi_rlast  (m_axi_rlast),
+      .s_axi_awvalid(m_axi_awvalid),
+      .s_axi_awready(m_axi_awready),
+      .s_axi_awid   (m_axi_awid),
+      .s_axi_awaddr (m_axi_awaddr),
+      .s_axi_awlen  (m_axi_awlen),
+      .s_axi_wvalid (m_axi_wvalid),
+      .s_axi_wready (m_axi_wready),
+      .s_axi_wdata  (m_axi_wdata),
+      .s_axi_wstrb  (m_axi_wstrb),
+      .s_axi_wlast  (m_axi_wlast),
+      .s_axi_bvalid (m_axi_bvalid),
+      .s_axi_bready (m_axi_bready),
+      .s_axi_bid    (m_axi_bid),
+      .s_axi_bresp  (m_axi_bresp)
+  );
+
+  // ===========================================================================
+  // Options: tb.cfg of the case, then +name=value plusargs
+  // ===========================================================================
+  longint option[string];
+
+  function automatic void read_options();
+    int fd;
+    string line;
+    string key;
+    longint value;
+    fd = $fopen("tb.cfg", "r");
+    if (fd == 0) $fatal(1, "tb.cfg is missing from the case folder");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%s %d", key, value) == 2) option[key] = value;
+      else if ($sscanf(line, "%s", key) == 1) $fatal(1, "tb.cfg: cannot read the line %s", line);
+    end
+    $fclose(fd);
+    foreach (option[name]) begin
+      if ($value$plusargs({name, "=%d"}, value)) option[name] = value;
+    end
+  endfunction
+
+  function automatic longint get(string name);
+    if (!option.exists(name)) $fatal(1, "option %s is missing from tb.cfg", name);
+    return option[name];
+  endfunction
+
+  // ===========================================================================
+  // Case files
+  // ===========================================================================
+  logic   [ 63:0] params            [int];
+  logic   [ 43:0] poison_list       [int];
+  logic   [ 39:0] failing_list      [int];
+  logic   [ 47:0] register_writes   [int];
+  logic   [255:0] frames            [int];
+  logic   [ 63:0] records           [int];
+  logic   [103:0] expected_words    [int];
+  logic   [ 47:0] registers_expected[int];
+  logic   [511:0] entries           [int];
+  logic   [255:0] regions           [int];
+
+  longint         memory_base;
+  int             frame_total;
+  int             record_start      [int];
+  int             channel_frames    [int] [$];
+  int             channel_count;
+
+  // Channel set-up, taken from the register writes of the case
+  longint         out_base          [int];
+  int             out_log2          [int];
+  longint         out_start         [int];
+  longint         desc_base         [int];
+  int             desc_log2         [int];
+  int             desc_start        [int];
+
+  // Descriptors, held back from memory until the host submits them
+  logic   [ 63:0] descriptors       [int] [int];
+
+  function automatic int param(int index);
+    if (!params.exists(index)) $fatal(1, "params.hex has no value %0d", index);
+    return int'(params[index]);
+  endfunction
+
+  function automatic void expect_count(string file, int loaded, int declared);
+    if (loaded != declared) begin
+      $fatal(1, "%s holds %0d values where params.hex declares %0d", file, loaded, declared);
+    end
+  endfunction
+
+  function automatic logic [31:0] frame_word(int frame, int word);
+    return frames[frame][32*word+:32];
+  endfunction
+
+  function automatic logic [31:0] entry_word(int frame, int word);
+    return entries[frame][32*word+:32];
+  endfunction
+
+  function automatic int frame_channel(int frame);
+    return int'(frame_word(frame, 7) & 32'hFF);
+  endfunction
+
+  function automatic bit frame_visible(int frame);
+    return (frame_word(frame, 7) & 32'h100) != 0;
+  endfunction
+
+  function automatic longint descriptor_address(int channel, int index);
+    int slot = index & ((1 << desc_log2[channel]) - 1);
+    return desc_base[channel] + longint'(32 * slot);
+  endfunction
+
+  function automatic longint ring_address(int channel, longint index);
+    return out_base[channel] + (index & ((longint'(1) << out_log2[channel]) - 1));
+  endfunction
+
+  task automatic load_case();
+    int records_before;
+    $readmemh("params.hex", params);
+    if (params.num() != 12) $fatal(1, "params.hex holds %0d values, not 12", params.num());
+    memory_base = longint'(params[0]);
+    $readmemh("poison.hex", poison_list);
+    $readmemh("write_fail.hex", failing_list);
+    $readmemh("registers.hex", register_writes);
+    $readmemh("frames.hex", frames);
+    $readmemh("records.hex", records);
+    $readmemh("expected.hex", expected_words);
+    $readmemh("registers_expected.hex", registers_expected);
+    $readmemh("entries.hex", entries);
+    $readmemh("regions.hex", regions);
+    expect_count("poison.hex", poison_list.num(), param(2));
+    expect_count("registers.hex", register_writes.num(), param(3));
+    expect_count("expected.hex", expected_words.num(), param(4));
+    expect_count("frames.hex", frames.num(), param(5));
+    expect_count("records.hex", records.num(), param(6));
+    expect_count("registers_expected.hex", registers_expected.num(), param(7));
+    expect_count("write_fail.hex", failing_list.num(), param(11));
+    expect_count("entries.hex", entries.num(), param(5));
+    expect_count("regions.hex", regions.num(), param(5));
+    if (param(8) != NUM_ENGINES) begin
+      $fatal(1, "the case is for NUM_ENGINES %0d, the build has %0d", param(8), NUM_ENGINES);
+    end
+    if (param(9) != MAX_WIDTH) begin
+      $fatal(1, "the case is for MAX_WIDTH %0d, the build has %0d", param(9), MAX_WIDTH);
+    end
+    channel_count = param(10);
+    frame_total   = param(5);
+
+    // Memory image, faults
+    u_memory.load("memory.hex", memory_base);
+    foreach (poison_list[k])
+      u_memory.add_poison(longint'(poison_list[k][39:0]), int'(poison_list[k][43:40]));
+    foreach (failing_list[k]) u_memory.add_failing_line(longint'(failing_list[k]));
+
+    // Channel set-up
+    foreach (register_writes[k]) begin
+      int offset = int'(register_writes[k][47:32]);
+      longint value = longint'(register_writes[k][31:0]);
+      if (offset >= PAGE_BASE) begin
+        int channel = (offset - PAGE_BASE) / PAGE_BYTES;
+        case ((offset - PAGE_BASE) % PAGE_BYTES)
+          CH_OUT_BASE_LO: out_base[channel] = (out_base[channel] & ~INDEX_MASK) | value;
+          CH_OUT_BASE_HI: out_base[channel] = (out_base[channel] & INDEX_MASK) | value << 32;
+          CH_OUT_SIZE: out_log2[channel] = int'(value);
+          CH_OUT_PRODUCER: out_start[channel] = value;
+          CH_DESC_BASE_LO: desc_base[channel] = (desc_base[channel] & ~INDEX_MASK) | value;
+          CH_DESC_BASE_HI: desc_base[channel] = (desc_base[channel] & INDEX_MASK) | value << 32;
+          CH_DESC_SIZE: desc_log2[channel] = int'(value);
+          CH_DESC_CONSUMER: desc_start[channel] = int'(value);
+          default: ;
+        endcase
+      end
+    end
+    for (int c = 0; c < channel_count; c++)
+      u_memory.add_ring(out_base[c], longint'(1) << out_log2[c]);
+
+    // Take every submitted descriptor out of memory
+    foreach (register_writes[k]) begin
+      int offset = int'(register_writes[k][47:32]);
+      if (offset >= PAGE_BASE && (offset - PAGE_BASE) % PAGE_BYTES == CH_DESC_PRODUCER) begin
+        int channel = (offset - PAGE_BASE) / PAGE_BYTES;
+        int count = (int'(register_writes[k][15:0]) - desc_start[channel]) & 32'hFFFF;
+        for (int i = 0; i < count; i++) begin
+          longint address = descriptor_address(channel, desc_start[channel] + i);
+          for (int w = 0; w < 4; w++) begin
+            descriptors[channel][4*i+w] = u_memory.read_word(address + longint'(8 * w));
+            u_memory.write_word(address + longint'(8 * w), 64'd0);
+          end
+        end
+      end
+    end
+
+    // Frames by channel, and where each frame's records start in records.hex
+    records_before = 0;
+    visible_total  = 0;
+    for (int f = 0; f < frame_total; f++) begin
+      channel_frames[frame_channel(f)].push_back(f);
+      record_start[f] = records_before;
+      if (frame_visible(f)) begin
+        visible_total++;
+        for (int s = 0; s < 8; s++) records_before += int'(entry_word(f, 4 + s)) / 8;
+      end
+    end
+    if (records_before != records.num()) begin
+      $fatal(1, "entries.hex counts %0d records, records.hex holds %0d", records_before,
+             records.num());
+    end
+  endtask
+
+  function automatic void configure_memory();
+    u_memory.read_latency_min = int'(get("read_latency_min"));
+    u_memory.read_latency_max = int'(get("read_latency_max"));
+    u_memory.write_latency_min = int'(get("write_latency_min"));
+    u_memory.write_latency_max = int'(get("write_latency_max"));
+    u_memory.fixed_latency = int'(get("fixed_latency"));
+    u_memory.backpressure = int'(get("backpressure"));
+    u_memory.hold_address = get("hold_address");
+    u_memory.hold_bytes = get("hold_bytes");
+    u_memory.hold_cycles = int'(get("hold_cycles"));
+    u_memory.stop_at = get("stop_at");
+    u_memory.stop_cycles = get("stop_cycles");
+    u_memory.write_error_id = int'(get("write_error_id"));
+    u_memory.write_error_index = int'(get("write_error_index"));
+    if (get("read_error_address") != 0) u_memory.add_poison(get("read_error_address"), 4);
+    if (get("write_error_address") != 0) u_memory.add_failing_line(get("write_error_address"));
+  endfunction
+
+  // ===========================================================================
+  // AXI4-Lite manager: one write and one read at a time, each to its response
+  // ===========================================================================
+  bit write_busy = 1'b0;
+  bit read_busy = 1'b0;
+  int lite_backpressure = 0;
+
+  function automatic bit lite_draw();
+    return lite_backpressure == 0 || int'($urandom_range(99, 0)) >= lite_backpressure;
+  endfunction
+
+  // done is 0 when a reset or the end of the caller's run cut the transfer
+  task automatic lite_write(input int address, input logic [31:0] data, output logic [1:0] response,
+                            output bit done);
+    int my_epoch = epoch;
+    bit address_done = 1'b0;
+    bit data_done = 1'b0;
+    int data_delay = lite_backpressure == 0 ? 0 : int'($urandom_range(2, 0));
+    response = 2'bxx;
+    done = 1'b0;
+    if (address < 0 || address >= 1 << `JK_REG_ADDR_W) $fatal(1, "register address %0h", address);
+    while (write_busy) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+    write_busy = 1'b1;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= address[`JK_REG_ADDR_W-1:0];
+    s_axil_wdata   <= data;
+    if (data_delay == 0) s_axil_wvalid <= 1'b1;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (!rst_n) begin
+        write_busy = 1'b0;
+        return;
+      end
+      if (s_axil_awvalid && s_axil_awready) begin
+        address_done = 1'b1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        data_done = 1'b1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (!data_done && !s_axil_wvalid) begin
+        if (data_delay > 0) data_delay--;
+        if (data_delay == 0) s_axil_wvalid <= 1'b1;
+      end
+    end
+    s_axil_bready <= lite_draw();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        write_busy = 1'b0;
+        return;
+      end
+      if (s_axil_bvalid && s_axil_bready) break;
+      s_axil_bready <= lite_draw();
+    end
+    response = s_axil_bresp;
+    done = 1'b1;
+    s_axil_bready <= 1'b0;
+    write_busy = 1'b0;
+  endtask
+
+  task automatic lite_read(input int address, output logic [31:0] data, output logic [1:0] response,
+                           output bit done);
+    int my_epoch = epoch;
+    data = 'x;
+    response = 2'bxx;
+    done = 1'b0;
+    if (address < 0 || address >= 1 << `JK_REG_ADDR_W) $fatal(1, "register address %0h", address);
+    while (read_busy) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+    read_busy = 1'b1;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= address[`JK_REG_ADDR_W-1:0];
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        read_busy = 1'b0;
+        return;
+      end
+      if (s_axil_arvalid && s_axil_arready) break;
+    end
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready  <= lite_draw();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        read_busy = 1'b0;
+        return;
+      end
+      if (s_axil_rvalid && s_axil_rready) break;
+      s_axil_rready <= lite_draw();
+    end
+    data = s_axil_rdata;
+    response = s_axil_rresp;
+    done = 1'b1;
+    s_axil_rready <= 1'b0;
+    read_busy = 1'b0;
+  endtask
+
+  // Register access with its response checked; the data of a cut read is x
+  task automatic register_write(int address, logic [31:0] data);
+    logic [1:0] response;
+    bit done;
+    lite_write(address, data, response, done);
+    if (done && response !== OKAY) begin
+      $error("register write %03h = %08h: response %b, expected OKAY", address, data, response);
+      errors++;
+    end
+  endtask
+
+  task automatic register_read(int address, output logic [31:0] data);
+    logic [1:0] response;
+    bit done;
+    lite_read(address, data, response, done);
+    if (done && response !== OKAY) begin
+      $error("register read %03h: response %b, expected OKAY", address, response);
+      errors++;
+    end
+  endtask
+
+  function automatic int page(int channel, int offset);
+    return PAGE_BASE + PAGE_BYTES * channel + offset;
+  endfunction
+
+  // 64-bit counter, low word first
+  task automatic read_counter(int channel, int offset, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    register_read(page(channel, offset), low);
+    register_read(page(channel, offset + 4), high);
+    value = longint'({high, low});
+  endtask
+
+  // ===========================================================================
+  // Reset, with a register access in the first cycle after it
+  // ===========================================================================
+  // rst_n and the first transfers change on the falling edge, so that sampled
+  // and current values agree at every rising edge
+  task automatic reset_block(int cycles);
+    epoch++;
+    @(negedge clk);
+    rst_n <= 1'b0;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid <= 1'b0;
+    s_axil_bready <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    write_busy = 1'b1;
+    read_busy  = 1'b1;
+    first_access();
+    write_busy = 1'b0;
+    read_busy  = 1'b0;
+  endtask
+
+  // Both transfers are offered as rst_n rises and must be taken at once
+  task automatic first_access();
+    bit address_taken = 1'b0;
+    bit data_taken = 1'b0;
+    bit read_done = 1'b0;
+    bit write_done = 1'b0;
+    int waited = 0;
+    @(negedge clk);
+    rst_n <= 1'b1;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr <= `JK_REG_ID;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr <= `JK_REG_IRQ_ENABLE;
+    s_axil_wvalid <= 1'b1;
+    s_axil_wdata <= 32'd0;
+    @(posedge clk);
+    if (!(s_axil_arready && s_axil_awready && s_axil_wready)) begin
+      $error("first cycle after reset: ready arready %b awready %b wready %b, expected all 1",
+             s_axil_arready, s_axil_awready, s_axil_wready);
+      errors++;
+    end
+    while (!(read_done && write_done)) begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        s_axil_arvalid <= 1'b0;
+        s_axil_rready  <= 1'b1;
+      end
+      if (s_axil_awvalid && s_axil_awready) begin
+        address_taken = 1'b1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        data_taken = 1'b1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (address_taken && data_taken && !write_done) s_axil_bready <= 1'b1;
+      if (s_axil_rvalid && s_axil_rready) begin
+        read_done = 1'b1;
+        s_axil_rready <= 1'b0;
+        if (s_axil_rdata !== `JK_REG_ID_VALUE || s_axil_rresp !== OKAY) begin
+          $error("first read after reset: ID %08h response %b, expected %08h OKAY", s_axil_rdata,
+                 s_axil_rresp, `JK_REG_ID_VALUE);
+          errors++;
+        end
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        write_done = 1'b1;
+        s_axil_bready <= 1'b0;
+        if (s_axil_bresp !== OKAY) begin
+          $error("first write after reset: response %b, expected OKAY", s_axil_bresp);
+          errors++;
+        end
+      end
+      if (read_done && write_done) break;
+      if (++waited > 1000) $fatal(1, "first register accesses after reset never completed");
+      @(posedge clk);
+    end
+  endtask
+
+  // ===========================================================================
+  // Interrupt handler: reads and clears IRQ_STATUS
+  // ===========================================================================
+  logic [31:0] irq_seen;
+
+  task automatic interrupt_handler(int my_epoch);
+    logic [31:0] status;
+    logic [31:0] enable;
+    forever begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+      if (irq === 1'b1) begin
+        register_read(REG_IRQ_STATUS, status);
+        register_read(REG_IRQ_ENABLE, enable);
+        if (epoch != my_epoch) return;
+        if ((status & enable) == 0) begin
+          $error("irq high while IRQ_STATUS %08h and IRQ_ENABLE %08h share no bit", status, enable);
+          errors++;
+        end
+        irq_seen |= status;
+        register_write(REG_IRQ_STATUS, status);
+        // irq follows IRQ_STATUS one cycle later
+        repeat (3) @(posedge clk);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Consumers and scoreboard
+  // ===========================================================================
+  int frames_consumed = 0;
+  int consumers_done = 0;
+  longint first_doorbell_cycle = 0;
+  longint last_visible_cycle = 0;
+  int error_lines = 0;
+
+  function automatic void report(string text);
+    errors++;
+    if (error_lines < MAX_ERROR_LINES) $error("%s", text);
+    else if (error_lines == MAX_ERROR_LINES) $error("further mismatches are counted, not printed");
+    error_lines++;
+  endfunction
+
+  // Whether the producer index can point at this ring index: the start of a
+  // visible frame, or the end of the last one
+  function automatic bit frame_boundary(int channel, longint index);
+    longint position = out_start[channel];
+    if ((index & INDEX_MASK) == (position & INDEX_MASK)) return 1'b1;
+    for (int k = 0; k < channel_frames[channel].size(); k++) begin
+      int f = channel_frames[channel][k];
+      if (!frame_visible(f)) break;
+      position = (position + longint'(frame_word(f, 3))) & INDEX_MASK;
+      if ((index & INDEX_MASK) == position) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Entry and committed records of one frame against the model
+  function automatic void check_frame(int channel, int f, longint consumer_index);
+    longint entry_address = longint'({frame_word(f, 1), frame_word(f, 0)});
+    string where;
+    int mismatches = 0;
+    int next_record = record_start[f];
+    where =
+        $sformatf("channel %0d frame %0d (tag %08h)", channel, frame_word(f, 4), frame_word(f, 5));
+    if ((longint'(frame_word(f, 2)) & INDEX_MASK) != (consumer_index & INDEX_MASK)) begin
+      report($sformatf(
+             "%s: entry expected at ring index %08h, the consumer is at %08h",
+             where,
+             frame_word(
+                 f, 2
+             ),
+             consumer_index
+             ));
+    end
+    for (int k = 0; k < 16; k++) begin
+      int offset = 8 * (k / 2);
+      logic [63:0] pair = u_memory.read_word(entry_address + longint'(offset));
+      logic [31:0] seen = pair[32*(k%2)+:32];
+      if (seen !== entry_word(f, k)) begin
+        if (mismatches == 0) begin
+          report($sformatf(
+                 "%s: completion entry word %0d expected %08h seen %08h",
+                 where,
+                 k,
+                 entry_word(
+                     f, k
+                 ),
+                 seen
+                 ));
+        end
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) return;
+    for (int s = 0; s < 8; s++) begin
+      int count = int'(entry_word(f, 4 + s)) / 8;
+      longint start = longint'(regions[f][32*s+:32]);
+      for (int j = 0; j < count; j++) begin
+        logic [63:0] seen = u_memory.read_word(ring_address(channel, start + 8 * j));
+        if (seen !== records[next_record]) begin
+          if (mismatches == 0) begin
+            report($sformatf(
+                   "%s: slice %0d record %0d at %h expected %016h seen %016h",
+                   where,
+                   s,
+                   j,
+                   ring_address(
+                       channel, start + 8 * j
+                   ),
+                   records[next_record],
+                   seen
+                   ));
+          end
+          mismatches++;
+        end
+        next_record++;
+      end
+    end
+    if (mismatches > 1) begin
+      report($sformatf("%s: %0d records differ in all", where, mismatches));
+    end
+  endfunction
+
+  // Engines seen owned by gangs while frames run
+  logic [31:0] engines_used;
+  int engines_busy_most;
+
+  task automatic sample_engines();
+    logic [31:0] busy;
+    register_read(REG_ENGINE_BUSY, busy);
+    if ($isunknown(busy)) return;
+    engines_used |= busy;
+    if ($countones(busy) > engines_busy_most) engines_busy_most = $countones(busy);
+  endtask
+
+  task automatic consumer(int channel, int my_epoch);
+    longint index = out_start[channel];
+    logic [31:0] producer;
+    while (cycle < get(
+        "consumer_start"
+    )) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+    for (int k = 0; k < channel_frames[channel].size(); k++) begin
+      int f = channel_frames[channel][k];
+      if (!frame_visible(f)) break;
+      forever begin
+        register_read(page(channel, CH_OUT_PRODUCER), producer);
+        if (epoch != my_epoch) return;
+        sample_engines();
+        if (epoch != my_epoch) return;
+        if (!frame_boundary(channel, longint'(producer))) begin
+          report(
+              $sformatf(
+              "channel %0d: OUT_PRODUCER %08h is not the end of a visible frame", channel, producer
+              ));
+        end
+        if (longint'(producer) != (index & INDEX_MASK)) break;
+        repeat (int'(get("poll_interval"))) @(posedge clk);
+        if (epoch != my_epoch) return;
+      end
+      last_visible_cycle = cycle;
+      check_frame(channel, f, index);
+      frames_checked++;
+      frames_consumed++;
+      repeat (int'(get("consumer_delay"))) @(posedge clk);
+      if (epoch != my_epoch) return;
+      index = (index + longint'(frame_word(f, 3))) & INDEX_MASK;
+      register_write(page(channel, CH_OUT_CONSUMER), index[31:0]);
+      if (epoch != my_epoch) return;
+    end
+    consumers_done++;
+  endtask
+
+  // ===========================================================================
+  // Host: set-up, doorbells, and the traffic of one run
+  // ===========================================================================
+  // Descriptors are written through the backdoor before each doorbell, in
+  // steps of doorbell_step (0 for all at once) doorbell_delay cycles apart
+  task automatic doorbells(int channel, int producer, int my_epoch);
+    int step = int'(get("doorbell_step"));
+    int submitted = 0;
+    int count = (producer - desc_start[channel]) & 32'hFFFF;
+    while (submitted < count) begin
+      int next = step == 0 || submitted + step > count ? count : submitted + step;
+      for (int i = submitted; i < next; i++) begin
+        longint address = descriptor_address(channel, desc_start[channel] + i);
+        for (int w = 0; w < 4; w++) begin
+          u_memory.write_word(address + longint'(8 * w), descriptors[channel][4*i+w]);
+        end
+      end
+      if (first_doorbell_cycle == 0) first_doorbell_cycle = cycle;
+      register_write(page(channel, CH_DESC_PRODUCER), (desc_start[channel] + next) & 32'hFFFF);
+      if (epoch != my_epoch) return;
+      submitted = next;
+      if (submitted < count) begin
+        repeat (int'(get("doorbell_delay"))) @(posedge clk);
+        if (epoch != my_epoch) return;
+      end
+    end
+  endtask
+
+  task automatic host(int my_epoch);
+    foreach (register_writes[k]) begin
+      int offset = int'(register_writes[k][47:32]);
+      if (offset >= PAGE_BASE && (offset - PAGE_BASE) % PAGE_BYTES == CH_DESC_PRODUCER) begin
+        fork
+          automatic int channel = (offset - PAGE_BASE) / PAGE_BYTES;
+          automatic int producer = int'(register_writes[k][15:0]);
+          doorbells(channel, producer, my_epoch);
+        join_none
+      end else begin
+        register_write(offset, register_writes[k][31:0]);
+      end
+      if (epoch != my_epoch) return;
+    end
+  endtask
+
+  task automatic start_traffic();
+    int my_epoch = epoch;
+    irq_seen = '0;
+    engines_used = '0;
+    engines_busy_most = 0;
+    frames_consumed = 0;
+    consumers_done = 0;
+    frames_checked = 0;
+    first_doorbell_cycle = 0;
+    fork
+      host(my_epoch);
+      interrupt_handler(my_epoch);
+    join_none
+    for (int c = 0; c < channel_count; c++) begin
+      fork
+        automatic int channel = c;
+        consumer(channel, my_epoch);
+      join_none
+    end
+  endtask
+
+  // ===========================================================================
+  // End of test: registers, ring images, counters
+  // ===========================================================================
+  function automatic logic [31:0] expected_register(int offset, output bit given);
+    foreach (registers_expected[k]) begin
+      if (int'(registers_expected[k][47:32]) == offset) begin
+        given = 1'b1;
+        return registers_expected[k][31:0];
+      end
+    end
+    given = 1'b0;
+    return '0;
+  endfunction
+
+  task automatic final_checks();
+    logic [31:0] value;
+    logic [31:0] status;
+    bit given;
+    int waited;
+
+    // Channels settle into their final state
+    for (int c = 0; c < channel_count; c++) begin
+      logic [31:0] expected_status = expected_register(page(c, CH_STATUS), given);
+      if (!given) continue;
+      waited = 0;
+      forever begin
+        register_read(page(c, CH_STATUS), status);
+        if (status === expected_status || waited > 200) break;
+        waited++;
+        repeat (50) @(posedge clk);
+      end
+    end
+
+    // Registers of the model
+    foreach (registers_expected[k]) begin
+      int offset = int'(registers_expected[k][47:32]);
+      logic [31:0] expected = registers_expected[k][31:0];
+      if (offset == REG_IRQ_STATUS) continue;
+      register_read(offset, value);
+      if (value !== expected) begin
+        report($sformatf("register %03h expected %08h read %08h", offset, expected, value));
+      end
+      if (offset >= PAGE_BASE && (offset - PAGE_BASE) % PAGE_BYTES inside {CH_FRAMES_LO,
+          CH_FAILED_LO, CH_BINS_LO}) begin
+        register_read(offset + 4, value);
+        if (value !== 32'd0)
+          report($sformatf("register %03h expected 0 read %08h", offset + 4, value));
+      end
+    end
+
+    // Interrupts: what the handler cleared and what is left
+    register_read(REG_IRQ_STATUS, value);
+    irq_seen |= value;
+    value = expected_register(REG_IRQ_STATUS, given);
+    if (given && irq_seen !== value) begin
+      report($sformatf("IRQ_STATUS bits set during the test %08h, expected %08h", irq_seen, value));
+    end
+    register_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) report("irq still high after every IRQ_STATUS bit was cleared");
+
+    register_read(REG_ENGINE_BUSY, value);
+    if (value !== 32'd0) report($sformatf("ENGINE_BUSY %08h after the last frame", value));
+    if (engines_busy_most < int'(get("engines_busy_least"))) begin
+      report($sformatf(
+             "at most %0d engines were seen busy at once, expected at least %0d",
+             engines_busy_most,
+             get(
+                 "engines_busy_least"
+             )
+             ));
+    end
+
+    // Output rings
+    waited = 0;
+    foreach (expected_words[k]) begin
+      longint address = longint'(expected_words[k][103:64]);
+      logic [63:0] seen = u_memory.read_word(address);
+      if (seen !== expected_words[k][63:0]) begin
+        if (waited == 0) begin
+          report($sformatf(
+                 "output ring word at %h expected %016h seen %016h",
+                 address,
+                 expected_words[k][63:0],
+                 seen
+                 ));
+        end
+        waited++;
+      end
+    end
+    if (waited > 1) report($sformatf("%0d output ring words differ in all", waited));
+  endtask
+
+  task automatic report_rates();
+    longint frames_done;
+    longint bin_count;
+    longint engine_cycles;
+    longint span = last_visible_cycle - first_doorbell_cycle;
+    for (int c = 0; c < channel_count; c++) begin
+      read_counter(c, CH_FRAMES_LO, frames_done);
+      read_counter(c, CH_BINS_LO, bin_count);
+      read_counter(c, CH_CYCLES_LO, engine_cycles);
+      $display("channel %0d: %0d frames, %0d bins, %0d engine-cycles, %0.3f bins per engine-cycle",
+               c, frames_done, bin_count, engine_cycles,
+               engine_cycles == 0 ? 0.0 : real'(bin_count) / real'(engine_cycles));
+    end
+    $display("frames visible from cycle %0d to %0d (%0d cycles)", first_doorbell_cycle,
+             last_visible_cycle, span);
+    $display("engines seen busy: %08h, at most %0d at once", engines_used, engines_busy_most);
+    $display(
+        "memory: %0d read bursts, %0d read beats (%0d SLVERR or DECERR), %0d write bursts, %0d write beats (%0d failed), %0d held",
+        u_memory.read_bursts, u_memory.read_beats, u_memory.read_errors, u_memory.write_bursts,
+        u_memory.write_beats, u_memory.write_errors, u_memory.held_reads);
+  endtask
+
+  // ===========================================================================
+  // Static register checks, right after reset
+  // ===========================================================================
+  task automatic identity_checks();
+    logic [31:0] value;
+    logic [31:0] expected;
+    expected = (MAX_WIDTH << 16) | (NUM_CHANNELS << 8) | NUM_ENGINES;
+    register_read(REG_VERSION, value);
+    if (value !== `JK_REG_VERSION_VALUE) report($sformatf("VERSION read %08h", value));
+    register_read(REG_PARAMS, value);
+    if (value !== expected) report($sformatf("PARAMS read %08h, expected %08h", value, expected));
+    register_read(REG_WATCHDOG_LIMIT, value);
+    if (value !== `JK_REG_WATCHDOG_RESET)
+      report($sformatf("WATCHDOG_LIMIT read %08h after reset", value));
+    for (int c = 0; c < channel_count; c++) begin
+      register_read(page(c, CH_STATUS), value);
+      if (value !== 32'h4)
+        report($sformatf("channel %0d STATUS read %08h after reset, expected 4", c, value));
+    end
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  initial begin
+    int seed;
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr  = '0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_wdata   = '0;
+    s_axil_bready  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr  = '0;
+    s_axil_rready  = 1'b0;
+
+    read_options();
+    seed = int'(get("seed"));
+    void'($urandom(seed));
+    if (get("engines") != longint'(NUM_ENGINES)) begin
+      $fatal(1, "tb.cfg is for NUM_ENGINES %0d, the build has %0d", get("engines"), NUM_ENGINES);
+    end
+    cycle_limit = get("cycle_limit");
+    lite_backpressure = int'(get("lite_backpressure"));
+    load_case();
+    configure_memory();
+    $display("case: %0d channels, %0d frames (%0d visible), %0d records, NUM_ENGINES %0d",
+             channel_count, frame_total, visible_total, records.num(), NUM_ENGINES);
+
+    reset_block(int'(get("reset_cycles")));
+    identity_checks();
+
+    // Reset in mid-traffic, then everything again from a fresh start
+    if (get("reset_after_frames") > 0) begin
+      start_traffic();
+      while (longint'(frames_consumed) < get("reset_after_frames")) @(posedge clk);
+      repeat (int'(get("reset_delay"))) @(posedge clk);
+      $display("reset at cycle %0d after %0d frames", cycle, frames_consumed);
+      reset_block(int'(get("reset_cycles")));
+      identity_checks();
+    end
+
+    start_traffic();
+    while (consumers_done < channel_count) @(posedge clk);
+    epoch++;
+    final_checks();
+    report_rates();
+    if (u_memory.errors != 0) errors += u_memory.errors;
+    $display("%0d frames checked, %0d errors, %0d cycles", frames_checked, errors, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
