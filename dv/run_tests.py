@@ -7,6 +7,7 @@
 import argparse
 import concurrent.futures
 import dataclasses
+import hashlib
 import os
 import re
 import shlex
@@ -14,6 +15,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -190,15 +192,37 @@ def prepare(test, work_dir, timeout, vectors=None):
     return run_generator(test, work_dir, timeout)
 
 
+# Tests with the same top and the same sources share one Verilator model,
+# built by the first test that needs it, because the top-level builds take
+# minutes each and differ only in the vectors they read
+_builds_lock = threading.Lock()
+_builds = {}
+
+
+def shared_build(test, work_dir, filelist, timeout, build_jobs):
+    """Builds or reuses the model; returns (exit code or None, model folder, log)."""
+    key = hashlib.sha1(f"{test.top}\n{Path(filelist).read_text()}".encode()).hexdigest()[:16]
+    with _builds_lock:
+        entry = _builds.setdefault(key, {"lock": threading.Lock(), "done": False, "code": None,
+                                         "folder": work_dir.parent.parent / "_models" / key})
+    with entry["lock"]:
+        if not entry["done"]:
+            folder = entry["folder"]
+            shutil.rmtree(folder, ignore_errors=True)
+            folder.mkdir(parents=True)
+            command = VERILATOR_BUILD + [
+                "-f", str(filelist), "--top-module", test.top,
+                "--Mdir", str(folder / "obj"), "-o", "simulation",
+                "--build-jobs", str(max(build_jobs, 4)),
+            ]
+            entry["code"] = run_command(command, folder, folder / "build.log", timeout)
+            entry["done"] = True
+    return entry["code"], entry["folder"], entry["folder"] / "build.log"
+
+
 def run_verilator(test, work_dir, filelist, timeout, build_jobs):
     start = time.monotonic()
-    build_log = work_dir / "build.log"
-    command = VERILATOR_BUILD + [
-        "-f", str(filelist), "--top-module", test.top,
-        "--Mdir", str(work_dir / "obj"), "-o", "simulation",
-        "--build-jobs", str(build_jobs),
-    ]
-    code = run_command(command, work_dir, build_log, timeout)
+    code, model, build_log = shared_build(test, work_dir, filelist, timeout, build_jobs)
     if code is None:
         return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start)
     if code != 0:
@@ -206,7 +230,7 @@ def run_verilator(test, work_dir, filelist, timeout, build_jobs):
                        seconds=time.monotonic() - start)
     remaining = max(1.0, timeout - (time.monotonic() - start))
     run_log = work_dir / "sim.log"
-    code = run_command([str(work_dir / "obj" / "simulation"),
+    code = run_command([str(model / "obj" / "simulation"),
                         f"+verilator+seed+{VERILATOR_SEED}", "+verilator+rand+reset+2"],
                        work_dir, run_log, remaining)
     if code is None:
