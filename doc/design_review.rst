@@ -48,7 +48,8 @@ The faults of the first review are given below.
      - high
      - The descriptor declares a budget per CTU row, and slice s gets
        ceil((R - s) / S) rows of it.
-     - Top-level test at the exact budget: not built yet.
+     - Top-level test ``top_budget``: 3840-wide frames in four slices at
+       exactly their budget, and a frame with fewer rows than slices.
    * - 3
      - A context load needs about 1,600 cycles with one ID and two reads
        per ID.
@@ -98,14 +99,15 @@ The faults of the first review are given below.
      - medium
      - Both report zero committed CTUs and bytes with the failing slice as
        the location.
-     - Top-level tests with SLVERR on record and completion writes, and a
-       memory that stops answering: not built yet.
+     - Top-level tests ``top_write_error`` (SLVERR on a record line and on
+       a completion line) and ``top_watchdog`` (a memory that withholds a
+       partition's reads).
    * - 9
      - A reservation larger than the output ring could never be admitted.
      - medium
      - The descriptor check fails such a frame with DESC.
-     - Scheduler unit test, and a top-level test followed by a good frame:
-       not built yet.
+     - Scheduler unit test, and ``top_budget`` (such a descriptor followed
+       by a good frame).
    * - 10
      - The wavefront rule within a row allowed one CTU in the engine at a
        time.
@@ -178,7 +180,8 @@ The faults of the second review are given below. All six held for the plan.
      - The producer index never passes an unwritten entry. After a bounded
        retry the channel stops, and its registers give the tag and WRITE
        status with an error interrupt.
-     - Top-level test with SLVERR on a completion write: not built yet.
+     - Scheduler unit test, and ``top_write_error`` (a completion line
+       that fails for good, and one that fails once and is retried).
    * - 2.6
      - A backlogged channel loses its credit while its next descriptor is
        being fetched, so weights 4 and 1 share 1 to 1.

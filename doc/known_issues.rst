@@ -88,4 +88,13 @@ Item  Kind            Reason
 13    weakness        After a completion write fails for good, the younger frames of
                       that channel are discarded, and software must rewrite
                       DESC_CONSUMER to submit them again.
+14    weakness        The team simulator's runner cannot yet start a test from a
+                      random two-state initial state, so top_random_init starts from
+                      random state only in Verilator. Run by hand with that option,
+                      the testbench passed, and jk_regs_checker fired at the first
+                      clock for three seeds because its past-reset check reads the
+                      value before any reset edge.
+15    not built       The top-level testbench does not report the two retire
+                      intervals (from the first error flag and from the frame's
+                      final error) or the context-load time at the top level.
 ====  ==============  ==============================================================
