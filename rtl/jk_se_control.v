@@ -167,24 +167,24 @@ module jk_se_control (
   // ===========================================================================
   // Error merge: one pending source a cycle, lowest index first
   // ===========================================================================
-  reg [2:0] pick;
-  reg pick_valid;
+  // The source is kept as a one-hot mask, so every array index is a constant
+  wire [SOURCES-1:0] pick_onehot = pending_valid_reg & (~pending_valid_reg + 1'b1);
+  wire pick_valid = |pending_valid_reg;
+  reg [`JK_STATUS_W-1:0] pick_status;
+  reg [KEY_W-1:0] pick_key;
   integer i;
   always @* begin
-    pick = 3'd0;
-    pick_valid = 1'b0;
-    for (i = SOURCES - 1; i >= 0; i = i - 1) begin
-      if (pending_valid_reg[i]) begin
-        pick = i[2:0];
-        pick_valid = 1'b1;
+    pick_status = {`JK_STATUS_W{1'b0}};
+    pick_key = {KEY_W{1'b0}};
+    for (i = 0; i < SOURCES; i = i + 1) begin
+      if (pick_onehot[i]) begin
+        pick_status = pending_status_reg[i*`JK_STATUS_W+:`JK_STATUS_W];
+        pick_key = {pending_row_reg[i*`JK_ROW_W+:`JK_ROW_W], {`JK_COLUMN_W{1'b0}}, i[2:0]};
+        pick_key[3+:`JK_COLUMN_W] = pending_column_reg[i*`JK_COLUMN_W+:`JK_COLUMN_W];
       end
     end
   end
 
-  wire [`JK_STATUS_W-1:0] pick_status = pending_status_reg[pick*`JK_STATUS_W+:`JK_STATUS_W];
-  wire [`JK_ROW_W-1:0] pick_row = pending_row_reg[pick*`JK_ROW_W+:`JK_ROW_W];
-  wire [`JK_COLUMN_W-1:0] pick_column = pending_column_reg[pick*`JK_COLUMN_W+:`JK_COLUMN_W];
-  wire [KEY_W-1:0] pick_key = {pick_row, pick_column, pick};
   wire pick_earlier = !own_valid_reg || (pick_key < own_key_reg);
 
   // ===========================================================================
@@ -256,7 +256,7 @@ module jk_se_control (
 
     // Merge one pending error into the engine's earliest
     if (pick_valid) begin
-      pending_valid_next[pick] = 1'b0;
+      pending_valid_next = pending_valid_next & ~pick_onehot;
       if (pick_earlier && !own_locked_reg) begin
         own_valid_next  = 1'b1;
         own_status_next = pick_status;
