@@ -185,6 +185,13 @@ module jk_cabac #(
   wire [                         NE-1:0] context_read_beats;
   wire [           NE*`JK_CHANNEL_W-1:0] context_read_channel;
   wire [                      NE*NE-1:0] context_read_mask;
+  wire [                         NE-1:0] image_request;
+  wire [                         NE-1:0] image_grant;
+  wire [                         NE-1:0] image_mask;
+  wire [            `JK_IMAGE_LANES-1:0] image_write_enable;
+  wire [      P*`JK_CONTEXT_INDEX_W-1:0] image_write_index;
+  wire [         `JK_IMAGE_FIELDS_W-1:0] image_write_fields;
+  wire                                   image_written;
   wire [                       P*NE-1:0] stream_read_valid;
   wire [                       P*NE-1:0] stream_read_ready;
   wire [            P*NE*`JK_ADDR_W-1:0] stream_read_address;
@@ -531,6 +538,27 @@ module jk_cabac #(
   );
 
   // ---------------------------------------------------------------------------
+  // Context image staging, one for every engine
+  // ---------------------------------------------------------------------------
+  jk_ctx_stage #(
+      .NUM_ENGINES(NE)
+  ) ctx_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_request      (image_request),
+      .load_grant        (image_grant),
+      .return_valid      (return_valid),
+      .return_kind       (return_kind),
+      .return_engine_mask(return_engine_mask),
+      .return_data       (return_data),
+      .image_mask        (image_mask),
+      .image_write_enable(image_write_enable),
+      .image_write_index (image_write_index),
+      .image_write_fields(image_write_fields),
+      .image_written     (image_written)
+  );
+
+  // ---------------------------------------------------------------------------
   // Slice engines
   // ---------------------------------------------------------------------------
   genvar e;
@@ -599,6 +627,13 @@ module jk_cabac #(
           .m_context_read_beats     (context_read_beats[e]),
           .m_context_read_channel   (context_read_channel[e*`JK_CHANNEL_W+:`JK_CHANNEL_W]),
           .m_context_read_mask      (context_read_mask[e*NE+:NE]),
+          .image_request            (image_request[e]),
+          .image_grant              (image_grant[e]),
+          .image_mask               (image_mask),
+          .image_write_enable       (image_write_enable),
+          .image_write_index        (image_write_index),
+          .image_write_fields       (image_write_fields),
+          .image_written            (image_written),
           .m_stream_read_valid      (stream_read_valid[e*P+:P]),
           .m_stream_read_ready      (stream_read_ready[e*P+:P]),
           .m_stream_read_address    (stream_read_address[e*P*`JK_ADDR_W+:P*`JK_ADDR_W]),

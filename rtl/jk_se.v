@@ -88,6 +88,15 @@ module jk_se #(
     output wire [`JK_CHANNEL_W-1:0] m_context_read_channel,
     output wire [  NUM_ENGINES-1:0] m_context_read_mask,
 
+    // Context image staging shared by the block
+    output wire                                          image_request,
+    input  wire                                          image_grant,
+    input  wire [                       NUM_ENGINES-1:0] image_mask,
+    input  wire [                   `JK_IMAGE_LANES-1:0] image_write_enable,
+    input  wire [`JK_PARTITIONS*`JK_CONTEXT_INDEX_W-1:0] image_write_index,
+    input  wire [                `JK_IMAGE_FIELDS_W-1:0] image_write_fields,
+    input  wire                                          image_written,
+
     // Substream reads, stream p in field p
     output wire [              `JK_PARTITIONS-1:0] m_stream_read_valid,
     input  wire [              `JK_PARTITIONS-1:0] m_stream_read_ready,
@@ -134,6 +143,7 @@ module jk_se #(
   end
 
   wire return_mine = |(return_engine_mask & engine_select_reg);
+  wire image_mine = |(image_mask & engine_select_reg);
 
   // ===========================================================================
   // Partition reset
@@ -359,8 +369,9 @@ module jk_se #(
   // ===========================================================================
   // Context banks and image loader
   // ===========================================================================
-  // Engines other than the first arm their loader at the frame start, ahead
-  // of any image beat; the first engine issues once its header is checked
+  // Engines other than the first clear their load status at the frame start
+  // and load with the gang's image beats; the first engine issues once its
+  // header is checked
   wire load_start = (start_valid && !start_first) || load_start_issue;
   wire load_issue = start_valid ? start_first : load_issuer;
 
@@ -377,6 +388,8 @@ module jk_se #(
       .load_done           (load_done),
       .load_error          (load_error),
       .load_status         (load_status),
+      .image_request       (image_request),
+      .image_grant         (image_grant),
       .m_read_valid        (m_context_read_valid),
       .m_read_ready        (m_context_read_ready),
       .m_read_address      (m_context_read_address),
@@ -386,9 +399,13 @@ module jk_se #(
       .return_valid        (return_valid),
       .return_kind         (return_kind),
       .return_mine         (return_mine),
-      .return_data         (return_data),
       .return_poison       (return_poison),
       .return_poison_window(return_poison_window),
+      .image_mine          (image_mine),
+      .image_write_enable  (image_write_enable),
+      .image_write_index   (image_write_index),
+      .image_write_fields  (image_write_fields),
+      .image_written       (image_written),
       .bank_read_enable    (bank_read_enable),
       .bank_read_address   (bank_read_address),
       .bank_read_data      (bank_read_data),

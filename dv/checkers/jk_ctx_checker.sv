@@ -24,6 +24,9 @@ module jk_ctx_checker #(
     input wire [            2:0] return_kind,
     input wire                   return_mine,
     input wire [            4:0] bank_write_enable,
+    input wire                   image_grant,
+    input wire                   image_mine,
+    input wire                   image_written,
     // Internal state
     input wire                   loading,
     input wire                   issuing_engine,
@@ -56,6 +59,10 @@ module jk_ctx_checker #(
   assert property (m_read_valid |-> issuing_engine && loading)
   else $error("jk_ctx: image read from an engine that does not issue");
 
+  read_granted :
+  assert property (m_read_valid |-> image_grant)
+  else $error("jk_ctx: image read without the staging unit's grant");
+
   read_count :
   assert property (issued <= 5'd16)
   else $error("jk_ctx: %0d image reads in one load", issued);
@@ -67,9 +74,15 @@ module jk_ctx_checker #(
   assert property (load_start |-> !loading)
   else $error("jk_ctx: load started while another is running");
 
+  // An engine that does not issue starts its load with the first beat
   beats_while_loading :
-  assert property (return_valid && return_kind == `JK_READ_CONTEXT && return_mine |-> loading)
+  assert property (return_valid && return_kind == `JK_READ_CONTEXT && return_mine |->
+                   loading || received == 6'd0)
   else $error("jk_ctx: image beat outside a load");
+
+  written_while_loading :
+  assert property (image_written && image_mine |-> loading)
+  else $error("jk_ctx: image written to an engine that was not loading");
 
   beat_count :
   assert property (received <= 6'd32)
@@ -109,6 +122,9 @@ bind jk_ctx jk_ctx_checker #(
     .return_kind      (return_kind),
     .return_mine      (return_mine),
     .bank_write_enable(bank_write_enable),
+    .image_grant      (image_grant),
+    .image_mine       (image_mine),
+    .image_written    (image_written),
     .loading          (loading_reg),
     .issuing_engine   (issue_reg),
     .issued           (issued_reg),

@@ -7,6 +7,7 @@
 dv/checkers/jk_ad_checker.sv
 dv/checkers/jk_bsfe_checker.sv
 dv/checkers/jk_ctx_checker.sv
+dv/checkers/jk_ctx_stage_checker.sv
 dv/checkers/jk_fifo_checker.sv
 dv/checkers/jk_gang_checker.sv
 dv/checkers/jk_memif_checker.sv

@@ -241,6 +241,11 @@
 `define JK_IMAGE_SHIFT0_LSB    16
 `define JK_IMAGE_SHIFT1_MSB    23
 `define JK_IMAGE_SHIFT1_LSB    20
+// Image writes of the staging unit: estimate and both shifts of a word, one
+// lane per bank and a sixth for the odd half of partition 3's bank
+`define JK_IMAGE_FIELD_W       23
+`define JK_IMAGE_LANES         6
+`define JK_IMAGE_FIELDS_W      (`JK_IMAGE_LANES * `JK_IMAGE_FIELD_W)
 
 // -----------------------------------------------------------------------------
 // Memory interface requesters

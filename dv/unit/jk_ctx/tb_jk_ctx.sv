@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_jk_ctx.sv
-// Unit testbench of the context store and image loader
+// Unit testbench of the context store, its loader and the staging unit
 // =============================================================================
 
 `include "jk_defs.vh"
@@ -12,75 +12,114 @@ module tb_jk_ctx;
   // ===========================================================================
   localparam int NumEngines = 4;
   localparam int Gang = 3;
+  localparam int Single = 3;
   localparam int Partitions = 5;
   localparam int Reads = 16;
+  localparam int StateW = `JK_CONTEXT_STATE_W;
+  localparam int IndexW = `JK_CONTEXT_INDEX_W;
   localparam int BudgetCycles = 300;
   localparam int BudgetLatency = 200;
-  localparam longint WatchdogCycles = 400000;
+  localparam longint WatchdogCycles = 600000;
   localparam int LoadCycles = 20000;
 
   localparam int Bases[Partitions] = '{0, 16, 32, 96, 192};
   localparam int Counts[Partitions] = '{15, 7, 64, 94, 15};
 
+  // Engines 0 to 2 form one gang and engine 3 a gang of its own
+  localparam logic [NumEngines-1:0] GangMask = 4'b0111;
+  localparam logic [NumEngines-1:0] SingleMask = 4'b1000;
+
   // ===========================================================================
-  // Clock, reset and a gang of three, engine 0 issuing
+  // Clock, reset, four engines and the staging unit
   // ===========================================================================
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  logic [      Gang-1:0] load_start = '0;
-  logic [          39:0] load_address = '0;
-  logic [           3:0] load_channel = '0;
-  logic [NumEngines-1:0] load_mask = '0;
-  logic [      Gang-1:0] load_done;
-  logic [      Gang-1:0] load_error;
-  logic [           3:0] load_status                 [Gang];
-  logic [      Gang-1:0] m_read_valid;
-  logic                  m_read_ready = 1'b0;
-  logic [          39:0] m_read_address              [Gang];
-  logic [      Gang-1:0] m_read_beats;
-  logic [           3:0] m_read_channel              [Gang];
-  logic [NumEngines-1:0] m_read_mask                 [Gang];
-  logic                  return_valid = 1'b0;
-  logic [           2:0] return_kind = '0;
-  logic [      Gang-1:0] return_mine = '0;
-  logic [         255:0] return_data = '0;
-  logic                  return_poison = 1'b0;
-  logic                  return_poison_window = 1'b0;
-  logic [           4:0] bank_read_enable            [Gang];
-  logic [          34:0] bank_read_address           [Gang];
-  logic [         319:0] bank_read_data              [Gang];
-  logic [           4:0] bank_write_enable           [Gang];
-  logic [          34:0] bank_write_address          [Gang];
-  logic [         319:0] bank_write_data             [Gang];
+  logic [        NumEngines-1:0] load_start = '0;
+  logic [        NumEngines-1:0] load_issue = '0;
+  logic [                  39:0] load_address                [NumEngines];
+  logic [                   3:0] load_channel                [NumEngines];
+  logic [        NumEngines-1:0] load_mask                   [NumEngines];
+  logic [        NumEngines-1:0] load_done;
+  logic [        NumEngines-1:0] load_error;
+  logic [                   3:0] load_status                 [NumEngines];
+  logic [        NumEngines-1:0] image_request;
+  logic [        NumEngines-1:0] image_grant;
+  logic [        NumEngines-1:0] m_read_valid;
+  logic [        NumEngines-1:0] m_read_ready = '0;
+  logic [                  39:0] m_read_address              [NumEngines];
+  logic [        NumEngines-1:0] m_read_beats;
+  logic [                   3:0] m_read_channel              [NumEngines];
+  logic [        NumEngines-1:0] m_read_mask                 [NumEngines];
+  logic                          return_valid = 1'b0;
+  logic [                   2:0] return_kind = '0;
+  logic [        NumEngines-1:0] return_engine_mask = '0;
+  logic [                 255:0] return_data = '0;
+  logic                          return_poison = 1'b0;
+  logic                          return_poison_window = 1'b0;
+  logic [        NumEngines-1:0] image_mask;
+  logic [   `JK_IMAGE_LANES-1:0] image_write_enable;
+  logic [ Partitions*IndexW-1:0] image_write_index;
+  logic [`JK_IMAGE_FIELDS_W-1:0] image_write_fields;
+  logic                          image_written;
+  logic [        Partitions-1:0] bank_read_enable            [NumEngines];
+  logic [ Partitions*IndexW-1:0] bank_read_address           [NumEngines];
+  logic [ Partitions*StateW-1:0] bank_read_data              [NumEngines];
+  logic [        Partitions-1:0] bank_write_enable           [NumEngines];
+  logic [ Partitions*IndexW-1:0] bank_write_address          [NumEngines];
+  logic [ Partitions*StateW-1:0] bank_write_data             [NumEngines];
 
-  for (genvar engine = 0; engine < Gang; engine++) begin : g_engine
+  jk_ctx_stage #(
+      .NUM_ENGINES(NumEngines)
+  ) stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_request      (image_request),
+      .load_grant        (image_grant),
+      .return_valid      (return_valid),
+      .return_kind       (return_kind),
+      .return_engine_mask(return_engine_mask),
+      .return_data       (return_data),
+      .image_mask        (image_mask),
+      .image_write_enable(image_write_enable),
+      .image_write_index (image_write_index),
+      .image_write_fields(image_write_fields),
+      .image_written     (image_written)
+  );
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
     jk_ctx #(
         .NUM_ENGINES(NumEngines)
     ) dut (
         .clk                 (clk),
         .rst_n               (rst_n),
         .load_start          (load_start[engine]),
-        .load_issue          (engine == 0),
-        .load_address        (load_address),
-        .load_channel        (load_channel),
-        .load_mask           (load_mask),
+        .load_issue          (load_issue[engine]),
+        .load_address        (load_address[engine]),
+        .load_channel        (load_channel[engine]),
+        .load_mask           (load_mask[engine]),
         .load_done           (load_done[engine]),
         .load_error          (load_error[engine]),
         .load_status         (load_status[engine]),
+        .image_request       (image_request[engine]),
+        .image_grant         (image_grant[engine]),
         .m_read_valid        (m_read_valid[engine]),
-        .m_read_ready        (engine == 0 ? m_read_ready : 1'b0),
+        .m_read_ready        (m_read_ready[engine]),
         .m_read_address      (m_read_address[engine]),
         .m_read_beats        (m_read_beats[engine]),
         .m_read_channel      (m_read_channel[engine]),
         .m_read_mask         (m_read_mask[engine]),
         .return_valid        (return_valid),
         .return_kind         (return_kind),
-        .return_mine         (return_mine[engine]),
-        .return_data         (return_data),
+        .return_mine         (return_engine_mask[engine]),
         .return_poison       (return_poison),
         .return_poison_window(return_poison_window),
+        .image_mine          (image_mask[engine]),
+        .image_write_enable  (image_write_enable),
+        .image_write_index   (image_write_index),
+        .image_write_fields  (image_write_fields),
+        .image_written       (image_written),
         .bank_read_enable    (bank_read_enable[engine]),
         .bank_read_address   (bank_read_address[engine]),
         .bank_read_data      (bank_read_data[engine]),
@@ -109,16 +148,17 @@ module tb_jk_ctx;
     return int'(next_random() % limit);
   endfunction
 
-  function automatic logic [63:0] random_64();
-    return {next_random(), next_random()};
+  function automatic logic [StateW-1:0] random_state_word();
+    return StateW'({next_random(), next_random()});
   endfunction
 
   // ===========================================================================
-  // Image and the bank word each image word must give
+  // Images, one per gang, and the bank word each image word must give
   // ===========================================================================
-  logic [31:0] image[256];
+  logic [31:0] image[2][256];
 
-  function automatic logic [63:0] expected_word(logic [31:0] word);
+  // Estimate and both shifts, the MPS and q >> 1 of the estimate
+  function automatic logic [StateW-1:0] expected_word(logic [31:0] word);
     int estimate;
     int m;
     int mps;
@@ -127,13 +167,16 @@ module tb_jk_ctx;
     m = 2 * (estimate >> 9);
     mps = (m >= 64) ? 1 : 0;
     q = mps ? 127 - m : m;
-    return 64'(estimate) | (64'(estimate) << 15) | (64'(word[19:16]) << 30) |
-        (64'(word[23:20]) << 34) | (64'(mps) << 38) | (64'(q >> 1) << 39) |
-        (64'(3 * (q >> 1)) << 44);
+    return StateW'(64'(estimate) | (64'(estimate) << 15) | (64'(word[19:16]) << 30) |
+                   (64'(word[23:20]) << 34) | (64'(mps) << 38) | (64'(q >> 1) << 39));
+  endfunction
+
+  function automatic int gang_of(int engine);
+    return engine == Single ? 1 : 0;
   endfunction
 
   // ===========================================================================
-  // Memory: engine 0's reads return in issue order, with foreign beats between
+  // Memory: reads return in issue order, with beats of other requesters between
   // ===========================================================================
   int            errors = 0;
   longint        cycle = 0;
@@ -146,14 +189,15 @@ module tb_jk_ctx;
   logic   [15:0] poison_lines;
   logic   [15:0] poison_window_lines;
 
-  // Reads taken: line and the cycle its first beat may return
+  // Reads taken: gang, line and the cycle its first beat may return
+  int            queue_gang          [$];
   int            queue_line          [$];
   longint        queue_time          [$];
   int            beat_half = 0;
-  logic   [15:0] lines_read;
-  int            reads_taken;
-  longint        first_request;
-  int            first_poison_status;
+  logic   [15:0] lines_read          [2];
+  int            reads_taken         [2];
+  longint        first_request       [2];
+  int            first_poison_status [2];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -163,60 +207,76 @@ module tb_jk_ctx;
   // Take reads
   always @(posedge clk) begin
     if (rst_n) begin
-      if (m_read_valid[0] && first_request < 0) first_request = cycle;
-      if (m_read_valid[1] || m_read_valid[2]) begin
-        $error("tb_jk_ctx: an engine that does not issue sent a read");
+      if ($countones(m_read_valid) > 1) begin
+        $error("tb_jk_ctx: reads of two loads at once, %b", m_read_valid);
         errors++;
       end
-      if (m_read_valid[0] && m_read_ready) begin
-        int line;
-        line = int'((m_read_address[0] - load_address) >> 6);
-        if (m_read_address[0] < load_address || line >= Reads || m_read_address[0][5:0] != 0) begin
-          $error("tb_jk_ctx: read of %h outside the image at %h", m_read_address[0], load_address);
-          errors++;
-        end else if (lines_read[line]) begin
-          $error("tb_jk_ctx: line %0d read twice", line);
-          errors++;
-        end else begin
-          lines_read[line] = 1'b1;
-        end
-        if (m_read_channel[0] !== load_channel || m_read_mask[0] !== load_mask ||
-            m_read_beats[0] !== 1'b1) begin
-          $error("tb_jk_ctx: read carries channel %0d mask %b beats %0d", m_read_channel[0],
-                 m_read_mask[0], m_read_beats[0]);
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        int gang;
+        gang = gang_of(engine);
+        if (m_read_valid[engine] && !load_issue[engine]) begin
+          $error("tb_jk_ctx: engine %0d, which does not issue, sent a read", engine);
           errors++;
         end
-        reads_taken++;
-        queue_line.push_back(line);
-        queue_time.push_back(cycle + (fixed_latency > 0 ? fixed_latency : 8 + random_below(300)));
+        if (m_read_valid[engine] && first_request[gang] < 0) first_request[gang] = cycle;
+        if (m_read_valid[engine] && m_read_ready[engine]) begin
+          int line;
+          line = int'((m_read_address[engine] - load_address[engine]) >> 6);
+          if (m_read_address[engine] < load_address[engine] || line >= Reads ||
+              m_read_address[engine][5:0] != 0) begin
+            $error("tb_jk_ctx: read of %h outside the image at %h", m_read_address[engine],
+                   load_address[engine]);
+            errors++;
+          end else if (lines_read[gang][line]) begin
+            $error("tb_jk_ctx: gang %0d read line %0d twice", gang, line);
+            errors++;
+          end else begin
+            lines_read[gang][line] = 1'b1;
+          end
+          if (m_read_channel[engine] !== load_channel[engine] ||
+              m_read_mask[engine] !== load_mask[engine] || m_read_beats[engine] !== 1'b1) begin
+            $error("tb_jk_ctx: read carries channel %0d mask %b beats %0d", m_read_channel[engine],
+                   m_read_mask[engine], m_read_beats[engine]);
+            errors++;
+          end
+          reads_taken[gang]++;
+          queue_gang.push_back(gang);
+          queue_line.push_back(line);
+          queue_time.push_back(cycle + (fixed_latency > 0 ? fixed_latency : 8 + random_below(300)));
+        end
       end
     end
   end
 
   // Drive the read ready and the return bus after the falling edge
   always @(negedge clk) begin
-    m_read_ready <= random_below(100) < ready_percent;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      m_read_ready[engine] <= random_below(100) < ready_percent;
+    end
     return_valid <= 1'b0;
     return_poison <= 1'b0;
     return_poison_window <= 1'b0;
-    return_mine <= '0;
+    return_engine_mask <= '0;
     if (queue_line.size() != 0 && queue_time[0] <= cycle && random_below(100) >= gap_percent) begin
+      int gang;
       int line;
+      gang = queue_gang[0];
       line = queue_line[0];
       return_valid <= 1'b1;
-      return_kind  <= `JK_READ_CONTEXT;
-      return_mine  <= '1;
+      return_kind <= `JK_READ_CONTEXT;
+      return_engine_mask <= gang == 1 ? SingleMask : GangMask;
       for (int i = 0; i < 8; i++) begin
-        return_data[32*i+:32] <= image[16*line+8*beat_half+i];
+        return_data[32*i+:32] <= image[gang][16*line+8*beat_half+i];
       end
-      if (poison_lines[line]) begin
+      if (gang == 0 && poison_lines[line]) begin
         return_poison <= 1'b1;
         return_poison_window <= poison_window_lines[line];
-        if (first_poison_status == 0) begin
-          first_poison_status = poison_window_lines[line] ? `JK_STATUS_WINDOW : `JK_STATUS_READ;
+        if (first_poison_status[0] == 0) begin
+          first_poison_status[0] = poison_window_lines[line] ? `JK_STATUS_WINDOW : `JK_STATUS_READ;
         end
       end
       if (beat_half == 1) begin
+        void'(queue_gang.pop_front());
         void'(queue_line.pop_front());
         void'(queue_time.pop_front());
         beat_half = 0;
@@ -224,17 +284,12 @@ module tb_jk_ctx;
         beat_half = 1;
       end
     end else if (random_below(100) < noise_percent) begin
-      // Beats of other requesters and gangs
-      return_valid  <= 1'b1;
-      return_data   <= {8{next_random()}};
-      return_poison <= random_below(2) == 0;
-      if (random_below(2) == 0) begin
-        return_kind <= `JK_READ_STREAM_0;
-        return_mine <= '1;
-      end else begin
-        return_kind <= `JK_READ_CONTEXT;
-        return_mine <= '0;
-      end
+      // Beats of other requesters, for the gang's engines or others
+      return_valid       <= 1'b1;
+      return_data        <= {8{next_random()}};
+      return_poison      <= random_below(2) == 0;
+      return_kind        <= 3'(`JK_READ_HEADER + random_below(3) * 2);
+      return_engine_mask <= NumEngines'(next_random());
     end
   end
 
@@ -242,7 +297,10 @@ module tb_jk_ctx;
   // Bank ports
   // ===========================================================================
   initial begin
-    for (int engine = 0; engine < Gang; engine++) begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      load_address[engine]       = '0;
+      load_channel[engine]       = '0;
+      load_mask[engine]          = '0;
       bank_read_enable[engine]   = '0;
       bank_read_address[engine]  = '0;
       bank_write_enable[engine]  = '0;
@@ -252,10 +310,10 @@ module tb_jk_ctx;
   end
 
   // Words past a bank's contexts hold a marker that a load must not touch
-  logic unused_marked[Gang] = '{default: 1'b0};
+  logic unused_marked[NumEngines] = '{default: 1'b0};
 
-  function automatic logic [63:0] marker(int partition, int index);
-    return {32'hDEAD_0000 | 32'(partition), 32'(index)};
+  function automatic logic [StateW-1:0] marker(int partition, int index);
+    return StateW'({16'hDEAD, 16'(partition), 16'(index)});
   endfunction
 
   task automatic mark_unused(int engine);
@@ -263,8 +321,8 @@ module tb_jk_ctx;
       for (int index = Counts[partition]; index < 128; index++) begin
         @(negedge clk);
         bank_write_enable[engine] = 5'b1 << partition;
-        bank_write_address[engine][7*partition+:7] = 7'(index);
-        bank_write_data[engine][64*partition+:64] = marker(partition, index);
+        bank_write_address[engine][IndexW*partition+:IndexW] = IndexW'(index);
+        bank_write_data[engine][StateW*partition+:StateW] = marker(partition, index);
       end
     end
     @(negedge clk);
@@ -274,19 +332,21 @@ module tb_jk_ctx;
 
   // Every word of every bank against the image, through the read ports
   task automatic check_banks(int engine);
+    int gang;
+    gang = gang_of(engine);
     for (int partition = 0; partition < Partitions; partition++) begin
       for (int index = 0; index < (unused_marked[engine] ? 128 : Counts[partition]); index++) begin
-        logic [63:0] expected;
+        logic [StateW-1:0] expected;
         @(negedge clk);
         bank_read_enable[engine] = 5'b1 << partition;
-        bank_read_address[engine][7*partition+:7] = 7'(index);
+        bank_read_address[engine][IndexW*partition+:IndexW] = IndexW'(index);
         @(negedge clk);
         bank_read_enable[engine] = '0;
-        expected = index < Counts[partition] ? expected_word(image[Bases[partition]+index]) :
+        expected = index < Counts[partition] ? expected_word(image[gang][Bases[partition]+index]) :
             marker(partition, index);
-        if (bank_read_data[engine][64*partition+:64] !== expected) begin
+        if (bank_read_data[engine][StateW*partition+:StateW] !== expected) begin
           $error("tb_jk_ctx: engine %0d partition %0d context %0d: %h, expected %h", engine,
-                 partition, index, bank_read_data[engine][64*partition+:64], expected);
+                 partition, index, bank_read_data[engine][StateW*partition+:StateW], expected);
           errors++;
         end
       end
@@ -296,15 +356,17 @@ module tb_jk_ctx;
   // Decoder traffic on every bank at once: writes, reads, reads of the word
   // being written, and reads that hold their data
   task automatic exercise_banks(int engine, int cycles);
-    logic [63:0] model       [Partitions] [128];
-    logic        known       [Partitions] [128];
-    logic [63:0] expected    [Partitions];
-    logic        expect_valid[Partitions];
-    int          checks;
+    logic [StateW-1:0] model       [Partitions] [128];
+    logic              known       [Partitions] [128];
+    logic [StateW-1:0] expected    [Partitions];
+    logic              expect_valid[Partitions];
+    int                checks;
+    int                gang;
+    gang = gang_of(engine);
     for (int partition = 0; partition < Partitions; partition++) begin
       for (int index = 0; index < 128; index++) begin
         known[partition][index] = index < Counts[partition];
-        model[partition][index] = expected_word(image[Bases[partition]+index]);
+        model[partition][index] = expected_word(image[gang][Bases[partition]+index]);
       end
       expect_valid[partition] = 1'b0;
     end
@@ -312,34 +374,34 @@ module tb_jk_ctx;
     repeat (cycles) begin
       @(negedge clk);
       for (int partition = 0; partition < Partitions; partition++) begin
-        logic [6:0] read_index;
-        logic [6:0] write_index;
-        write_index = 7'(random_below(128));
-        read_index = random_below(3) == 0 ? write_index : 7'(random_below(128));
+        logic [IndexW-1:0] read_index;
+        logic [IndexW-1:0] write_index;
+        write_index = IndexW'(random_below(128));
+        read_index = random_below(3) == 0 ? write_index : IndexW'(random_below(128));
         bank_write_enable[engine][partition] = random_below(100) < 40;
-        bank_write_address[engine][7*partition+:7] = write_index;
-        bank_write_data[engine][64*partition+:64] = random_64();
+        bank_write_address[engine][IndexW*partition+:IndexW] = write_index;
+        bank_write_data[engine][StateW*partition+:StateW] = random_state_word();
         bank_read_enable[engine][partition] = random_below(100) < 60;
-        bank_read_address[engine][7*partition+:7] = read_index;
+        bank_read_address[engine][IndexW*partition+:IndexW] = read_index;
       end
       @(posedge clk);
       for (int partition = 0; partition < Partitions; partition++) begin
-        logic [6:0] read_index;
-        logic [6:0] write_index;
-        read_index  = bank_read_address[engine][7*partition+:7];
-        write_index = bank_write_address[engine][7*partition+:7];
+        logic [IndexW-1:0] read_index;
+        logic [IndexW-1:0] write_index;
+        read_index  = bank_read_address[engine][IndexW*partition+:IndexW];
+        write_index = bank_write_address[engine][IndexW*partition+:IndexW];
         // Data of the previous read, held until the next
         if (expect_valid[partition]) begin
-          if (bank_read_data[engine][64*partition+:64] !== expected[partition]) begin
+          if (bank_read_data[engine][StateW*partition+:StateW] !== expected[partition]) begin
             $error("tb_jk_ctx: engine %0d partition %0d: read %h, expected %h", engine, partition,
-                   bank_read_data[engine][64*partition+:64], expected[partition]);
+                   bank_read_data[engine][StateW*partition+:StateW], expected[partition]);
             errors++;
           end
           checks++;
         end
         if (bank_read_enable[engine][partition]) begin
           if (bank_write_enable[engine][partition] && write_index == read_index) begin
-            expected[partition] = bank_write_data[engine][64*partition+:64];
+            expected[partition] = bank_write_data[engine][StateW*partition+:StateW];
             expect_valid[partition] = 1'b1;
           end else begin
             expected[partition] = model[partition][read_index];
@@ -347,7 +409,7 @@ module tb_jk_ctx;
           end
         end
         if (bank_write_enable[engine][partition]) begin
-          model[partition][write_index] = bank_write_data[engine][64*partition+:64];
+          model[partition][write_index] = bank_write_data[engine][StateW*partition+:StateW];
           known[partition][write_index] = 1'b1;
         end
       end
@@ -363,70 +425,129 @@ module tb_jk_ctx;
   endtask
 
   // ===========================================================================
-  // One load of a fresh image
+  // Frame start: every engine of a gang clears, the issuer loads later
+  // ===========================================================================
+  task automatic clear_gang(logic [NumEngines-1:0] members, logic [39:0] address,
+                            logic [3:0] channel);
+    @(negedge clk);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (members[engine]) begin
+        load_address[engine] = address;
+        load_channel[engine] = channel;
+        load_mask[engine]    = members;
+        load_issue[engine]   = 1'b0;
+      end
+    end
+    load_start = members;
+    @(negedge clk);
+    load_start = '0;
+  endtask
+
+  task automatic start_issuer(int engine);
+    @(negedge clk);
+    load_issue[engine] = 1'b1;
+    load_start = NumEngines'(1) << engine;
+    @(negedge clk);
+    load_start = '0;
+  endtask
+
+  // No engine may be left loading or requesting, nor a cleared one done
+  task automatic check_idle(string what, logic [NumEngines-1:0] cleared);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if ((cleared[engine] && load_done[engine]) || image_request[engine] ||
+          m_read_valid[engine]) begin
+        $error("tb_jk_ctx: %s: engine %0d done %0d request %0d read %0d", what, engine,
+               load_done[engine], image_request[engine], m_read_valid[engine]);
+        errors++;
+      end
+    end
+    if (g_engine[0].dut.loading_reg || g_engine[1].dut.loading_reg ||
+        g_engine[2].dut.loading_reg || g_engine[3].dut.loading_reg) begin
+      $error("tb_jk_ctx: %s: an engine is still loading", what);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // One load of a fresh image by the gang, and optionally by engine 3 at once
   // ===========================================================================
   task automatic run_load(int latency, int ready, int gaps, int noise, logic [15:0] poison,
-                          logic [15:0] poison_window, int stagger, output int load_time);
-    longint done_cycle    [Gang];
-    logic   expect_error;
-    int     expect_status;
+                          logic [15:0] poison_window, int lead, int issuer, logic both,
+                          output int load_time);
+    longint                  done_cycle    [NumEngines];
+    logic   [NumEngines-1:0] members;
+    logic                    expect_error;
+    int                      expect_status;
 
-    for (int i = 0; i < 256; i++) image[i] = next_random();
+    for (int gang = 0; gang < 2; gang++) begin
+      if (gang == 0 || both) for (int i = 0; i < 256; i++) image[gang][i] = next_random();
+      lines_read[gang]          = '0;
+      reads_taken[gang]         = 0;
+      first_request[gang]       = -1;
+      first_poison_status[gang] = 0;
+    end
     fixed_latency       = latency;
     ready_percent       = ready;
     gap_percent         = gaps;
     noise_percent       = noise;
     poison_lines        = poison;
     poison_window_lines = poison_window;
-    lines_read          = '0;
-    reads_taken         = 0;
-    first_request       = -1;
-    first_poison_status = 0;
-    for (int engine = 0; engine < Gang; engine++) done_cycle[engine] = -1;
+    members             = both ? (GangMask | SingleMask) : GangMask;
+    for (int engine = 0; engine < NumEngines; engine++) done_cycle[engine] = -1;
 
+    // The other engines clear at the frame start, the issuer up to three
+    // cycles later once its header is checked
+    clear_gang(GangMask, {24'(next_random()), 10'(next_random()), 6'd0}, 4'(next_random()));
+    if (both) clear_gang(SingleMask, {24'(next_random()), 10'(next_random()), 6'd0}, 4'd15);
+    repeat (lead) @(negedge clk);
     @(negedge clk);
-    load_address = {24'(next_random()), 10'(next_random()), 6'd0};
-    load_channel = 4'(next_random());
-    load_mask    = 4'b0111;
-    load_start   = 3'b001;
-    if (stagger == 0) load_start = 3'b111;
+    load_issue[issuer] = 1'b1;
+    if (both) load_issue[Single] = 1'b1;
+    load_start = (NumEngines'(1) << issuer) | (both ? SingleMask : '0);
     @(negedge clk);
     load_start = '0;
-    if (stagger != 0) begin
-      repeat (stagger - 1) @(negedge clk);
-      load_start = 3'b110;
-      @(negedge clk);
-      load_start = '0;
-    end
 
     // Wait for every engine
-    while (done_cycle[0] < 0 || done_cycle[1] < 0 || done_cycle[2] < 0) begin
+    while ((load_done & members) != members) begin
       @(posedge clk);
-      for (int engine = 0; engine < Gang; engine++) begin
+      for (int engine = 0; engine < NumEngines; engine++) begin
         if (load_done[engine] && done_cycle[engine] < 0) done_cycle[engine] = cycle;
       end
-      if (first_request >= 0 && cycle - first_request > LoadCycles) begin
+      if (first_request[0] >= 0 && cycle - first_request[0] > LoadCycles) begin
         $fatal(1, "tb_jk_ctx: load not done after %0d cycles (%0d reads taken)", LoadCycles,
-               reads_taken);
+               reads_taken[0]);
       end
     end
-    load_time = int'(done_cycle[0] - first_request);
+    load_time = int'(done_cycle[issuer] - first_request[0]);
 
-    if (reads_taken != Reads || lines_read != 16'hFFFF) begin
-      $error("tb_jk_ctx: %0d reads covering lines %b", reads_taken, lines_read);
-      errors++;
-    end
-    expect_error  = first_poison_status != 0;
-    expect_status = first_poison_status;
-    for (int engine = 0; engine < Gang; engine++) begin
-      if (load_error[engine] !== expect_error ||
-          (expect_error && load_status[engine] !== 4'(expect_status))) begin
-        $error("tb_jk_ctx: engine %0d: error %0d status %0d, expected %0d %0d", engine,
-               load_error[engine], load_status[engine], expect_error, expect_status);
+    for (int gang = 0; gang < (both ? 2 : 1); gang++) begin
+      if (reads_taken[gang] != Reads || lines_read[gang] != 16'hFFFF) begin
+        $error("tb_jk_ctx: gang %0d: %0d reads covering lines %b", gang, reads_taken[gang],
+               lines_read[gang]);
         errors++;
       end
-      check_banks(engine);
     end
+    // The lower engine is served first
+    if (both && done_cycle[Single] < done_cycle[issuer] && issuer < Single) begin
+      $error("tb_jk_ctx: engine %0d was served before engine %0d", Single, issuer);
+      errors++;
+    end
+    expect_error  = first_poison_status[0] != 0;
+    expect_status = first_poison_status[0];
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (members[engine]) begin
+        logic engine_error;
+        engine_error = gang_of(engine) == 0 && expect_error;
+        if (load_error[engine] !== engine_error ||
+            (engine_error && load_status[engine] !== 4'(expect_status))) begin
+          $error("tb_jk_ctx: engine %0d: error %0d status %0d, expected %0d %0d", engine,
+                 load_error[engine], load_status[engine], engine_error, expect_status);
+          errors++;
+        end
+        check_banks(engine);
+      end
+    end
+    for (int engine = 0; engine < NumEngines; engine++) load_issue[engine] = 1'b0;
   endtask
 
   // ===========================================================================
@@ -442,13 +563,13 @@ module tb_jk_ctx;
     noise_percent = 0;
     poison_lines = '0;
     poison_window_lines = '0;
-    first_request = -1;
+    for (int gang = 0; gang < 2; gang++) first_request[gang] = -1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
     // Load time at a fixed 200-cycle latency, every read taken at once
-    run_load(BudgetLatency, 100, 0, 0, '0, '0, 0, load_time);
+    run_load(BudgetLatency, 100, 0, 0, '0, '0, 0, 0, 1'b0, load_time);
     $display("tb_jk_ctx: load time %0d cycles from the first request at a %0d-cycle latency",
              load_time, BudgetLatency);
     if (load_time > BudgetCycles) begin
@@ -457,14 +578,24 @@ module tb_jk_ctx;
     end
 
     // Beats back to back on the bus, the deepest staging
-    run_load(3, 100, 0, 0, '0, '0, 1, load_time);
+    run_load(3, 100, 0, 0, '0, '0, 1, 0, 1'b0, load_time);
     $display("tb_jk_ctx: load time %0d cycles at a 3-cycle latency", load_time);
     exercise_banks(0, 3000);
-    for (int engine = 0; engine < Gang; engine++) mark_unused(engine);
+    for (int engine = 0; engine < NumEngines; engine++) mark_unused(engine);
 
-    // Random latency, read backpressure, gaps, foreign beats and poison
-    loads = 2;
-    for (int i = 0; i < 10; i++) begin
+    // A HEADER frame: the gang clears, its issuer never loads, and the next
+    // frame of both gangs starts with every engine idle
+    clear_gang(GangMask, 40'h40_0000_0000, 4'd3);
+    repeat (400) @(negedge clk);
+    check_idle("after a frame without a load", GangMask);
+    run_load(BudgetLatency, 100, 0, 0, '0, '0, 2, 1, 1'b1, load_time);
+    $display("tb_jk_ctx: load time %0d cycles after a frame without a load", load_time);
+    check_idle("after two loads at once", '0);
+
+    // Random latency, read backpressure, gaps, beats of other requesters,
+    // poison, a rotating issuer and loads of both gangs at once
+    loads = 3;
+    for (int i = 0; i < 12; i++) begin
       logic [15:0] poison;
       logic [15:0] poison_window;
       poison = '0;
@@ -475,13 +606,19 @@ module tb_jk_ctx;
         poison[random_below(16)] = 1'b1;
       end
       run_load(i % 4 == 0 ? 200 : 0, 30 + random_below(71), random_below(60), random_below(40),
-               poison, poison_window, random_below(4), load_time);
+               poison, poison_window, random_below(4), random_below(Gang), i % 2 == 1, load_time);
       $display("tb_jk_ctx: load %0d time %0d cycles, status %0d", loads, load_time, load_status[0]);
+      // An engine of the loads just made
       if (i % 3 == 0) begin
         int engine;
-        engine = random_below(Gang);
+        engine = random_below(i % 2 == 1 ? NumEngines : Gang);
         exercise_banks(engine, 500);
         mark_unused(engine);
+      end
+      if (i % 5 == 4) begin
+        clear_gang(GangMask, 40'h40_0000_0000, 4'd3);
+        repeat (50) @(negedge clk);
+        check_idle("after a frame without a load", GangMask);
       end
       loads++;
     end

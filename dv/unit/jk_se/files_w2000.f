@@ -8,6 +8,7 @@ rtl/jk_rf_128x64.v
 rtl/jk_fifo.v
 rtl/jk_ad.v
 rtl/jk_ctx.v
+rtl/jk_ctx_stage.v
 rtl/jk_bsfe_stream.v
 rtl/jk_bsfe.v
 rtl/jk_pe_modes.v
@@ -27,6 +28,7 @@ rtl/jk_se.v
 dv/checkers/jk_fifo_checker.sv
 dv/checkers/jk_ad_checker.sv
 dv/checkers/jk_ctx_checker.sv
+dv/checkers/jk_ctx_stage_checker.sv
 dv/checkers/jk_bsfe_checker.sv
 dv/checkers/jk_pe_modes_checker.sv
 dv/checkers/jk_pe_prediction_checker.sv

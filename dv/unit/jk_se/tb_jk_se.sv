@@ -117,6 +117,14 @@ module tb_jk_se #(
   logic                       return_poison = 1'b0;
   logic                       return_poison_window = 1'b0;
 
+  wire                        image_request;
+  wire  [             NE-1:0] image_grant;
+  wire  [             NE-1:0] image_mask;
+  wire  [`JK_IMAGE_LANES-1:0] image_write_enable;
+  wire  [            5*7-1:0] image_write_index;
+  wire  [           6*23-1:0] image_write_fields;
+  wire                        image_written;
+
   jk_se #(
       .NUM_ENGINES(NE),
       .MAX_WIDTH  (MAX_WIDTH)
@@ -180,6 +188,13 @@ module tb_jk_se #(
       .m_context_read_beats     (m_context_read_beats),
       .m_context_read_channel   (m_context_read_channel),
       .m_context_read_mask      (m_context_read_mask),
+      .image_request            (image_request),
+      .image_grant              (image_grant[0]),
+      .image_mask               (image_mask),
+      .image_write_enable       (image_write_enable),
+      .image_write_index        (image_write_index),
+      .image_write_fields       (image_write_fields),
+      .image_written            (image_written),
       .m_stream_read_valid      (m_stream_read_valid),
       .m_stream_read_ready      (m_stream_read_ready),
       .m_stream_read_address    (m_stream_read_address),
@@ -308,6 +323,27 @@ module tb_jk_se #(
   logic first_read_ready = 1'b0;
   wire [39:0] first_read_address;
   wire first_read_beats;
+  wire first_image_request;
+
+  // Image staging of the block; engine 0 issues for the gang, either the
+  // engine under test or the first loader
+  jk_ctx_stage #(
+      .NUM_ENGINES(NE)
+  ) stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_request      ({{(NE - 1) {1'b0}}, image_request || first_image_request}),
+      .load_grant        (image_grant),
+      .return_valid      (return_valid),
+      .return_kind       (return_kind),
+      .return_engine_mask(return_engine_mask),
+      .return_data       (return_data),
+      .image_mask        (image_mask),
+      .image_write_enable(image_write_enable),
+      .image_write_index (image_write_index),
+      .image_write_fields(image_write_fields),
+      .image_written     (image_written)
+  );
 
   /* verilator lint_off PINCONNECTEMPTY */
   jk_ctx #(
@@ -323,6 +359,8 @@ module tb_jk_se #(
       .load_done           (first_load_done),
       .load_error          (),
       .load_status         (),
+      .image_request       (first_image_request),
+      .image_grant         (image_grant[0]),
       .m_read_valid        (first_read_valid),
       .m_read_ready        (first_read_ready),
       .m_read_address      (first_read_address),
@@ -332,9 +370,13 @@ module tb_jk_se #(
       .return_valid        (return_valid),
       .return_kind         (return_kind),
       .return_mine         (return_engine_mask[0] && (cs.slice_index != 0)),
-      .return_data         (return_data),
       .return_poison       (return_poison),
       .return_poison_window(return_poison_window),
+      .image_mine          (image_mask[0] && (cs.slice_index != 0)),
+      .image_write_enable  (image_write_enable),
+      .image_write_index   (image_write_index),
+      .image_write_fields  (image_write_fields),
+      .image_written       (image_written),
       .bank_read_enable    (5'd0),
       .bank_read_address   (35'd0),
       .bank_read_data      (),

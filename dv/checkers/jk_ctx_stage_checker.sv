@@ -1,0 +1,80 @@
+// =============================================================================
+// jk_ctx_stage_checker.sv
+// Assertions on the shared context image staging
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_ctx_stage_checker #(
+    parameter NUM_ENGINES = 8
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [    NUM_ENGINES-1:0] load_request,
+    input wire [    NUM_ENGINES-1:0] load_grant,
+    input wire                       return_valid,
+    input wire [`JK_READ_KIND_W-1:0] return_kind,
+    input wire [    NUM_ENGINES-1:0] return_engine_mask,
+    input wire [`JK_IMAGE_LANES-1:0] image_write_enable,
+    input wire                       image_written,
+    // Internal state
+    input wire [                5:0] received
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire busy = |load_grant;
+
+  // ===========================================================================
+  // Grant
+  // ===========================================================================
+  grant_onehot :
+  assert property ($onehot0(load_grant))
+  else $error("jk_ctx_stage: grant %b to more than one engine", load_grant);
+
+  grant_to_requester :
+  assert property (busy && !$past(busy) |-> |(load_grant & $past(load_request)))
+  else $error("jk_ctx_stage: grant %b to an engine that did not request", load_grant);
+
+  grant_held :
+  assert property (busy |=> $stable(load_grant) || image_written)
+  else $error("jk_ctx_stage: grant withdrawn before the image was written");
+
+  // ===========================================================================
+  // Beats and writes
+  // ===========================================================================
+  beats_granted :
+  assert property (return_valid && return_kind == `JK_READ_CONTEXT |->
+                   busy && |(return_engine_mask & load_grant))
+  else $error("jk_ctx_stage: image beat for %b outside the granted load", return_engine_mask);
+
+  beat_count :
+  assert property (received <= 6'd32)
+  else $error("jk_ctx_stage: %0d beats in one load", received);
+
+  writes_granted :
+  assert property (|image_write_enable |-> busy)
+  else $error("jk_ctx_stage: bank write outside a load");
+
+  written_after_all_beats :
+  assert property ($rose(image_written) |-> $past(received) == 6'd32)
+  else $error("jk_ctx_stage: image written after %0d beats", $past(received));
+
+endmodule
+
+bind jk_ctx_stage jk_ctx_stage_checker #(
+    .NUM_ENGINES(NUM_ENGINES)
+) u_jk_ctx_stage_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .load_request      (load_request),
+    .load_grant        (load_grant),
+    .return_valid      (return_valid),
+    .return_kind       (return_kind),
+    .return_engine_mask(return_engine_mask),
+    .image_write_enable(image_write_enable),
+    .image_written     (image_written),
+    .received          (received_reg)
+);
