@@ -38,6 +38,7 @@ The units are listed below in data-flow order.
    jk_se               NUM_ENGINES            slice engine
    jk_bsfe             1 per engine           header checks, five prefetch streams
    jk_ctx              1 per engine           five context banks and the image loader
+   jk_ctx_stage        1                      context image staging for every engine
    jk_pe_modes         1 per engine           partition 0, tree and modes
    jk_pe_prediction    1 per engine           partition 1, prediction and CU records
    jk_pe_transform     1 per engine           partition 2, transform tree and last position
@@ -100,12 +101,21 @@ bin of 1 is checked against the partition's declared length.
 -----------------
 
 jk_ctx holds one bank per partition, each a jk_ram_1r1w of up to 128 words.
-The loader issues the sixteen 64-byte reads of a context image once per
-gang, and every engine of the gang takes the returning beats. Each bank takes
-one context per cycle from a staging buffer. Partition 3's bank holds 94
-contexts and is built as even and odd halves, so it takes two per cycle and
-the load stays within 300 cycles of the first request at a 200-cycle read
-latency.
+The loader of the gang's first engine issues the sixteen 64-byte reads of a
+context image once per gang. The other engines of the gang only clear their
+load status at the frame start and begin their load with the gang's first
+image beat, so a frame that ends before its load, such as one with a HEADER
+error, leaves no engine waiting.
+
+The beats are staged once for the whole block in jk_ctx_stage, which keeps a
+FIFO per bank and broadcasts one context per bank and cycle to the banks of
+every engine in the beats' engine mask. Partition 3's bank holds 94 contexts
+and is built as even and odd halves, so it takes two per cycle and the load
+stays within 300 cycles of the first request at a 200-cycle read latency.
+The staging unit grants one load at a time, to the lowest requesting engine,
+and holds the grant until every bank of the gang is written. A loader issues
+its reads only while it holds the grant, so the FIFOs never hold beats of
+two images.
 
 4. Slice Engine
 ===============
