@@ -32,7 +32,8 @@ The units are listed below in data-flow order.
    Unit                Instances              Role
    ==================  =====================  ==========================================
    jk_regs             1                      register file, doorbells, counters, interrupt
-   jk_sched            1                      descriptor fetch and checks, admission, gang
+   jk_sched            1                      descriptor fetch and checks, deficit
+                                              selection, head-of-line reservation, gang
                                               allocation, frame control, completion order
    jk_gang             1                      neighbor routing inside every gang
    jk_se               NUM_ENGINES            slice engine

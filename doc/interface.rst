@@ -45,6 +45,12 @@ largest power of two not above NUM_ENGINES.
    MAX_WIDTH     1920 to 8192  8192     widest picture, in luma samples
    ============  ============  =======  ========================================
 
+A gang is placed only on an aligned block that lies wholly below
+NUM_ENGINES. In a build whose NUM_ENGINES is not a power of two, the engines
+above G therefore take only narrower gangs. With NUM_ENGINES = 6, for example,
+4-slice gangs run on engines 0 to 3, 2-slice gangs at engines 0, 2 and 4, and
+1-slice frames on any engine.
+
 2.2 Ports
 ---------
 
@@ -539,6 +545,11 @@ Counts of slices at or above S are zero. For the statuses DESC, HEADER, WRITE
 and WATCHDOG every count is zero. For any other status the counts are those of
 the Bitstream Format, section 8.2.
 
+The data of a descriptor whose read returned a poisoned beat is undefined, so
+its entry takes nothing from it: the tag is 0, the slices field of the status
+word is 0, and word 2 still gives the descriptor's index. LAST_TAG reports the
+same tag 0.
+
 8.2 Status Word
 ---------------
 
@@ -618,28 +629,65 @@ stream error.
 10.1 Admission
 --------------
 
-A channel is eligible when all of the following hold: CONTROL.RUN and the
+A channel is ready when all of the following hold: CONTROL.RUN and the
 channel's ENABLE are 1, its head slot holds a checked descriptor, its output
 ring has room for the reservation (section 7.2), the channel has fewer than
-NUM_ENGINES frames in flight, the block has a free frame slot (2 x
-NUM_ENGINES in all), and, for a frame that is not DESC, an aligned block of S
-free engines exists. One eligible channel is admitted at a time. Admission
-takes the reservation, advances DESC_CONSUMER, assigns the gang and starts
-its engines together.
+NUM_ENGINES frames in flight, and a frame slot is available to it. A frame is
+in flight from its admission until it becomes visible or is discarded. One
+frame is admitted at a time. Admission takes the reservation, advances
+DESC_CONSUMER, assigns the gang and starts its engines together.
+
+The block has F frame slots, where F is NUM_CHANNELS + NUM_ENGINES rounded up
+to a power of two (32 in the default build). Every channel owns one slot, and
+the other F - NUM_CHANNELS slots form a pool shared by all channels. A channel
+with no frame in flight always has its own slot. A channel with frames in
+flight takes its next slot from the pool, and while the holder of the
+head-of-line reservation (section 10.2) has frames in flight, the last free
+pool slot is kept for it. Frames that have retired but wait behind an older
+frame of their channel therefore hold at most the pool, and every enabled
+channel can always start a frame in its own slot.
 
 10.2 Selection and Fairness
 ---------------------------
 
-Service is counted in engine-cycles: a running gang of S engines charges S to
-its channel every cycle. The block's rule is deficit round robin by weight.
-Each channel has a signed deficit. A channel may start a frame while its
-deficit is positive, and the running charge drives it down. When no eligible
-channel has a positive deficit, every eligible channel gains WEIGHT times a
-fixed quantum, and the quantum is no larger than one frame's engine-cycles. A
-channel that is not eligible keeps at most one quantum of credit. For credit,
-a channel counts as eligible while its next descriptor is queued or being
-fetched, so the cap and a skipped replenishment apply only when its
-descriptor ring is empty or its output ring lacks room for the head frame.
+Service is counted in engine-cycles. A gang of S engines charges S to its
+channel in every cycle from its admission until its engines are freed, and a
+head-of-line reservation charges its idle engines to the waiting frame's
+channel (see below). The block's rule is deficit round robin by weight.
+
+Each channel has a signed 26-bit deficit, -2^25 to 2^25 - 1 engine-cycles,
+which is 0 after reset. Charges and grants saturate at the ends of this range.
+A channel may start a frame that uses engines only while its deficit is
+positive. A DESC frame uses no engine and is admitted whatever the deficit.
+The quantum is 512 engine-cycles. It is smaller than the engine time of any
+frame that runs on an engine, which holds its gang through a header read, a
+context image load of up to 300 cycles and the write of its completion entry,
+and it is a power of two, so that WEIGHT times the quantum is a shift.
+
+A channel is backlogged while CONTROL.RUN and its ENABLE are 1 and a
+descriptor is queued in its ring, being fetched or in its head slot, unless
+its head frame's reservation does not fit its output ring. A channel is
+selectable when it is ready and, while a head-of-line reservation exists, is
+not the holder and has a free aligned block of its head frame's size outside
+the reserved engines. When some channel with a head frame that is not DESC is
+selectable and none of these has a positive deficit, every backlogged channel
+gains WEIGHT x 512. The next such grant is made no sooner than three cycles
+later. A channel that is not backlogged keeps at most one quantum: a larger
+deficit is cut to 512, and charges still apply. A channel whose WEIGHT is 0
+gains nothing, so it starts no frame that uses engines.
+
+Charges reach the deficits four cycles after the engine-cycles that they
+count, and grants three cycles after their decision. Every channel's deficit
+is updated in every cycle, so these fixed delays add no error to the shares.
+
+A pointer selects among the selectable channels with a positive deficit or a
+DESC head. It stays on a channel while that channel can start frames and then
+moves to the next such channel in increasing index order, wrapping at
+NUM_CHANNELS. While the channel under the pointer has a positive deficit and
+backlog but is not ready, it keeps its turn: other channels may start frames
+that fit the free engines, but none of them makes a reservation, and when the
+pointer's channel has no frame running on an engine, no other channel is
+admitted until it is ready.
 
 The fairness target is that, for each backlogged channel and over every
 window of 100 consecutive frames of that channel, its share of the
@@ -648,24 +696,27 @@ divided by the total weight of the backlogged channels.
 
 The frame selected next is the head. When no aligned block of its size is
 free, the block reserves the aligned block of that size with the fewest busy
-engines (the lowest on a tie). No frame is placed on a reserved engine, and
-other frames can still be placed outside the block. The head starts as soon
-as its block is free, so it waits no longer than the longest frame running
-on the block when the reservation was made. At most one reservation exists at
-a time. The engine-cycles that a reservation holds idle are charged to the
-waiting frame's channel in the same deficit as its running cycles, so a
-frame that reserves a wide block and then fails early still pays for the
-idle engines.
-
-Note that the current RTL has neither the deficit accounting nor the
-head-of-line reservation. It selects among eligible channels in plain round
-robin, and WEIGHT is stored but not used.
+engines (the lowest on a tie), among the blocks that lie wholly below
+NUM_ENGINES. At most one reservation exists at a time. The channel that holds
+it stays the head until its frame starts or the reservation is cancelled, and
+its frame starts whatever its deficit. No other frame is placed on a reserved
+engine, and other frames can still be placed outside the block. The head
+starts on the lowest free aligned block of its size as soon as one is free, at
+most 16 cycles after the last engine of its reserved block is freed while RUN
+is 1, so it waits no longer than the longest frame running on that block when
+the reservation was made. The engine-cycles that a reservation holds idle are
+charged to the waiting frame's channel in the same deficit as its running
+cycles, so a frame that reserves a wide block and then fails early still pays
+for the idle engines. A head is chosen only after its descriptor check, so a
+DESC frame never holds a reservation. Disabling the holder's channel cancels
+the reservation (section 10.6).
 
 10.3 Gangs
 ----------
 
 A gang of S engines occupies engines kS to kS + S - 1 for some k, and the
-lowest free block of the frame's size is taken. Slice s of the frame runs on
+lowest free block of the frame's size is taken, outside the engines that a
+head-of-line reservation holds for another channel. Slice s of the frame runs on
 engine kS + s. Engine e passes neighbor properties to engine e + 1 of its
 gang, and the gang's last engine passes them back to the first engine's line
 buffer. No engine belongs to two gangs. An engine is freed only after its
@@ -757,6 +808,8 @@ resource is given below.
    flight                                      and BUSY stays set until then
    channel disabled with a head-of-line        the reservation is cancelled
    reservation
+   reserved head and another channel's frame   the reserved head is admitted
+   both able to start                          first
    channel disabled while its head is being    the admission is taken if it
    admitted                                    reached its commit cycle before
                                                the disable, otherwise not

@@ -35,6 +35,7 @@ rtl/jk_sched_fetch.v
 rtl/jk_sched_admit.v
 rtl/jk_sched_frame.v
 rtl/jk_sched_retire.v
+rtl/jk_sched_share.v
 rtl/jk_sched.v
 rtl/jk_gang.v
 rtl/jk_cabac.v

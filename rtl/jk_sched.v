@@ -121,56 +121,72 @@ module jk_sched #(
   // ---------------------------------------------------------------------------
   localparam GANG_LOG2_MAX = (NUM_ENGINES >= 8) ? 3 : (NUM_ENGINES >= 4) ? 2 :
       (NUM_ENGINES >= 2) ? 1 : 0;
-  localparam SLOTS = 2 * NUM_ENGINES;
-  localparam SLOT_W = (SLOTS > 8) ? 4 : (SLOTS > 4) ? 3 : (SLOTS > 2) ? 2 : 1;
+  // One frame slot for each channel and a shared pool of the rest, with a
+  // power-of-two total so that every slot index is in range
+  localparam SLOT_W = $clog2(NUM_CHANNELS + NUM_ENGINES);
+  localparam SLOTS = 1 << SLOT_W;
+  localparam POOL = SLOTS - NUM_CHANNELS;
+  localparam POOL_COUNT_W = 7;
 
   // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
-  wire [             NUM_CHANNELS-1:0] head_ready;
-  wire [             NUM_CHANNELS-1:0] head_error;
-  wire [           NUM_CHANNELS*2-1:0] head_slices_log2;
-  wire [          NUM_CHANNELS*32-1:0] head_total;
-  wire                                 head_read_enable;
-  wire [            `JK_CHANNEL_W-1:0] head_read_channel;
-  wire [               `JK_ADDR_W-1:0] head_read_address;
-  wire [                         31:0] head_read_length;
-  wire [                `JK_ROW_W-1:0] head_read_rows;
-  wire [                         31:0] head_read_tag;
-  wire [                         15:0] head_read_index;
-  wire [                         31:0] head_read_region_big;
-  wire [                         31:0] head_read_region_small;
-  wire                                 head_take;
-  wire [            `JK_CHANNEL_W-1:0] head_take_channel;
-  wire [             NUM_CHANNELS-1:0] fetch_busy;
+  wire [              NUM_CHANNELS-1:0] head_ready;
+  wire [              NUM_CHANNELS-1:0] head_error;
+  wire [            NUM_CHANNELS*2-1:0] head_slices_log2;
+  wire [           NUM_CHANNELS*32-1:0] head_total;
+  wire                                  head_read_enable;
+  wire [             `JK_CHANNEL_W-1:0] head_read_channel;
+  wire [                `JK_ADDR_W-1:0] head_read_address;
+  wire [                          31:0] head_read_length;
+  wire [                 `JK_ROW_W-1:0] head_read_rows;
+  wire [                          31:0] head_read_tag;
+  wire [                          15:0] head_read_index;
+  wire [                          31:0] head_read_region_big;
+  wire [                          31:0] head_read_region_small;
+  wire                                  head_take;
+  wire [             `JK_CHANNEL_W-1:0] head_take_channel;
+  wire [              NUM_CHANNELS-1:0] fetch_busy;
+  wire [              NUM_CHANNELS-1:0] desc_queued;
 
-  wire [                    SLOTS-1:0] slot_free;
-  wire [             NUM_CHANNELS-1:0] channel_full;
-  wire [              NUM_ENGINES-1:0] engine_release;
-  wire [             NUM_CHANNELS-1:0] allocation_reset;
-  wire [             NUM_CHANNELS-1:0] channel_frames_busy;
+  wire [              NUM_CHANNELS-1:0] deficit_positive;
+  wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit;
+  wire [              NUM_CHANNELS-1:0] backlogged;
+  wire [              NUM_CHANNELS-1:0] credit_request;
+  wire [              NUM_CHANNELS-1:0] ring_blocked;
+  wire [              NUM_CHANNELS-1:0] channel_slot_held;
+  wire [              POOL_COUNT_W-1:0] pool_used;
+  wire                                  reserve_valid;
+  wire [             `JK_CHANNEL_W-1:0] reserve_channel;
+  wire [           `JK_MAX_ENGINES-1:0] reserve_mask;
 
-  wire                                 slot_allocate;
-  wire [                   SLOT_W-1:0] slot_allocate_index;
-  wire [            `JK_CHANNEL_W-1:0] slot_allocate_channel;
-  wire                                 slot_allocate_desc;
-  wire [             `JK_ENGINE_W-1:0] slot_allocate_base;
-  wire [                          1:0] slot_allocate_slices_log2;
-  wire [                         31:0] slot_allocate_start;
-  wire [                         31:0] slot_allocate_end;
-  wire [                         31:0] slot_allocate_size;
-  wire [                         31:0] slot_allocate_tag;
-  wire [                         15:0] slot_allocate_desc_index;
-  wire                                 gang_start;
-  wire [             `JK_ENGINE_W-1:0] gang_start_base;
+  wire [                     SLOTS-1:0] slot_free;
+  wire [              NUM_CHANNELS-1:0] channel_full;
+  wire [               NUM_ENGINES-1:0] engine_release;
+  wire [              NUM_CHANNELS-1:0] allocation_reset;
+  wire [              NUM_CHANNELS-1:0] channel_frames_busy;
 
-  wire [NUM_ENGINES*`JK_CHANNEL_W-1:0] engine_channel;
+  wire                                  slot_allocate;
+  wire [                    SLOT_W-1:0] slot_allocate_index;
+  wire [             `JK_CHANNEL_W-1:0] slot_allocate_channel;
+  wire                                  slot_allocate_desc;
+  wire [              `JK_ENGINE_W-1:0] slot_allocate_base;
+  wire [                           1:0] slot_allocate_slices_log2;
+  wire [                          31:0] slot_allocate_start;
+  wire [                          31:0] slot_allocate_end;
+  wire [                          31:0] slot_allocate_size;
+  wire [                          31:0] slot_allocate_tag;
+  wire [                          15:0] slot_allocate_desc_index;
+  wire                                  gang_start;
+  wire [              `JK_ENGINE_W-1:0] gang_start_base;
 
-  wire [              NUM_ENGINES-1:0] gang_ready;
-  wire [       NUM_ENGINES*SLOT_W-1:0] gang_ready_slot;
-  wire [           NUM_ENGINES*32-1:0] gang_ready_status;
-  wire [              NUM_ENGINES-1:0] gang_ready_zero;
-  wire [                    SLOTS-1:0] slot_done;
+  wire [ NUM_ENGINES*`JK_CHANNEL_W-1:0] engine_channel;
+
+  wire [               NUM_ENGINES-1:0] gang_ready;
+  wire [        NUM_ENGINES*SLOT_W-1:0] gang_ready_slot;
+  wire [            NUM_ENGINES*32-1:0] gang_ready_status;
+  wire [               NUM_ENGINES-1:0] gang_ready_zero;
+  wire [                     SLOTS-1:0] slot_done;
 
   // ---------------------------------------------------------------------------
   // Units
@@ -215,7 +231,8 @@ module jk_sched #(
       .head_take             (head_take),
       .head_take_channel     (head_take_channel),
       .desc_consumer         (desc_consumer),
-      .fetch_busy            (fetch_busy)
+      .fetch_busy            (fetch_busy),
+      .desc_queued           (desc_queued)
   );
 
   jk_sched_admit #(
@@ -223,7 +240,9 @@ module jk_sched #(
       .NUM_CHANNELS (NUM_CHANNELS),
       .GANG_LOG2_MAX(GANG_LOG2_MAX),
       .SLOTS        (SLOTS),
-      .SLOT_W       (SLOT_W)
+      .SLOT_W       (SLOT_W),
+      .POOL         (POOL),
+      .POOL_COUNT_W (POOL_COUNT_W)
   ) admit (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -250,6 +269,15 @@ module jk_sched #(
       .head_read_region_small   (head_read_region_small),
       .head_take                (head_take),
       .head_take_channel        (head_take_channel),
+      .deficit_positive         (deficit_positive),
+      .backlogged               (backlogged),
+      .credit_request           (credit_request),
+      .ring_blocked             (ring_blocked),
+      .channel_slot_held        (channel_slot_held),
+      .pool_used                (pool_used),
+      .reserve_valid            (reserve_valid),
+      .reserve_channel          (reserve_channel),
+      .reserve_mask             (reserve_mask),
       .slot_free                (slot_free),
       .channel_full             (channel_full),
       .engine_release           (engine_release),
@@ -333,7 +361,8 @@ module jk_sched #(
       .NUM_ENGINES (NUM_ENGINES),
       .NUM_CHANNELS(NUM_CHANNELS),
       .SLOTS       (SLOTS),
-      .SLOT_W      (SLOT_W)
+      .SLOT_W      (SLOT_W),
+      .POOL_COUNT_W(POOL_COUNT_W)
   ) retire (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -370,6 +399,8 @@ module jk_sched #(
       .out_producer             (out_producer),
       .channel_frames_busy      (channel_frames_busy),
       .channel_stopped          (channel_stopped),
+      .channel_slot_held        (channel_slot_held),
+      .pool_used                (pool_used),
       .retire_valid             (retire_valid),
       .retire_channel           (retire_channel),
       .retire_failed            (retire_failed),
@@ -449,7 +480,32 @@ module jk_sched #(
     end
   endgenerate
 
-  // Weights wait for the deficit accounting
-  wire unused_weight = &{1'b0, weight};
+  // ---------------------------------------------------------------------------
+  // Deficits, charged with the engine counts above
+  // ---------------------------------------------------------------------------
+  jk_sched_share #(
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) share (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .channel_enable  (channel_enable),
+      .weight          (weight),
+      .fetch_busy      (fetch_busy),
+      .desc_queued     (desc_queued),
+      .ring_blocked    (ring_blocked),
+      .channel_engines (count_engines),
+      .engine_owned    (engine_owned),
+      .reserve_valid   (reserve_valid),
+      .reserve_channel (reserve_channel),
+      .reserve_mask    (reserve_mask),
+      .credit_request  (credit_request),
+      .deficit_positive(deficit_positive),
+      .deficit         (deficit),
+      .backlogged      (backlogged)
+  );
+
+  wire unused_deficit = &{1'b0, deficit, backlogged};
 
 endmodule

@@ -10,7 +10,9 @@ module jk_sched_admit #(
     parameter NUM_CHANNELS  = 16,
     parameter GANG_LOG2_MAX = 3,
     parameter SLOTS         = 16,
-    parameter SLOT_W        = 4
+    parameter SLOT_W        = 4,
+    parameter POOL          = 8,
+    parameter POOL_COUNT_W  = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,6 +45,19 @@ module jk_sched_admit #(
 
     output wire                     head_take,
     output wire [`JK_CHANNEL_W-1:0] head_take_channel,
+
+    // Deficits and the slot pool
+    input  wire [NUM_CHANNELS-1:0] deficit_positive,
+    input  wire [NUM_CHANNELS-1:0] backlogged,
+    output wire [NUM_CHANNELS-1:0] credit_request,
+    output wire [NUM_CHANNELS-1:0] ring_blocked,
+    input  wire [NUM_CHANNELS-1:0] channel_slot_held,
+    input  wire [POOL_COUNT_W-1:0] pool_used,
+
+    // Head-of-line reservation
+    output wire                       reserve_valid,
+    output wire [  `JK_CHANNEL_W-1:0] reserve_channel,
+    output wire [`JK_MAX_ENGINES-1:0] reserve_mask,
 
     // Frame slots and release
     input wire [          SLOTS-1:0] slot_free,
@@ -97,16 +112,16 @@ module jk_sched_admit #(
   // ---------------------------------------------------------------------------
   // States
   // ---------------------------------------------------------------------------
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_COMMIT = 2'd1;
-  localparam [1:0] STATE_REGIONS = 2'd2;
-  localparam [1:0] STATE_START = 2'd3;
-  localparam CHANNEL_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_READ = 3'd1;
+  localparam [2:0] STATE_COMMIT = 3'd2;
+  localparam [2:0] STATE_REGIONS = 3'd3;
+  localparam [2:0] STATE_START = 3'd4;
 
   integer                     c;
   integer                     e;
 
-  reg     [              1:0] state_reg;
+  reg     [              2:0] state_reg;
 
   // ---------------------------------------------------------------------------
   // Credit, one channel a cycle in turn
@@ -118,6 +133,7 @@ module jk_sched_admit #(
   reg     [             31:0] allocation_reg             [0:NUM_CHANNELS-1];
   reg     [             31:0] allocation_sum_reg         [0:NUM_CHANNELS-1];
   reg     [ NUM_CHANNELS-1:0] credit_ok_reg;
+  reg     [ NUM_CHANNELS-1:0] credit_checked_reg;
 
   reg     [`JK_CHANNEL_W-1:0] credit_channel_reg;
   reg     [              3:1] credit_valid_reg;
@@ -210,9 +226,11 @@ module jk_sched_admit #(
   always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (!rst_n || !head_ready[c]) begin
-        credit_ok_reg[c] <= 1'b0;
+        credit_ok_reg[c]      <= 1'b0;
+        credit_checked_reg[c] <= 1'b0;
       end else if (credit_valid_reg[3] && credit_done_channel == c[`JK_CHANNEL_W-1:0]) begin
-        credit_ok_reg[c] <= credit_fits;
+        credit_ok_reg[c]      <= credit_fits;
+        credit_checked_reg[c] <= 1'b1;
       end
     end
   end
@@ -233,57 +251,221 @@ module jk_sched_admit #(
     end
   end
 
-  wire [7:0] block_free_1 = engine_free;
-  wire [3:0] block_free_2 = {
-    &engine_free[7:6], &engine_free[5:4], &engine_free[3:2], &engine_free[1:0]
-  };
-  wire [1:0] block_free_4 = {&engine_free[7:4], &engine_free[3:0]};
-  wire block_free_8 = &engine_free;
-  wire [3:0] gang_available = {
-    block_free_8 && (GANG_LOG2_MAX >= 3),
-    |block_free_4 && (GANG_LOG2_MAX >= 2),
-    |block_free_2 && (GANG_LOG2_MAX >= 1),
-    |block_free_1
-  };
+  // Bit s is set when an aligned block of 2^s engines is free
+  function automatic [3:0] blocks_available;
+    input [`JK_MAX_ENGINES-1:0] free;
+    begin
+      blocks_available = {
+        (&free) && (GANG_LOG2_MAX >= 3),
+        (&free[7:4] || &free[3:0]) && (GANG_LOG2_MAX >= 2),
+        (&free[7:6] || &free[5:4] || &free[3:2] || &free[1:0]) && (GANG_LOG2_MAX >= 1),
+        |free
+      };
+    end
+  endfunction
+
+  // Lowest free aligned block of 2^size engines
+  function automatic [`JK_ENGINE_W-1:0] lowest_block;
+    input [`JK_MAX_ENGINES-1:0] free;
+    input [1:0] size;
+    integer b;
+    begin
+      lowest_block = {`JK_ENGINE_W{1'b0}};
+      case (size)
+        2'd0: begin
+          for (b = 7; b >= 0; b = b - 1) begin
+            if (free[b]) lowest_block = b[2:0];
+          end
+        end
+        2'd1: begin
+          for (b = 3; b >= 0; b = b - 1) begin
+            if (&free[2*b+:2]) lowest_block = {b[1:0], 1'b0};
+          end
+        end
+        2'd2: begin
+          if (&free[7:4]) lowest_block = 3'd4;
+          if (&free[3:0]) lowest_block = 3'd0;
+        end
+        default: lowest_block = 3'd0;
+      endcase
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // Selection among eligible channels
+  // Head-of-line reservation
   // ---------------------------------------------------------------------------
-  wire any_slot_free = |slot_free;
+  reg                           reserve_valid_reg;
+  reg     [  `JK_CHANNEL_W-1:0] reserve_channel_reg;
+  reg     [`JK_MAX_ENGINES-1:0] reserve_mask_reg;
 
-  reg [NUM_CHANNELS-1:0] eligible;
+  wire    [`JK_MAX_ENGINES-1:0] engine_open = engine_free & ~reserve_mask_reg;
+  wire    [                3:0] gang_available = blocks_available(engine_free);
+  wire    [                3:0] gang_open = blocks_available(engine_open);
+
+  // Block of each size with the fewest busy engines, the lowest on a tie.
+  // Only blocks that lie wholly below NUM_ENGINES are candidates.
+  reg     [   `JK_ENGINE_W-1:0] fewest_base                                    [0:3];
+  reg     [     `JK_ENGINE_W:0] fewest_count;
+  reg     [     `JK_ENGINE_W:0] block_count;
+  integer                       log2_size;
+  integer                       block_base;
   always @(*) begin
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      eligible[c] = run && channel_enable[c] && head_ready[c] && credit_ok_reg[c] &&
-          !channel_full[c] && any_slot_free &&
-          (head_error[c] || gang_available[head_slices_log2[c*2+:2]]);
+    for (log2_size = 0; log2_size < 4; log2_size = log2_size + 1) begin
+      fewest_base[log2_size] = {`JK_ENGINE_W{1'b0}};
+      fewest_count = {(`JK_ENGINE_W + 1) {1'b1}};
+      for (
+          block_base = 0; block_base < `JK_MAX_ENGINES; block_base = block_base + (1 << log2_size)
+      ) begin
+        block_count = {(`JK_ENGINE_W + 1) {1'b0}};
+        for (e = 0; e < NUM_ENGINES; e = e + 1) begin
+          if (e >= block_base && e < block_base + (1 << log2_size) && owned_reg[e]) begin
+            block_count = block_count + 1'b1;
+          end
+        end
+        if (block_base + (1 << log2_size) <= NUM_ENGINES && block_count < fewest_count) begin
+          fewest_count = block_count;
+          fewest_base[log2_size] = block_base[`JK_ENGINE_W-1:0];
+        end
+      end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+  // A channel needing a second slot takes it from the shared pool. While the
+  // reservation holder needs a pool slot, the last one is kept for it.
+  reg holder_enable;
+  reg holder_head_ready;
+  reg holder_slot_held;
+  always @(*) begin
+    holder_enable = 1'b0;
+    holder_head_ready = 1'b0;
+    holder_slot_held = 1'b0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (reserve_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
+        holder_enable = channel_enable[c];
+        holder_head_ready = head_ready[c];
+        holder_slot_held = channel_slot_held[c];
+      end
+    end
+  end
+
+  wire pool_keep = reserve_valid_reg && holder_slot_held;
+  wire pool_room_holder = pool_used < POOL[POOL_COUNT_W-1:0];
+  wire pool_room_other = (pool_used + {{(POOL_COUNT_W - 1) {1'b0}}, pool_keep}) <
+      POOL[POOL_COUNT_W-1:0];
+
   reg [`JK_CHANNEL_W-1:0] last_pick_reg;
+  reg pointer_waiting;
+  reg [NUM_CHANNELS-1:0] is_holder;
+  reg [NUM_CHANNELS-1:0] channel_ready;
+  reg [NUM_CHANNELS-1:0] fits_free;
+  reg [NUM_CHANNELS-1:0] selectable;
+  reg [NUM_CHANNELS-1:0] eligible;
+  reg holder_go;
+  always @(*) begin
+    holder_go = 1'b0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      is_holder[c] = reserve_valid_reg && (reserve_channel_reg == c[`JK_CHANNEL_W-1:0]);
+      channel_ready[c] = run && channel_enable[c] && head_ready[c] && credit_ok_reg[c] &&
+          !channel_full[c] &&
+          (!channel_slot_held[c] || (is_holder[c] ? pool_room_holder : pool_room_other));
+      fits_free[c] = head_error[c] || gang_available[head_slices_log2[c*2+:2]];
+      selectable[c] = channel_ready[c] && (!reserve_valid_reg ||
+          (!is_holder[c] && (head_error[c] || gang_open[head_slices_log2[c*2+:2]])));
+      if (is_holder[c] && channel_ready[c] && fits_free[c]) begin
+        holder_go = 1'b1;
+      end
+    end
+  end
+
+  // The channel under the pointer keeps its turn while it has credit and
+  // backlog but no ready head. Other channels may start frames that fit
+  // meanwhile, and none of them makes a reservation. When the pointer
+  // channel has no engine left, it waits only for its own frames to become
+  // visible or for its next descriptor, so the others wait for it.
+  reg pointer_engines;
+  always @(*) begin
+    pointer_engines = 1'b0;
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin
+      if (owned_reg[e] && owner_channel_reg[e] == last_pick_reg) begin
+        pointer_engines = 1'b1;
+      end
+    end
+    pointer_waiting = 1'b0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (last_pick_reg == c[`JK_CHANNEL_W-1:0]) begin
+        pointer_waiting = !reserve_valid_reg && deficit_positive[c] && backlogged[c] &&
+            !channel_ready[c];
+      end
+    end
+  end
+
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      eligible[c] = selectable[c] && (deficit_positive[c] || head_error[c]) &&
+          (!pointer_waiting || (fits_free[c] && pointer_engines));
+    end
+  end
+
   reg [`JK_CHANNEL_W-1:0] pick_channel;
   reg                     pick_found;
   reg [ NUM_CHANNELS-1:0] pick_above;
   reg [`JK_CHANNEL_W-1:0] pick_lowest;
   reg [`JK_CHANNEL_W-1:0] pick_lowest_above;
+  reg [`JK_CHANNEL_W-1:0] rotate_channel;
 
-  // Round robin: the lowest requester above the last pick, else the lowest
+  // Deficit round robin: the pointer stays on a channel while it can start
+  // frames, then moves to the next one above it
   always @(*) begin
     pick_lowest = {`JK_CHANNEL_W{1'b0}};
     pick_lowest_above = {`JK_CHANNEL_W{1'b0}};
     for (c = NUM_CHANNELS - 1; c >= 0; c = c - 1) begin
-      pick_above[c] = eligible[c] && (c[`JK_CHANNEL_W-1:0] > last_pick_reg);
+      pick_above[c] = eligible[c] && (c[`JK_CHANNEL_W-1:0] >= last_pick_reg);
       if (eligible[c]) pick_lowest = c[`JK_CHANNEL_W-1:0];
       if (pick_above[c]) pick_lowest_above = c[`JK_CHANNEL_W-1:0];
     end
-    pick_found   = |eligible;
-    pick_channel = (|pick_above) ? pick_lowest_above : pick_lowest;
+    rotate_channel = (|pick_above) ? pick_lowest_above : pick_lowest;
+    pick_found = holder_go || (|eligible);
+    pick_channel = holder_go ? reserve_channel_reg : rotate_channel;
   end
 
-  wire pick_fire = (state_reg == STATE_IDLE) && pick_found;
+  // A head that finds no free block of its size reserves one
+  reg       pick_fits;
+  reg [1:0] pick_size;
+  always @(*) begin
+    pick_fits = 1'b0;
+    pick_size = 2'd0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (rotate_channel == c[`JK_CHANNEL_W-1:0]) begin
+        pick_fits = fits_free[c];
+        pick_size = head_slices_log2[c*2+:2];
+      end
+    end
+    if (holder_go || reserve_valid_reg) begin
+      pick_fits = 1'b1;
+    end
+  end
 
-  assign head_read_enable  = pick_fire;
-  assign head_read_channel = pick_channel;
+  // A reservation is claimed in the pick cycle and its block chosen in the
+  // next, when no pick is made, because the pick and the block choice
+  // together miss the clock
+  reg commit_last_reg;
+  reg claim_reg;
+  reg [1:0] claim_size_reg;
+  wire pick_fire = (state_reg == STATE_IDLE) && pick_found && !commit_last_reg && !claim_reg;
+  wire pick_admit = pick_fire && pick_fits;
+  wire pick_reserve = pick_fire && !pick_fits;
+  wire [3:0] claim_count = 4'd1 << claim_size_reg;
+  wire [`JK_MAX_ENGINES-1:0] claim_mask =
+      (8'hFF >> (4'd8 - claim_count)) << fewest_base[claim_size_reg];
+
+  // The head memories are read a cycle after the pick, from the register,
+  // because the pick and the read together miss the clock
+  assign head_read_enable = state_reg == STATE_READ;
+  assign credit_request   = selectable & ~head_error;
+  assign ring_blocked     = head_ready & credit_checked_reg & ~credit_ok_reg;
 
   // ---------------------------------------------------------------------------
   // Commit
@@ -294,23 +476,34 @@ module jk_sched_admit #(
   reg [             31:0] chosen_total;
   reg [             31:0] chosen_end;
   reg [`JK_BIN_CAP_W-1:0] chosen_bin_cap;
+  reg [             31:0] chosen_start;
+  reg                     chosen_desc;
+  reg                     chosen_enable;
+  reg                     chosen_ready;
   always @(*) begin
     chosen_slices = 2'd0;
     chosen_total = 32'd0;
     chosen_bin_cap = {`JK_BIN_CAP_W{1'b0}};
     chosen_end = 32'd0;
+    chosen_start = 32'd0;
+    chosen_desc = 1'b0;
+    chosen_enable = 1'b0;
+    chosen_ready = 1'b0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (chosen_reg == c[`JK_CHANNEL_W-1:0]) begin
         chosen_end = allocation_sum_reg[c];
         chosen_slices = head_slices_log2[c*2+:2];
         chosen_total = head_total[c*32+:32];
         chosen_bin_cap = bin_cap[c*`JK_BIN_CAP_W+:`JK_BIN_CAP_W];
+        chosen_start = allocation_reg[c];
+        chosen_desc = head_error[c];
+        chosen_enable = channel_enable[c];
+        chosen_ready = head_ready[c];
       end
     end
   end
-  wire chosen_desc = head_error[chosen_reg[CHANNEL_INDEX_W-1:0]];
-  wire commit_valid = (state_reg == STATE_COMMIT) && run && channel_enable[chosen_reg[CHANNEL_INDEX_W-1:0]] &&
-      head_ready[chosen_reg[CHANNEL_INDEX_W-1:0]];
+  wire commit_valid = (state_reg == STATE_COMMIT) && run && chosen_enable && chosen_ready;
+  wire chosen_holder = reserve_valid_reg && (reserve_channel_reg == chosen_reg);
 
   // Lowest free slot
   reg [SLOT_W-1:0] free_slot;
@@ -324,29 +517,11 @@ module jk_sched_admit #(
     end
   end
 
-  // Lowest free aligned block of the chosen size
-  reg [`JK_ENGINE_W-1:0] free_base;
-  integer b;
-  always @(*) begin
-    free_base = {`JK_ENGINE_W{1'b0}};
-    case (chosen_slices)
-      2'd0: begin
-        for (b = 7; b >= 0; b = b - 1) begin
-          if (block_free_1[b]) free_base = b[2:0];
-        end
-      end
-      2'd1: begin
-        for (b = 3; b >= 0; b = b - 1) begin
-          if (block_free_2[b]) free_base = {b[1:0], 1'b0};
-        end
-      end
-      2'd2: begin
-        if (block_free_4[1]) free_base = 3'd4;
-        if (block_free_4[0]) free_base = 3'd0;
-      end
-      default: free_base = 3'd0;
-    endcase
-  end
+  // Lowest free aligned block of the chosen size, outside the reservation
+  // unless the frame holds it
+  wire [`JK_ENGINE_W-1:0] free_base = lowest_block(
+      chosen_holder ? engine_free : engine_open, chosen_slices
+  );
 
   wire [3:0] chosen_count = 4'd1 << chosen_slices;
   wire [`JK_MAX_ENGINES-1:0] chosen_mask = (8'hFF >> (4'd8 - chosen_count)) << free_base;
@@ -366,6 +541,7 @@ module jk_sched_admit #(
   reg [31:0] frame_small_reg;
   reg [2:0] frame_split_reg;
   reg [31:0] cursor_reg;
+  reg [31:0] allocation_start_reg;
   reg [`JK_ENGINE_W-1:0] slice_reg;
   reg [NUM_ENGINES-1:0] start_valid_reg;
   reg [31:0] region_offset_reg[0:NUM_ENGINES-1];
@@ -374,36 +550,42 @@ module jk_sched_admit #(
   wire [31:0] slice_bytes = (slice_reg < frame_split_reg) ? frame_big_reg : frame_small_reg;
   wire [`JK_ENGINE_W-1:0] slice_engine = frame_base_reg + slice_reg;
   wire [`JK_ENGINE_W-1:0] slice_last = (3'd1 << frame_slices_reg) - 3'd1;
-  wire [31:0] chosen_start = allocation_reg[chosen_reg[CHANNEL_INDEX_W-1:0]];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg          <= STATE_IDLE;
-      last_pick_reg      <= {`JK_CHANNEL_W{1'b0}};
-      chosen_reg         <= {`JK_CHANNEL_W{1'b0}};
-      frame_address_reg  <= {`JK_ADDR_W{1'b0}};
-      frame_length_reg   <= 32'd0;
-      frame_slices_reg   <= 2'd0;
-      frame_rows_reg     <= {`JK_ROW_W{1'b0}};
-      frame_bin_cap_reg  <= {`JK_BIN_CAP_W{1'b0}};
-      frame_watchdog_reg <= 32'd0;
-      frame_base_reg     <= {`JK_ENGINE_W{1'b0}};
-      frame_mask_reg     <= {`JK_MAX_ENGINES{1'b0}};
-      frame_big_reg      <= 32'd0;
-      frame_small_reg    <= 32'd0;
-      frame_split_reg    <= 3'd0;
-      cursor_reg         <= 32'd0;
-      slice_reg          <= {`JK_ENGINE_W{1'b0}};
-      start_valid_reg    <= {NUM_ENGINES{1'b0}};
+      state_reg            <= STATE_IDLE;
+      last_pick_reg        <= {`JK_CHANNEL_W{1'b0}};
+      chosen_reg           <= {`JK_CHANNEL_W{1'b0}};
+      frame_address_reg    <= {`JK_ADDR_W{1'b0}};
+      frame_length_reg     <= 32'd0;
+      frame_slices_reg     <= 2'd0;
+      frame_rows_reg       <= {`JK_ROW_W{1'b0}};
+      frame_bin_cap_reg    <= {`JK_BIN_CAP_W{1'b0}};
+      frame_watchdog_reg   <= 32'd0;
+      frame_base_reg       <= {`JK_ENGINE_W{1'b0}};
+      frame_mask_reg       <= {`JK_MAX_ENGINES{1'b0}};
+      frame_big_reg        <= 32'd0;
+      frame_small_reg      <= 32'd0;
+      frame_split_reg      <= 3'd0;
+      cursor_reg           <= 32'd0;
+      allocation_start_reg <= 32'd0;
+      slice_reg            <= {`JK_ENGINE_W{1'b0}};
+      start_valid_reg      <= {NUM_ENGINES{1'b0}};
     end else begin
       start_valid_reg <= {NUM_ENGINES{1'b0}};
       case (state_reg)
         STATE_IDLE: begin
           if (pick_fire) begin
             last_pick_reg <= pick_channel;
-            chosen_reg    <= pick_channel;
-            state_reg     <= STATE_COMMIT;
           end
+          if (pick_admit) begin
+            chosen_reg <= pick_channel;
+            state_reg  <= STATE_READ;
+          end
+        end
+        STATE_READ: begin
+          allocation_start_reg <= chosen_start;
+          state_reg <= STATE_COMMIT;
         end
         STATE_COMMIT: begin
           if (!commit_valid || chosen_desc) begin
@@ -420,7 +602,7 @@ module jk_sched_admit #(
             frame_big_reg      <= head_read_region_big;
             frame_small_reg    <= head_read_region_small;
             frame_split_reg    <= head_read_rows[2:0] & (chosen_count[2:0] - 3'd1);
-            cursor_reg         <= chosen_start + 32'd`JK_COMPLETION_BYTES;
+            cursor_reg         <= allocation_start_reg + 32'd`JK_COMPLETION_BYTES;
             slice_reg          <= {`JK_ENGINE_W{1'b0}};
             state_reg          <= STATE_REGIONS;
           end
@@ -432,9 +614,12 @@ module jk_sched_admit #(
             state_reg <= STATE_START;
           end
         end
-        default: begin
+        STATE_START: begin
           start_valid_reg <= frame_mask_reg[NUM_ENGINES-1:0];
           state_reg       <= STATE_IDLE;
+        end
+        default: begin
+          state_reg <= STATE_IDLE;
         end
       endcase
     end
@@ -467,6 +652,13 @@ module jk_sched_admit #(
 
   wire commit_fire = commit_valid;
   always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_last_reg <= 1'b0;
+    end else begin
+      commit_last_reg <= commit_fire;
+    end
+  end
+  always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (!rst_n) begin
         allocation_reg[c] <= 32'd0;
@@ -477,6 +669,31 @@ module jk_sched_admit #(
       end else if (commit_fire && chosen_reg == c[`JK_CHANNEL_W-1:0]) begin
         allocation_reg[c] <= allocation_sum_reg[c];
       end
+    end
+  end
+
+  // Reservation, made for a head that does not fit and dropped when that
+  // head starts or its channel is disabled
+  wire holder_start = commit_fire && chosen_holder;
+  wire holder_cancel = reserve_valid_reg && (!holder_enable || !holder_head_ready);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claim_reg           <= 1'b0;
+      claim_size_reg      <= 2'd0;
+      reserve_valid_reg   <= 1'b0;
+      reserve_channel_reg <= {`JK_CHANNEL_W{1'b0}};
+      reserve_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
+    end else if (pick_reserve) begin
+      claim_reg           <= 1'b1;
+      claim_size_reg      <= pick_size;
+      reserve_channel_reg <= pick_channel;
+    end else if (claim_reg) begin
+      claim_reg         <= 1'b0;
+      reserve_valid_reg <= 1'b1;
+      reserve_mask_reg  <= claim_mask;
+    end else if (holder_start || holder_cancel) begin
+      reserve_valid_reg <= 1'b0;
+      reserve_mask_reg  <= {`JK_MAX_ENGINES{1'b0}};
     end
   end
 
@@ -504,6 +721,7 @@ module jk_sched_admit #(
   // ---------------------------------------------------------------------------
   assign head_take = commit_fire;
   assign head_take_channel = chosen_reg;
+  assign head_read_channel = chosen_reg;
 
   assign slot_allocate = commit_fire;
   assign slot_allocate_index = free_slot;
@@ -511,13 +729,17 @@ module jk_sched_admit #(
   assign slot_allocate_desc = chosen_desc;
   assign slot_allocate_base = free_base;
   assign slot_allocate_slices_log2 = chosen_slices;
-  assign slot_allocate_start = chosen_start;
+  assign slot_allocate_start = allocation_start_reg;
   assign slot_allocate_end = chosen_end;
   assign slot_allocate_size = chosen_total;
   assign slot_allocate_tag = head_read_tag;
   assign slot_allocate_desc_index = head_read_index;
 
   assign gang_start = state_reg == STATE_START;
+
+  assign reserve_valid = reserve_valid_reg;
+  assign reserve_channel = reserve_channel_reg;
+  assign reserve_mask = reserve_mask_reg;
   assign gang_start_base = frame_base_reg;
 
   genvar h;

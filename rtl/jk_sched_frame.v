@@ -57,7 +57,6 @@ module jk_sched_frame #(
   // ---------------------------------------------------------------------------
   localparam KEY_W = 1 + `JK_ROW_W + `JK_COLUMN_W + `JK_PARTITION_W;
   localparam ENTRY_W = 1 + KEY_W + `JK_STATUS_W;
-  localparam ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
 
   // Gang phases
   localparam [2:0] PHASE_IDLE = 3'd0;
@@ -70,7 +69,7 @@ module jk_sched_frame #(
   // Engine status from the previous frame can take this long to clear
   localparam [2:0] SETTLE_CYCLES = 3'd7;
   // The error reduction takes this long to reflect the last error
-  localparam [2:0] FINAL_CYCLES = 3'd5;
+  localparam [2:0] FINAL_CYCLES = 3'd6;
 
   integer                       e;
   integer                       i;
@@ -142,9 +141,9 @@ module jk_sched_frame #(
     end
   endfunction
 
-  reg [ENTRY_W-1:0] level1_reg[0:3];
-  reg [ENTRY_W-1:0] level2_reg[0:1];
-  reg [ENTRY_W-1:0] level3;
+  reg [ENTRY_W-1:0] level1_reg [0:3];
+  reg [ENTRY_W-1:0] level2_reg [0:1];
+  reg [ENTRY_W-1:0] level3_reg;
 
   always @(posedge clk) begin
     for (i = 0; i < 4; i = i + 1) begin
@@ -173,8 +172,12 @@ module jk_sched_frame #(
     end
   end
 
-  always @(*) begin
-    level3 = earlier(level2_reg[0], level2_reg[1]);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level3_reg <= {ENTRY_W{1'b0}};
+    end else begin
+      level3_reg <= earlier(level2_reg[0], level2_reg[1]);
+    end
   end
 
   // Block result for a gang at base with size log2, from the engine inputs
@@ -270,8 +273,8 @@ module jk_sched_frame #(
         if (watchdog_lanes[s]) first_watchdog[e] = s[2:0] - e[2:0];
         if (failed_lanes[s]) first_failed[e] = s[2:0] - e[2:0];
       end
-      block_result[e] =
-          block_entry(e[2:0], gang_size_reg[e], engine_entries, pair_entries, quad_entries, level3);
+      block_result[e] = block_entry(e[2:0], gang_size_reg[e], engine_entries, pair_entries,
+                                    quad_entries, level3_reg);
 
       // Status word of the finished frame
       stop_entry = gang_stop_reg[e];
@@ -413,16 +416,26 @@ module jk_sched_frame #(
   reg [        ENTRY_W-1:0] engine_stop        [0:NUM_ENGINES-1];
   reg [    NUM_ENGINES-1:0] engine_gang_live;
   reg [    NUM_ENGINES-1:0] engine_abort;
-  reg [ ENGINE_INDEX_W-1:0] engine_base;
-
+  reg [    NUM_ENGINES-1:0] base_live;
   always @(*) begin
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
-      engine_base = engine_gang_base[e*`JK_ENGINE_W+:ENGINE_INDEX_W];
-      engine_stop[e] = gang_stop_reg[engine_base];
-      // A free engine keeps the base of its last gang, so it is masked here
-      engine_gang_live[e] = engine_owned[e] && (phase_reg[engine_base] != PHASE_IDLE) &&
-          (phase_reg[engine_base] != PHASE_SETTLE);
-      engine_abort[e] = engine_owned[e] && abort_reg[engine_base];
+      base_live[e] = (phase_reg[e] != PHASE_IDLE) && (phase_reg[e] != PHASE_SETTLE);
+    end
+  end
+
+  // A free engine keeps the base of its last gang, so it is masked here
+  always @(*) begin
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin
+      engine_stop[e] = {ENTRY_W{1'b0}};
+      engine_gang_live[e] = 1'b0;
+      engine_abort[e] = 1'b0;
+      for (i = 0; i < NUM_ENGINES; i = i + 1) begin
+        if (engine_gang_base[e*`JK_ENGINE_W+:`JK_ENGINE_W] == i[`JK_ENGINE_W-1:0]) begin
+          engine_stop[e] = gang_stop_reg[i];
+          engine_gang_live[e] = engine_owned[e] && base_live[i];
+          engine_abort[e] = engine_owned[e] && abort_reg[i];
+        end
+      end
     end
   end
 
@@ -466,6 +479,5 @@ module jk_sched_frame #(
     end
   endgenerate
 
-  wire unused_engine_base = &{1'b0, engine_gang_base};
 
 endmodule

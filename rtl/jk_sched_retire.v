@@ -9,7 +9,8 @@ module jk_sched_retire #(
     parameter NUM_ENGINES  = 8,
     parameter NUM_CHANNELS = 16,
     parameter SLOTS        = 16,
-    parameter SLOT_W       = 4
+    parameter SLOT_W       = 4,
+    parameter POOL_COUNT_W = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -56,6 +57,8 @@ module jk_sched_retire #(
     output wire [NUM_CHANNELS*32-1:0] out_producer,
     output wire [   NUM_CHANNELS-1:0] channel_frames_busy,
     output wire [   NUM_CHANNELS-1:0] channel_stopped,
+    output wire [   NUM_CHANNELS-1:0] channel_slot_held,
+    output wire [   POOL_COUNT_W-1:0] pool_used,
 
     output wire                     retire_valid,
     output wire [`JK_CHANNEL_W-1:0] retire_channel,
@@ -75,7 +78,6 @@ module jk_sched_retire #(
   // ---------------------------------------------------------------------------
   localparam SEQ_W = 4;
   localparam [1:0] ATTEMPTS_LAST = 2'd2;
-  localparam CHANNEL_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   // Slot states
   localparam [2:0] SLOT_RUN = 3'd0;
@@ -243,6 +245,18 @@ module jk_sched_retire #(
   // ---------------------------------------------------------------------------
   // Visibility and drop of a stopped channel
   // ---------------------------------------------------------------------------
+  reg [SEQ_W-1:0] slot_channel_seq[0:SLOTS-1];
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_channel_seq[i] = {SEQ_W{1'b0}};
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        if (slot_channel_reg[i] == c[`JK_CHANNEL_W-1:0]) begin
+          slot_channel_seq[i] = visible_seq_reg[c];
+        end
+      end
+    end
+  end
+
   reg [SLOTS-1:0] slot_visible;
   reg [SLOT_W-1:0] visible_slot;
   reg visible_found;
@@ -251,7 +265,7 @@ module jk_sched_retire #(
     visible_slot  = {SLOT_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       slot_visible[i] = slot_valid_reg[i] && slot_state_reg[i] == SLOT_RETIRED &&
-          slot_seq_reg[i] == visible_seq_reg[slot_channel_reg[i][CHANNEL_INDEX_W-1:0]];
+          slot_seq_reg[i] == slot_channel_seq[i];
       if (slot_visible[i]) begin
         visible_found = 1'b1;
         visible_slot  = i[SLOT_W-1:0];
@@ -300,6 +314,25 @@ module jk_sched_retire #(
     end
   end
 
+  reg [SLOTS-1:0] slot_drop;
+  reg [SEQ_W-1:0] allocate_seq;
+  always @(*) begin
+    allocate_seq = {SEQ_W{1'b0}};
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (slot_allocate_channel == c[`JK_CHANNEL_W-1:0]) begin
+        allocate_seq = admit_seq_reg[c];
+      end
+    end
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_drop[i] = 1'b0;
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        if (slot_channel_reg[i] == c[`JK_CHANNEL_W-1:0] && channel_drop[c]) begin
+          slot_drop[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Slot table updates
   // ---------------------------------------------------------------------------
@@ -342,7 +375,7 @@ module jk_sched_retire #(
           slot_end_reg[i]      <= slot_allocate_end;
           slot_tag_reg[i]      <= slot_allocate_tag;
           slot_index_reg[i]    <= slot_allocate_desc_index;
-          slot_seq_reg[i]      <= admit_seq_reg[slot_allocate_channel[CHANNEL_INDEX_W-1:0]];
+          slot_seq_reg[i]      <= allocate_seq;
           slot_status_reg[i]   <= desc_status;
           slot_zero_reg[i]     <= slot_allocate_desc;
           slot_attempts_reg[i] <= 2'd0;
@@ -375,7 +408,7 @@ module jk_sched_retire #(
           slot_valid_reg[i] <= 1'b0;
         end
 
-        if (slot_valid_reg[i] && channel_drop[slot_channel_reg[i][CHANNEL_INDEX_W-1:0]]) begin
+        if (slot_valid_reg[i] && slot_drop[i]) begin
           slot_valid_reg[i] <= 1'b0;
         end
       end
@@ -385,6 +418,43 @@ module jk_sched_retire #(
   // ---------------------------------------------------------------------------
   // Channel updates
   // ---------------------------------------------------------------------------
+  // Every channel holds one slot of its own, and the slots past each
+  // channel's first come from a shared pool. The count lags the frame
+  // counts by a cycle, and admission waits a cycle after each commit.
+  reg [  `JK_ENGINE_W:0] inflight_next [0:NUM_CHANNELS-1];
+  reg [POOL_COUNT_W-1:0] pool_next;
+  reg [POOL_COUNT_W-1:0] pool_used_reg;
+  always @(*) begin
+    pool_next = {POOL_COUNT_W{1'b0}};
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      inflight_next[c] = inflight_reg[c];
+      if (channel_drop[c]) begin
+        inflight_next[c] = {(`JK_ENGINE_W + 1) {1'b0}};
+      end else begin
+        case ({
+          slot_allocate && slot_allocate_channel == c[`JK_CHANNEL_W-1:0],
+          apply_valid_reg && apply_channel == c[`JK_CHANNEL_W-1:0]
+        })
+          2'b10:   inflight_next[c] = inflight_reg[c] + 1'b1;
+          2'b01:   inflight_next[c] = inflight_reg[c] - 1'b1;
+          default: ;
+        endcase
+      end
+      if (inflight_reg[c] > 1) begin
+        pool_next = pool_next + {{(POOL_COUNT_W - `JK_ENGINE_W - 1) {1'b0}}, inflight_reg[c]} -
+            {{(POOL_COUNT_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pool_used_reg <= {POOL_COUNT_W{1'b0}};
+    end else begin
+      pool_used_reg <= pool_next;
+    end
+  end
+
   always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (!rst_n) begin
@@ -406,22 +476,14 @@ module jk_sched_retire #(
           visible_seq_reg[c] <= visible_seq_reg[c] + 1'b1;
         end
 
+        inflight_reg[c] <= inflight_next[c];
         if (channel_drop[c]) begin
           admit_seq_reg[c] <= visible_seq_reg[c];
-          inflight_reg[c]  <= {(`JK_ENGINE_W + 1) {1'b0}};
           stopped_reg[c]   <= 1'b0;
         end else begin
           if (slot_allocate && slot_allocate_channel == c[`JK_CHANNEL_W-1:0]) begin
             admit_seq_reg[c] <= admit_seq_reg[c] + 1'b1;
           end
-          case ({
-            slot_allocate && slot_allocate_channel == c[`JK_CHANNEL_W-1:0],
-            apply_valid_reg && apply_channel == c[`JK_CHANNEL_W-1:0]
-          })
-            2'b10:   inflight_reg[c] <= inflight_reg[c] + 1'b1;
-            2'b01:   inflight_reg[c] <= inflight_reg[c] - 1'b1;
-            default: ;
-          endcase
           if (answer_valid && answer_give_up && slot_channel_reg[answer_slot] == c[`JK_CHANNEL_W-1:0]) begin
             stopped_reg[c] <= 1'b1;
           end
@@ -497,6 +559,7 @@ module jk_sched_retire #(
 
   assign slot_free        = ~slot_valid_reg;
   assign allocation_reset = channel_drop;
+  assign pool_used        = pool_used_reg;
 
   generate
     for (h = 0; h < NUM_CHANNELS; h = h + 1) begin : gen_channel
@@ -504,6 +567,7 @@ module jk_sched_retire #(
       assign channel_full[h] = inflight_reg[h] >= NUM_ENGINES[`JK_ENGINE_W:0];
       assign channel_frames_busy[h] = (inflight_reg[h] != 0) || stopped_reg[h];
       assign channel_stopped[h] = stopped_reg[h];
+      assign channel_slot_held[h] = inflight_reg[h] != 0;
     end
   endgenerate
 

@@ -5,7 +5,8 @@
 
 module jk_sched_checker #(
     parameter NUM_ENGINES  = 8,
-    parameter NUM_CHANNELS = 16
+    parameter NUM_CHANNELS = 16,
+    parameter DEFICIT_W    = 26
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,8 +29,28 @@ module jk_sched_checker #(
     input wire [NUM_ENGINES*NUM_ENGINES-1:0] start_gang_mask,
     input wire [            NUM_ENGINES-1:0] region_valid,
     input wire                               visible_valid,
-    input wire                               stop_valid
+    input wire                               stop_valid,
+
+    // Sharing
+    input wire                              run,
+    input wire [          NUM_CHANNELS-1:0] channel_enable,
+    input wire                              reserve_valid,
+    input wire [                       3:0] reserve_channel,
+    input wire [                       7:0] reserve_mask,
+    input wire                              slot_allocate,
+    input wire                              slot_allocate_desc,
+    input wire [                       3:0] slot_allocate_channel,
+    input wire [                       2:0] slot_allocate_base,
+    input wire [                       1:0] slot_allocate_slices_log2,
+    input wire [NUM_CHANNELS*DEFICIT_W-1:0] deficit,
+    input wire [          NUM_CHANNELS-1:0] backlogged
 );
+
+  localparam QUANTUM = 512;
+  localparam STEP_MAX = 255 * QUANTUM + 16;
+  // Cycles from a free reserved block to the head's commit: an admission
+  // under way, the cycle after it and the head's own pick
+  localparam START_LIMIT = 16;
 
   // Descriptor reads
   property request_held;
@@ -100,6 +121,114 @@ module jk_sched_checker #(
     end
   endgenerate
 
+  // ---------------------------------------------------------------------------
+  // Head-of-line reservation
+  // ---------------------------------------------------------------------------
+  wire [7:0] placed_mask = ((8'd1 << (4'd1 << slot_allocate_slices_log2)) - 8'd1) <<
+      slot_allocate_base;
+  wire holder_placed = slot_allocate && reserve_valid && slot_allocate_channel == reserve_channel;
+
+  function automatic bit aligned_block(input bit [7:0] mask);
+    for (int size = 0; size < 4; size++) begin
+      for (int base = 0; base < 8; base += (1 << size)) begin
+        if (mask == 8'(((9'd1 << (1 << size)) - 9'd1) << base)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // One aligned block below NUM_ENGINES, present exactly while reserved
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid == (reserve_mask != 8'd0))
+  else $error("reservation mask and valid disagree");
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> aligned_block(
+      reserve_mask
+  ) && (reserve_mask >> NUM_ENGINES) == 8'd0)
+  else $error("reservation %b is not one aligned block of engines", reserve_mask);
+
+  // No other frame is placed on a reserved engine
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_allocate && !slot_allocate_desc && !holder_placed |-> (placed_mask & reserve_mask) == 8'd0)
+  else
+    $error(
+        "frame of channel %0d placed on reserved engines %b", slot_allocate_channel, reserve_mask
+    );
+
+  // The head starts once the engines busy on its block at the reservation
+  // have all been freed
+  reg  [7:0] waiting_reg;
+  reg  [7:0] wait_count_reg;
+  reg        reserve_valid_last;
+  reg  [3:0] reserve_channel_last;
+  wire [7:0] owned_wide = 8'(engine_owned);
+  always @(posedge clk) begin
+    reserve_valid_last   <= rst_n && reserve_valid;
+    reserve_channel_last <= reserve_channel;
+    if (!rst_n || !reserve_valid || holder_placed) begin
+      waiting_reg <= 8'd0;
+      wait_count_reg <= 8'd0;
+    end else if (!reserve_valid_last || reserve_channel != reserve_channel_last) begin
+      waiting_reg <= reserve_mask & owned_wide;
+      wait_count_reg <= 8'd0;
+    end else begin
+      waiting_reg <= waiting_reg & owned_wide;
+      if ((waiting_reg & owned_wide) == 8'd0 && run && wait_count_reg != 8'hFF) begin
+        wait_count_reg <= wait_count_reg + 8'd1;
+      end
+    end
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) wait_count_reg <= START_LIMIT)
+  else $error("reserved head of channel %0d waits on a free block", reserve_channel);
+
+  // A reservation ends only when its head is placed or its channel is disabled
+  reg holder_enabled;
+  always @(*) begin
+    holder_enabled = 1'b0;
+    for (int i = 0; i < NUM_CHANNELS; i++) begin
+      if (reserve_channel == 4'(i)) holder_enabled = channel_enable[i];
+    end
+  end
+  reg holder_placed_last;
+  reg holder_enabled_last;
+  always @(posedge clk) begin
+    holder_placed_last  <= holder_placed;
+    holder_enabled_last <= holder_enabled;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_valid_last && !reserve_valid |-> holder_placed_last || !holder_enabled_last)
+  else $error("reservation of channel %0d dropped", reserve_channel_last);
+
+  // ---------------------------------------------------------------------------
+  // Deficits
+  // ---------------------------------------------------------------------------
+  reg [NUM_CHANNELS*DEFICIT_W-1:0] deficit_last;
+  reg                              deficit_last_valid;
+  always @(posedge clk) begin
+    deficit_last_valid <= rst_n;
+    deficit_last <= deficit;
+  end
+
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin : gen_channel
+      wire signed [DEFICIT_W-1:0] value = deficit[c*DEFICIT_W+:DEFICIT_W];
+      wire signed [DEFICIT_W-1:0] value_last = deficit_last[c*DEFICIT_W+:DEFICIT_W];
+      wire signed [DEFICIT_W+1:0] step = {{2{value[DEFICIT_W-1]}}, value} -
+          {{2{value_last[DEFICIT_W-1]}}, value_last};
+      // Saturation: a step never wraps round the range, and only the cap of
+      // an idle channel takes away more than one cycle's charge
+      assert property (@(posedge clk) disable iff (!rst_n || !deficit_last_valid)
+          step <= STEP_MAX && (step >= -STEP_MAX || value <= QUANTUM))
+      else $error("deficit of channel %0d jumped from %0d to %0d", c, value_last, value);
+      // A channel without backlog keeps at most one quantum
+      assert property (@(posedge clk) disable iff (!rst_n) !backlogged[c] && $past(
+          !backlogged[c]
+      ) && $past(
+          !backlogged[c], 2
+      ) |-> value <= QUANTUM)
+      else $error("deficit of idle channel %0d is %0d", c, value);
+    end
+  endgenerate
+
   wire unused = &{1'b0, completion_done, visible_valid, stop_valid};
 
 endmodule
@@ -108,25 +237,37 @@ bind jk_sched jk_sched_checker #(
     .NUM_ENGINES (NUM_ENGINES),
     .NUM_CHANNELS(NUM_CHANNELS)
 ) assertions (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .m_read_valid         (m_read_valid),
-    .m_read_ready         (m_read_ready),
-    .m_read_address       (m_read_address),
-    .m_read_beats         (m_read_beats),
-    .m_read_channel       (m_read_channel),
-    .completion_valid     (completion_valid),
-    .completion_ready     (completion_ready),
-    .completion_channel   (completion_channel),
-    .completion_offset    (completion_offset),
-    .completion_data      (completion_data),
-    .completion_done      (completion_done),
-    .start_valid          (start_valid),
-    .engine_owned         (engine_owned),
-    .engine_gang_base     (engine_gang_base),
-    .engine_gang_size_log2(engine_gang_size_log2),
-    .start_gang_mask      (start_gang_mask),
-    .region_valid         (region_valid),
-    .visible_valid        (visible_valid),
-    .stop_valid           (stop_valid)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .m_read_valid             (m_read_valid),
+    .m_read_ready             (m_read_ready),
+    .m_read_address           (m_read_address),
+    .m_read_beats             (m_read_beats),
+    .m_read_channel           (m_read_channel),
+    .completion_valid         (completion_valid),
+    .completion_ready         (completion_ready),
+    .completion_channel       (completion_channel),
+    .completion_offset        (completion_offset),
+    .completion_data          (completion_data),
+    .completion_done          (completion_done),
+    .start_valid              (start_valid),
+    .engine_owned             (engine_owned),
+    .engine_gang_base         (engine_gang_base),
+    .engine_gang_size_log2    (engine_gang_size_log2),
+    .start_gang_mask          (start_gang_mask),
+    .region_valid             (region_valid),
+    .visible_valid            (visible_valid),
+    .stop_valid               (stop_valid),
+    .run                      (run),
+    .channel_enable           (channel_enable),
+    .reserve_valid            (reserve_valid),
+    .reserve_channel          (reserve_channel),
+    .reserve_mask             (reserve_mask),
+    .slot_allocate            (slot_allocate),
+    .slot_allocate_desc       (slot_allocate_desc),
+    .slot_allocate_channel    (slot_allocate_channel),
+    .slot_allocate_base       (slot_allocate_base),
+    .slot_allocate_slices_log2(slot_allocate_slices_log2),
+    .deficit                  (deficit),
+    .backlogged               (backlogged)
 );

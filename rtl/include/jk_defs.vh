@@ -29,6 +29,8 @@
 `define JK_CTU_SIZE            64
 `define JK_BIN_CAP_W           20
 `define JK_WEIGHT_W            8
+`define JK_DEFICIT_W           26
+`define JK_QUANTUM_LOG2        9
 
 // -----------------------------------------------------------------------------
 // Frame status codes

@@ -76,6 +76,10 @@ module tb_jk_sched;
     bit expect_visible;
     bit expect_stop;
     int engines_done;
+    longint start_cycle;
+    int start_base;
+    longint last_done;
+    longint retire_cycle;
   endclass
 
   Frame                           frames                [ $];
@@ -342,7 +346,8 @@ module tb_jk_sched;
     int count;
     int best;
     count = 1 << f.slices_log2;
-    if (f.desc) return status_word(DESC, LOCATION_FRAME, 0, 0, f.slices_log2, 0);
+    // A poisoned descriptor reports no field of its beat
+    if (f.desc) return status_word(DESC, LOCATION_FRAME, 0, 0, f.poison ? 0 : f.slices_log2, 0);
     for (int s = 0; s < count; s++)
     if (f.lane_failed[s]) return status_word(WRITE, LOCATION_SLICE, 0, 0, f.slices_log2, s);
     for (int s = 0; s < count; s++)
@@ -366,6 +371,10 @@ module tb_jk_sched;
       );
     end
     return status_word(OK, LOCATION_NONE, 0, 0, f.slices_log2, 0);
+  endfunction
+
+  function automatic int expected_tag(Frame f);
+    return f.poison ? 0 : f.tag;
   endfunction
 
   function automatic int error_key(Frame f, int s);
@@ -437,6 +446,7 @@ module tb_jk_sched;
     allocation[channel] = (allocation[channel] + f.size) & 64'hFFFF_FFFF;
     frames.push_back(f);
     frame_by_tag[f.tag] = f;
+    if (f.poison) frame_by_tag[0] = f;
     frame_by_address[f.address] = f;
     order[channel].push_back(f);
     posted[channel]++;
@@ -523,6 +533,10 @@ module tb_jk_sched;
           f = frame_by_address[start_frame_address[e*40+:40]];
           s = start_slice_index[e*3+:3];
           check_start(e, f, s);
+          if (!f.started) begin
+            f.start_cycle = cycle;
+            f.start_base  = e - s;
+          end
           f.started = 1;
           engine_frame[e] = f;
           engine_slice[e] = s;
@@ -568,12 +582,13 @@ module tb_jk_sched;
             error_column[e*7+:7] <= f.error_column[s];
             error_rank[e*3+:3] <= f.error_rank[s];
           end
-          if (f.watchdog[s] && cycle == engine_start[e] + 40) begin
+          if (f.watchdog[s] && cycle == engine_start[e] + (f.error_time[s] > 0 ? f.error_time[s] : 40)) begin
             error_valid[e] <= 1'b1;
             error_status[e*4+:4] <= WATCHDOG;
             error_rank[e*3+:3] <= 5;
           end
         end else if (cycle == engine_done_at[e]) begin
+          if (cycle > f.last_done) f.last_done = cycle;
           slice_done[e] <= 1'b1;
           committed_bytes[e*32+:32] <= f.bytes[s];
           committed_ctus[e*16+:16] <= f.ctus[s];
@@ -805,7 +820,7 @@ module tb_jk_sched;
         errors++;
       end else begin
         f = order[visible_channel].pop_front();
-        if (visible_tag != f.tag || !f.expect_visible) begin
+        if (visible_tag != expected_tag(f) || !f.expect_visible) begin
           $error("channel %0d: frame %0d visible, expected %0d", visible_channel, visible_tag,
                  f.tag);
           errors++;
@@ -835,6 +850,13 @@ module tb_jk_sched;
         errors++;
       end else begin
         f.retired = 1;
+        f.retire_cycle = cycle;
+        // Retire bound, from the cycle the last engine of the gang stopped
+        if (!f.desc && cycle - f.last_done > 2000) begin
+          $error("frame %0d retired %0d cycles after its engines stopped", f.tag,
+                 cycle - f.last_done);
+          errors++;
+        end
         if (retire_failed != (expected_status(
                 f
             ) != status_word(
@@ -863,6 +885,37 @@ module tb_jk_sched;
       end
     end
   end
+
+  // Engine-cycles of each channel, from the frames the engines were started on
+  longint share_cycles[NC];
+  bit share_measure = 0;
+  always @(posedge clk) begin
+    if (rst_n && share_measure) begin
+      for (int e = 0; e < NE; e++) begin
+        if (engine_frame[e] != null && !engine_frame[e].retired)
+          share_cycles[engine_frame[e].channel]++;
+      end
+    end
+  end
+
+  // Engine-cycles charged to the reservation holder: engines that no frame
+  // of channel 0 runs on
+  longint idle_charge;
+  longint idle_deficit;
+  bit idle_measure = 0;
+  always @(posedge clk) begin
+    if (rst_n && idle_measure) begin
+      for (int e = 0; e < NE; e++) begin
+        if (!(engine_busy[e] && engine_frame[e] != null && engine_frame[e].channel == 0 &&
+              !engine_frame[e].retired))
+          idle_charge++;
+      end
+    end
+  end
+
+  function automatic longint deficit_of(int c);
+    return longint'($signed(dut.deficit[c*`JK_DEFICIT_W+:`JK_DEFICIT_W]));
+  endfunction
 
   // Bins counted for each channel
   always @(posedge clk) begin
@@ -926,6 +979,45 @@ module tb_jk_sched;
     @(posedge clk);
   endtask
 
+  // Frame of fixed duration without faults
+  function automatic Frame plain_frame(int c, int slices_log2, int duration);
+    Frame f;
+    f = new_frame(c, slices_log2, 2, 256);
+    for (int s = 0; s < 8; s++) f.duration[s] = duration;
+    return f;
+  endfunction
+
+  // Frames of a channel admitted and not yet visible
+  function automatic int channel_frames(int c);
+    int count;
+    count = 0;
+    foreach (frames[i])
+    if (frames[i].channel == c && frames[i].started && !frames[i].visible) count++;
+    return count;
+  endfunction
+
+  // Posts plain frames while the descriptor ring has room
+  int feed_left[NC];
+  task automatic feed(int c, int slices_log2, int duration);
+    int entries;
+    entries = 1 << desc_size_log2[c*4+:4];
+    while (feed_left[c] > 0) begin
+      if (((posted[c] - desc_consumer[c*16+:16]) & 16'hFFFF) < entries) begin
+        post(plain_frame(c, slices_log2, duration));
+        feed_left[c]--;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic int unstarted(int c);
+    int count;
+    count = 0;
+    foreach (frames[i])
+    if (frames[i].channel == c && !frames[i].started && !frames[i].desc) count++;
+    return count;
+  endfunction
+
   // Random frame with an optional fault
   function automatic Frame random_frame(int c);
     Frame f;
@@ -962,6 +1054,7 @@ module tb_jk_sched;
     Frame f;
     Frame elder;
     Frame younger[$];
+    Frame narrow[$];
     longint saved_consumer;
 
     run = 1'b0;
@@ -1199,6 +1292,210 @@ module tb_jk_sched;
     channel_enable[3] <= 1'b1;
     post(new_frame(3, 0, 2, 256));
     wait_quiet("completion failure");
+
+
+    // Weights 4 and 1 on two backlogged channels share the engine-cycles
+    // 4 to 1, also while each next descriptor is still being fetched
+    weight[0*8+:8] <= 8'd4;
+    read_latency_extra = 60;
+    wait_cycles(2);
+    for (int c = 0; c < NC; c++) share_cycles[c] = 0;
+    feed_left[0] = 60;
+    feed_left[1] = 60;
+    fork
+      feed(0, GANG_LOG2, 500);
+      feed(1, GANG_LOG2, 500);
+    join_none
+    wait_cycles(2);
+    share_measure = 1;
+    while ((feed_left[0] > 0 || unstarted(
+        0
+    ) > 0) && (feed_left[1] > 0 || unstarted(
+        1
+    ) > 0))
+    @(posedge clk);
+    share_measure = 0;
+    begin
+      real share;
+      share = real'(share_cycles[0]) / real'(share_cycles[0] + share_cycles[1]);
+      $display("weighted share: channel 0 %0d, channel 1 %0d engine-cycles, share %0.3f",
+               share_cycles[0], share_cycles[1], share);
+      if (share < 0.8 * 0.95 || share > 0.8 * 1.05) begin
+        $error("weights 4 and 1 gave channel 0 a share of %0.3f, expected 0.8", share);
+        errors++;
+      end
+    end
+    wait_quiet("weighted share");
+    read_latency_extra = 0;
+    weight[0*8+:8] <= 8'd1;
+
+    // A full-width head reserves the engines. It starts when the frames
+    // running at the reservation are gone, ahead of narrower frames posted
+    // after it.
+    younger.delete();
+    for (int k = 0; k < NE; k++) begin
+      f = plain_frame(0, 0, 1200 + 150 * k);
+      post(f);
+      younger.push_back(f);
+    end
+    while (!younger[NE-1].started) @(posedge clk);
+    elder = plain_frame(1, GANG_LOG2, 200);
+    post(elder);
+    wait_cycles(400);
+    narrow.delete();
+    for (int k = 0; k < NE; k++) begin
+      f = plain_frame(0, 0, 100);
+      post(f);
+      narrow.push_back(f);
+    end
+    // The engines that the reservation holds idle are charged to the head
+    while (!younger[0].retired) @(posedge clk);
+    idle_deficit = deficit_of(1);
+    idle_charge  = 0;
+    idle_measure = 1;
+    while (!elder.started) @(posedge clk);
+    idle_measure = 0;
+    $display("reservation charge: %0d engine-cycles, deficit moved by %0d", idle_charge,
+             idle_deficit - deficit_of(1));
+    if (idle_deficit - deficit_of(
+            1
+        ) < idle_charge - 8 * NE - 16 || idle_deficit - deficit_of(
+            1
+        ) > idle_charge + 8 * NE + 16) begin
+      $error("head charged %0d for %0d idle reserved engine-cycles", idle_deficit - deficit_of(1),
+             idle_charge);
+      errors++;
+    end
+    begin
+      longint last_release;
+      last_release = 0;
+      foreach (younger[i]) begin
+        if (!younger[i].retired) begin
+          $error("reserved head started on the busy engine of frame %0d", younger[i].tag);
+          errors++;
+        end else if (younger[i].retire_cycle > last_release) begin
+          last_release = younger[i].retire_cycle;
+        end
+      end
+      if (cycle > last_release + 60) begin
+        $error("reserved head started %0d cycles after its block was freed", cycle - last_release);
+        errors++;
+      end
+      foreach (narrow[i]) begin
+        if (narrow[i].started && narrow[i].start_cycle < cycle) begin
+          $error("frame %0d started on a reserved engine before the head", narrow[i].tag);
+          errors++;
+        end
+      end
+    end
+    wait_quiet("full-width reservation");
+
+    // A two-slice head reserves the pair with the fewest busy engines
+    if (NE >= 4) begin
+      younger.delete();
+      for (int k = 0; k < NE; k++) begin
+        f = plain_frame(0, 0, (k == 3) ? 500 : (k == 2) ? 1400 : 3000);
+        post(f);
+        younger.push_back(f);
+      end
+      while (!younger[NE-1].started) @(posedge clk);
+      while (!younger[3].retired) @(posedge clk);
+      elder = plain_frame(2, 1, 200);
+      post(elder);
+      while (!elder.started) @(posedge clk);
+      if (elder.start_base != 2 || younger[0].retired) begin
+        $error("two-slice head started at engine %0d, expected 2 ahead of the long frames",
+               elder.start_base);
+        errors++;
+      end
+      wait_quiet("pair reservation");
+    end
+
+    // Disabling the holder cancels its reservation, and the narrow frames
+    // behind it start on the first freed engine
+    younger.delete();
+    for (int k = 0; k < NE; k++) begin
+      f = plain_frame(0, 0, 600 + 600 * k);
+      post(f);
+      younger.push_back(f);
+    end
+    while (!younger[NE-1].started) @(posedge clk);
+    elder = plain_frame(1, GANG_LOG2, 200);
+    post(elder);
+    wait_cycles(300);
+    saved_consumer = desc_consumer[1*16+:16];
+    f = plain_frame(0, 0, 100);
+    post(f);
+    wait_cycles(50);
+    channel_enable[1] <= 1'b0;
+    while (!f.started) @(posedge clk);
+    if (elder.started || (NE > 1 && younger[NE-1].retired)) begin
+      $error("narrow frame waited behind a cancelled reservation");
+      errors++;
+    end
+    if (desc_consumer[1*16+:16] != saved_consumer) begin
+      $error("cancelled head moved the consumer index");
+      errors++;
+    end
+    wait_cycles(20);
+    channel_enable[1] <= 1'b1;
+    wait_quiet("reservation cancel");
+
+    // A gang that fails while the reservation waits on it frees its engines,
+    // and the reserved head starts
+    younger.delete();
+    for (int k = 0; k < NE; k++) begin
+      f = plain_frame(0, 0, 500);
+      if (k == NE - 1) begin
+        f.watchdog[0]   = 1;
+        f.error_time[0] = 1500;
+      end else if (k == 0) begin
+        f.duration[0] = 1300;
+        f.lane_failed[0] = 1;
+      end else if (k == 1) begin
+        f.duration[0] = 1200;
+        f.header_error[0] = 1;
+      end
+      post(f);
+      younger.push_back(f);
+    end
+    while (!younger[NE-1].started) @(posedge clk);
+    elder = plain_frame(1, GANG_LOG2, 200);
+    post(elder);
+    while (!elder.started) @(posedge clk);
+    if (!younger[NE-1].retired || cycle > younger[NE-1].retire_cycle + 60) begin
+      $error("reserved head did not follow the failed gang");
+      errors++;
+    end
+    wait_quiet("failed gang under reservation");
+
+    // Two channels that fill their share of the frame slots, with finished
+    // frames waiting behind a long elder, leave a slot for a third
+    if (NE >= 2) begin
+      Frame elders[2];
+      int   slots;
+      slots = 1 << $clog2(NC + NE);
+      for (int c = 0; c < 2; c++) begin
+        elders[c] = plain_frame(c, 0, 6000);
+        post(elders[c]);
+        while (!elders[c].started) @(posedge clk);
+        for (int k = 0; k < NE; k++) post(plain_frame(c, 0, 60));
+      end
+      wait_cycles(1500);
+      f = plain_frame(2, 0, 100);
+      post(f);
+      wait_cycles(600);
+      if (!f.visible || elders[0].retired || elders[1].retired) begin
+        $error("third channel found no frame slot");
+        errors++;
+      end
+      if (channel_frames(0) + channel_frames(1) > slots - NC + 2) begin
+        $error("channels 0 and 1 hold %0d slots, more than their own and the pool", channel_frames(
+               0) + channel_frames(1));
+        errors++;
+      end
+      wait_quiet("slot isolation");
+    end
 
     // Totals
     wait_cycles(20);

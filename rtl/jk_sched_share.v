@@ -1,0 +1,215 @@
+// =============================================================================
+// jk_sched_share.v
+// Deficit accounting by weight in engine-cycles
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_sched_share #(
+    parameter NUM_ENGINES  = 8,
+    parameter NUM_CHANNELS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Configuration
+    input wire                                 run,
+    input wire [             NUM_CHANNELS-1:0] channel_enable,
+    input wire [NUM_CHANNELS*`JK_WEIGHT_W-1:0] weight,
+
+    // Backlog of each channel
+    input wire [NUM_CHANNELS-1:0] fetch_busy,
+    input wire [NUM_CHANNELS-1:0] desc_queued,
+    input wire [NUM_CHANNELS-1:0] ring_blocked,
+
+    // Charges
+    input wire [ NUM_CHANNELS*4-1:0] channel_engines,
+    input wire [    NUM_ENGINES-1:0] engine_owned,
+    input wire                       reserve_valid,
+    input wire [  `JK_CHANNEL_W-1:0] reserve_channel,
+    input wire [`JK_MAX_ENGINES-1:0] reserve_mask,
+
+    // Selection
+    input  wire [              NUM_CHANNELS-1:0] credit_request,
+    output wire [              NUM_CHANNELS-1:0] deficit_positive,
+    output wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit,
+    output wire [              NUM_CHANNELS-1:0] backlogged
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam DEFICIT_W = `JK_DEFICIT_W;
+  localparam QUANTUM_LOG2 = `JK_QUANTUM_LOG2;
+  localparam ADDEND_W = `JK_WEIGHT_W + QUANTUM_LOG2 + 2;
+  localparam CHARGE_W = 5;
+  localparam LOW_W = 13;
+  localparam HIGH_W = DEFICIT_W + 1 - LOW_W;
+
+  localparam [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
+  localparam [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+  localparam [DEFICIT_W-1:0] QUANTUM = {{(DEFICIT_W - 1) {1'b0}}, 1'b1} << QUANTUM_LOG2;
+
+  // A replenishment reaches the deficits two cycles after its decision, so
+  // the next decision waits until the positive flags show it
+  localparam [1:0] COOLDOWN_CYCLES = 2'd2;
+
+  integer                     c;
+  integer                     e;
+
+  // ---------------------------------------------------------------------------
+  // Backlog and reservation idle time, registered
+  // ---------------------------------------------------------------------------
+  reg     [ NUM_CHANNELS-1:0] backlogged_reg;
+  reg     [   `JK_ENGINE_W:0] idle_count_reg;
+  reg     [`JK_CHANNEL_W-1:0] idle_channel_reg;
+  reg     [   `JK_ENGINE_W:0] idle_count;
+
+  always @(*) begin
+    idle_count = {(`JK_ENGINE_W + 1) {1'b0}};
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin
+      if (reserve_mask[e] && !engine_owned[e]) begin
+        idle_count = idle_count + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      backlogged_reg   <= {NUM_CHANNELS{1'b0}};
+      idle_count_reg   <= {(`JK_ENGINE_W + 1) {1'b0}};
+      idle_channel_reg <= {`JK_CHANNEL_W{1'b0}};
+    end else begin
+      backlogged_reg <= {NUM_CHANNELS{run}} & channel_enable & ~ring_blocked &
+          (fetch_busy | desc_queued);
+      idle_count_reg <= reserve_valid ? idle_count : {(`JK_ENGINE_W + 1) {1'b0}};
+      idle_channel_reg <= reserve_channel;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Replenishment decision
+  // ---------------------------------------------------------------------------
+  reg [DEFICIT_W-1:0] deficit_reg[0:NUM_CHANNELS-1];
+  reg [NUM_CHANNELS-1:0] positive;
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      positive[c] = !deficit_reg[c][DEFICIT_W-1] && (|deficit_reg[c][DEFICIT_W-2:0]);
+    end
+  end
+
+  reg replenish_reg;
+  reg [1:0] cooldown_reg;
+  wire replenish_now = (|credit_request) && !(|(credit_request & positive)) &&
+      (cooldown_reg == 2'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replenish_reg <= 1'b0;
+      cooldown_reg  <= 2'd0;
+    end else begin
+      replenish_reg <= replenish_now;
+      if (replenish_now) begin
+        cooldown_reg <= COOLDOWN_CYCLES;
+      end else if (cooldown_reg != 2'd0) begin
+        cooldown_reg <= cooldown_reg - 2'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Each cycle's change, registered
+  // ---------------------------------------------------------------------------
+  reg [ADDEND_W-1:0] addend_reg[0:NUM_CHANNELS-1];
+  reg [CHARGE_W-1:0] charge    [0:NUM_CHANNELS-1];
+  reg [ADDEND_W-1:0] grant     [0:NUM_CHANNELS-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      charge[c] = {1'b0, channel_engines[c*4+:4]};
+      if (idle_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
+        charge[c] = charge[c] + {1'b0, idle_count_reg};
+      end
+      grant[c] = {ADDEND_W{1'b0}};
+      if (replenish_reg && backlogged_reg[c]) begin
+        grant[c] = {2'b00, weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W], {QUANTUM_LOG2{1'b0}}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (!rst_n) begin
+        addend_reg[c] <= {ADDEND_W{1'b0}};
+      end else begin
+        addend_reg[c] <= grant[c] - {{(ADDEND_W - CHARGE_W) {1'b0}}, charge[c]};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deficits
+  // ---------------------------------------------------------------------------
+  // The sum is split in two halves with the upper one computed for both
+  // carries, because a ripple add of the whole width misses the clock.
+  function automatic [DEFICIT_W:0] split_sum;
+    input [DEFICIT_W-1:0] value;
+    input [ADDEND_W-1:0] addend;
+    reg [DEFICIT_W:0] a;
+    reg [DEFICIT_W:0] b;
+    reg [LOW_W:0] low;
+    reg [HIGH_W-1:0] high_carry;
+    reg [HIGH_W-1:0] high_plain;
+    begin
+      a = {value[DEFICIT_W-1], value};
+      b = {{(DEFICIT_W + 1 - ADDEND_W) {addend[ADDEND_W-1]}}, addend};
+      low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+      high_plain = a[DEFICIT_W:LOW_W] + b[DEFICIT_W:LOW_W];
+      high_carry = a[DEFICIT_W:LOW_W] + b[DEFICIT_W:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      split_sum = {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+    end
+  endfunction
+
+  reg [DEFICIT_W:0] sum[0:NUM_CHANNELS-1];
+  reg [DEFICIT_W-1:0] capped[0:NUM_CHANNELS-1];
+  reg [NUM_CHANNELS-1:0] over_quantum;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      sum[c] = split_sum(deficit_reg[c], addend_reg[c]);
+      capped[c] = QUANTUM + {{(DEFICIT_W - ADDEND_W) {addend_reg[c][ADDEND_W-1]}}, addend_reg[c]};
+      over_quantum[c] = !deficit_reg[c][DEFICIT_W-1] &&
+          (deficit_reg[c][DEFICIT_W-2:0] > QUANTUM[DEFICIT_W-2:0]);
+    end
+  end
+
+  // A channel without backlog keeps at most one quantum, and the sum
+  // saturates at the ends of the range
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (!rst_n) begin
+        deficit_reg[c] <= {DEFICIT_W{1'b0}};
+      end else if (!backlogged_reg[c] && over_quantum[c]) begin
+        deficit_reg[c] <= capped[c];
+      end else if (sum[c][DEFICIT_W] != sum[c][DEFICIT_W-1]) begin
+        deficit_reg[c] <= sum[c][DEFICIT_W] ? DEFICIT_MIN : DEFICIT_MAX;
+      end else begin
+        deficit_reg[c] <= sum[c][DEFICIT_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign backlogged = backlogged_reg;
+
+  genvar h;
+  generate
+    for (h = 0; h < NUM_CHANNELS; h = h + 1) begin : gen_out
+      assign deficit_positive[h] = positive[h];
+      assign deficit[h*DEFICIT_W+:DEFICIT_W] = deficit_reg[h];
+    end
+  endgenerate
+
+endmodule
