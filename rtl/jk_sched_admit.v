@@ -384,8 +384,10 @@ module jk_sched_admit #(
   // backlog but no ready head. Other channels may start frames that fit
   // meanwhile, and none of them makes a reservation. When the pointer
   // channel has no engine left, it waits only for its own frames to become
-  // visible or for its next descriptor, so the others wait for it.
+  // visible or for its next descriptor, so the others wait for it. The
+  // waiting flag is registered, a cycle late, to keep it off the pick path.
   reg pointer_engines;
+  reg pointer_waiting_reg;
   always @(*) begin
     pointer_engines = 1'b0;
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
@@ -402,10 +404,18 @@ module jk_sched_admit #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pointer_waiting_reg <= 1'b0;
+    end else begin
+      pointer_waiting_reg <= pointer_waiting;
+    end
+  end
+
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       eligible[c] = selectable[c] && (deficit_positive[c] || head_error[c]) &&
-          (!pointer_waiting || (fits_free[c] && pointer_engines));
+          (!pointer_waiting_reg || (fits_free[c] && pointer_engines));
     end
   end
 
