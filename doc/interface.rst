@@ -659,10 +659,11 @@ Each channel has a signed 26-bit deficit, -2^25 to 2^25 - 1 engine-cycles,
 which is 0 after reset. Charges and grants saturate at the ends of this range.
 A channel may start a frame that uses engines only while its deficit is
 positive. A DESC frame uses no engine and is admitted whatever the deficit.
-The quantum is 512 engine-cycles. It is smaller than the engine time of any
-frame that runs on an engine, which holds its gang through a header read, a
-context image load of up to 300 cycles and the write of its completion entry,
-and it is a power of two, so that WEIGHT times the quantum is a shift.
+The quantum is 512 engine-cycles. That is less than the engine time of a
+one-slice frame at the 200-cycle read latency of the throughput target,
+because the frame's header read, context image load and completion write
+alone take longer. It is a power of two, so that WEIGHT times the quantum is
+a shift.
 
 A channel is backlogged while CONTROL.RUN and its ENABLE are 1 and a
 descriptor is queued in its ring, being fetched or in its head slot, unless

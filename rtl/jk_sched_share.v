@@ -50,8 +50,8 @@ module jk_sched_share #(
   localparam [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
   localparam [DEFICIT_W-1:0] QUANTUM = {{(DEFICIT_W - 1) {1'b0}}, 1'b1} << QUANTUM_LOG2;
 
-  // A replenishment reaches the deficits two cycles after its decision, so
-  // the next decision waits until the positive flags show it
+  // A grant reaches the deficits three cycles after its decision, so the
+  // next decision waits until the positive flags show it
   localparam [1:0] COOLDOWN_CYCLES = 2'd2;
 
   integer                     c;
