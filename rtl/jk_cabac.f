@@ -10,6 +10,7 @@ rtl/jk_ram_1r1w.v
 rtl/jk_fifo.v
 rtl/jk_ad.v
 rtl/jk_ctx.v
+rtl/jk_pe_front.v
 rtl/jk_pe_transform.v
 rtl/jk_pe_significance.v
 rtl/jk_pe_tu.v

@@ -166,18 +166,12 @@ module jk_pe_modes (
   reg  [                    3:0] state_next;
 
   // Slice geometry
-  reg  [          `JK_ROW_W-1:0] row_step_reg;
-  reg  [                   13:0] ctus_left_reg;
-  reg  [                    7:0] columns_reg;
   reg  [          `JK_ROW_W-1:0] last_row_reg;
   reg  [                   10:0] width8_reg;
   reg  [                    9:0] height8_reg;
-  reg  [      `JK_BIN_CAP_W-1:0] bin_cap_reg;
   reg                            length_zero_reg;
 
-  // CTU position and its picture area in blocks
-  reg  [          `JK_ROW_W-1:0] row_reg;
-  reg  [       `JK_COLUMN_W-1:0] column_reg;
+  // Picture area of the CTU in blocks
   reg  [                    3:0] width_left_reg;
   reg  [                    3:0] height_left_reg;
   reg  [                    5:0] z_last_reg;
@@ -203,9 +197,6 @@ module jk_pe_modes (
   reg  [`JK_CONTEXT_INDEX_W-1:0] follow_skip_context_reg;
   reg  [`JK_CONTEXT_INDEX_W-1:0] follow_coded_context_reg;
 
-  // Bin cap
-  reg  [      `JK_BIN_CAP_W-1:0] cap_left_reg;
-
   // CU descriptor space
   reg  [       UNIT_COUNT_W-1:0] unit_credit_reg;
 
@@ -213,44 +204,91 @@ module jk_pe_modes (
   reg                            below_valid_reg;
   reg  [                   63:0] below_data_reg;
 
-  // Reports
-  reg                            ctu_done_valid_reg;
-  reg  [          `JK_ROW_W-1:0] ctu_done_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] ctu_done_column_reg;
-  reg                            error_valid_reg;
-  reg  [       `JK_STATUS_W-1:0] error_status_reg;
-  reg  [          `JK_ROW_W-1:0] error_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] error_column_reg;
-
   // ===========================================================================
-  // Arithmetic decoder
+  // Front end
   // ===========================================================================
   reg                            request_valid;
   reg  [     `JK_BIN_KIND_W-1:0] request_kind;
   reg  [`JK_CONTEXT_INDEX_W-1:0] request_context;
   wire                           request_ready;
-  wire                           result_valid;
   /* verilator lint_off UNUSEDSIGNAL */
+  // One bin is in flight at a time, so the queue never fills and the tag
+  // carries nothing
+  wire                           tag_room;
+  wire                           result_tag;
   // Every request is a single bin, so only bit 0 carries a value
   wire [                    3:0] result_values;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                    2:0] result_count;
+  wire                           in_flight;
+  wire                           decoder_stopped;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           result_valid;
   wire                           result_error;
   wire [       `JK_STATUS_W-1:0] result_status;
+  wire                           allowed;
+  wire [          `JK_ROW_W-1:0] row_reg;
+  wire [       `JK_COLUMN_W-1:0] column_reg;
+  wire                           last_ctu;
+  wire [                    2:0] cap_headroom;
+  wire                           reports_quiet;
 
-  jk_ad decoder (
+  reg                            ctu_begin;
+  reg                            ctu_end;
+  reg                            raise;
+  reg  [       `JK_STATUS_W-1:0] raise_status;
+  reg                            report_ctu;
+
+  jk_pe_front #(
+      .PARTITION      (PARTITION),
+      .TAG_W          (1),
+      .STOP_REGISTERED(1)
+  ) front (
       .clk               (clk),
       .rst_n             (rst_n),
+      .slice_start       (slice_start),
+      .slice_first_row   (slice_first_row),
+      .slice_row_step    (slice_row_step),
+      .slice_ctus        (slice_ctus),
+      .frame_columns     (frame_columns),
+      .bin_cap           (bin_cap),
+      .stop_valid        (stop_valid),
+      .stop_row          (stop_row),
+      .stop_column       (stop_column),
+      .stop_rank         (stop_rank),
+      .allowed           (allowed),
+      .ctu_advance       (ctu_end && !last_ctu),
+      .cap_reload        (ctu_begin),
+      .row               (row_reg),
+      .column            (column_reg),
+      .last_ctu          (last_ctu),
+      .cap_headroom      (cap_headroom),
       .s_bin_valid       (request_valid),
       .s_bin_ready       (request_ready),
       .s_bin_kind        (request_kind),
       .s_bin_context     (request_context),
       .s_bin_count       (3'd1),
+      .s_bin_tag         (1'b0),
+      .tag_room          (tag_room),
       .m_bin_valid       (result_valid),
       .m_bin_values      (result_values),
       .m_bin_count       (result_count),
       .m_bin_error       (result_error),
       .m_bin_status      (result_status),
+      .m_bin_tag         (result_tag),
+      .in_flight         (in_flight),
+      .decoder_stopped   (decoder_stopped),
+      .report_ctu        (report_ctu),
+      .raise             (raise),
+      .raise_status      (raise_status),
+      .ctu_done_valid    (ctu_done_valid),
+      .ctu_done_row      (ctu_done_row),
+      .ctu_done_column   (ctu_done_column),
+      .error_valid       (error_valid),
+      .error_status      (error_status),
+      .error_row         (error_row),
+      .error_column      (error_column),
+      .reports_quiet     (reports_quiet),
+      .bins_decoded      (bins_decoded),
       .bank_read_enable  (bank_read_enable),
       .bank_read_address (bank_read_address),
       .bank_read_data    (bank_read_data),
@@ -267,41 +305,9 @@ module jk_pe_modes (
       .bits_consume      (bits_consume)
   );
 
-  wire request_fire = request_valid && request_ready;
   wire result_bin = result_values[0];
-  wire result_good = result_valid && !result_error;
-
-  assign bins_decoded = result_good ? result_count : 3'd0;
-
-  // ===========================================================================
-  // Stop point
-  // ===========================================================================
-  // The stop point is taken through a register, off the request and push
-  // paths; one more cycle of lag only lets work past the stop be discarded
-  reg                       stop_valid_reg;
-  reg [      `JK_ROW_W-1:0] stop_row_reg;
-  reg [   `JK_COLUMN_W-1:0] stop_column_reg;
-  reg [`JK_PARTITION_W-1:0] stop_rank_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      stop_valid_reg <= 1'b0;
-    end else begin
-      stop_valid_reg <= stop_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    stop_row_reg    <= stop_row;
-    stop_column_reg <= stop_column;
-    stop_rank_reg   <= stop_rank;
-  end
-
-  wire before_stop = (row_reg < stop_row_reg) ||
-      ((row_reg == stop_row_reg) && ((column_reg < stop_column_reg) ||
-      ((column_reg == stop_column_reg) && (PARTITION < stop_rank_reg))));
   wire active = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE);
-  wire stop_now = active && stop_valid_reg && !before_stop;
+  wire stop_now = active && !allowed;
 
   // ===========================================================================
   // Current node and its neighbors
@@ -398,25 +404,18 @@ module jk_pe_modes (
 
   wire first_frame_row = row_reg == {`JK_ROW_W{1'b0}};
   wire last_frame_row = row_reg == last_row_reg;
-  wire last_ctu = ctus_left_reg == 14'd1;
-  wire last_column = {1'b0, column_reg} == (columns_reg - 8'd1);
 
   // ===========================================================================
   // Control
   // ===========================================================================
-  wire cap_open = cap_left_reg != {`JK_BIN_CAP_W{1'b0}};
+  wire cap_open = cap_headroom != 3'd0;
   wire unit_room = unit_credit_reg != {UNIT_COUNT_W{1'b0}};
   wire below_free = !below_valid_reg || m_below_ready;
 
-  reg ctu_begin;
-  reg ctu_end;
   reg unit_done;
   reg unit_skip;
   reg unit_intra;
   reg unit_reserve;
-  reg raise;
-  reg [`JK_STATUS_W-1:0] raise_status;
-  reg report_ctu;
   reg finish;
 
   always @(*) begin
@@ -691,34 +690,10 @@ module jk_pe_modes (
 
   always @(posedge clk) begin
     if (slice_start) begin
-      row_step_reg    <= {3'd0, slice_row_step};
-      columns_reg     <= frame_columns;
       last_row_reg    <= frame_rows - {{(`JK_ROW_W - 1) {1'b0}}, 1'b1};
       width8_reg      <= frame_width8;
       height8_reg     <= frame_height8;
-      bin_cap_reg     <= bin_cap;
       length_zero_reg <= bits_length_zero;
-    end
-  end
-
-  // CTU position
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      row_reg       <= {`JK_ROW_W{1'b0}};
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      ctus_left_reg <= 14'd0;
-    end else if (slice_start) begin
-      row_reg       <= slice_first_row;
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      ctus_left_reg <= slice_ctus;
-    end else if (ctu_end && !last_ctu) begin
-      ctus_left_reg <= ctus_left_reg - 14'd1;
-      if (last_column) begin
-        row_reg    <= row_reg + row_step_reg;
-        column_reg <= {`JK_COLUMN_W{1'b0}};
-      end else begin
-        column_reg <= column_reg + {{(`JK_COLUMN_W - 1) {1'b0}}, 1'b1};
-      end
     end
   end
 
@@ -738,17 +713,6 @@ module jk_pe_modes (
     end else begin
       node_z_reg     <= node_z_next;
       node_depth_reg <= node_depth_next;
-    end
-  end
-
-  // Bin cap
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cap_left_reg <= {`JK_BIN_CAP_W{1'b0}};
-    end else if (ctu_begin) begin
-      cap_left_reg <= bin_cap_reg;
-    end else if (request_fire && (request_kind != `JK_BIN_INIT)) begin
-      cap_left_reg <= cap_left_reg - {{(`JK_BIN_CAP_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -871,42 +835,9 @@ module jk_pe_modes (
     end
   end
 
-  // ===========================================================================
-  // Reports
-  // ===========================================================================
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctu_done_valid_reg <= 1'b0;
-      error_valid_reg    <= 1'b0;
-    end else begin
-      ctu_done_valid_reg <= report_ctu;
-      error_valid_reg    <= raise;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (report_ctu) begin
-      ctu_done_row_reg    <= row_reg;
-      ctu_done_column_reg <= column_reg;
-    end
-    if (raise) begin
-      error_status_reg <= raise_status;
-      error_row_reg    <= row_reg;
-      error_column_reg <= column_reg;
-    end
-  end
-
-  assign ctu_done_valid = ctu_done_valid_reg;
-  assign ctu_done_row = ctu_done_row_reg;
-  assign ctu_done_column = ctu_done_column_reg;
-  assign error_valid = error_valid_reg;
-  assign error_status = error_status_reg;
-  assign error_row = error_row_reg;
-  assign error_column = error_column_reg;
-
   // Done once the outputs and reports are out
   assign slice_done = (state_reg == STATE_DONE) &&
       (unit_fifo_count == {UNIT_COUNT_W{1'b0}}) && !below_valid_reg &&
-      !ctu_done_valid_reg && !error_valid_reg;
+      reports_quiet;
 
 endmodule

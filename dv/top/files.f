@@ -5,6 +5,7 @@
 +incdir+rtl/include
 -f rtl/jk_cabac.f
 dv/checkers/jk_ad_checker.sv
+dv/checkers/jk_pe_front_checker.sv
 dv/checkers/jk_bsfe_checker.sv
 dv/checkers/jk_ctx_checker.sv
 dv/checkers/jk_fifo_checker.sv

@@ -7,6 +7,7 @@ rtl/jk_ram_1r1w.v
 rtl/jk_rf_128x64.v
 rtl/jk_fifo.v
 rtl/jk_ad.v
+rtl/jk_pe_front.v
 rtl/jk_ctx.v
 rtl/jk_bsfe_stream.v
 rtl/jk_bsfe.v
@@ -26,6 +27,7 @@ rtl/jk_se_neighbor.v
 rtl/jk_se.v
 dv/checkers/jk_fifo_checker.sv
 dv/checkers/jk_ad_checker.sv
+dv/checkers/jk_pe_front_checker.sv
 dv/checkers/jk_ctx_checker.sv
 dv/checkers/jk_bsfe_checker.sv
 dv/checkers/jk_pe_modes_checker.sv
