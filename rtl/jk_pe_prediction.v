@@ -116,7 +116,6 @@ module jk_pe_prediction (
   localparam TAG_UNIT = ELEMENT_W + 5;
   localparam TAG_FIRST_PREFIX = ELEMENT_W + 6;
   localparam TAG_W = ELEMENT_W + 7;
-  localparam TAG_DEPTH = 4;
 
   // Issue states
   localparam [4:0] STATE_IDLE = 5'd0;
@@ -153,14 +152,8 @@ module jk_pe_prediction (
   reg  [                    4:0] state_reg;
   reg  [                    4:0] state_next;
 
-  // Slice geometry
-  reg  [          `JK_ROW_W-1:0] row_step_reg;
-  reg  [                   13:0] ctus_left_reg;
-  reg  [                    7:0] columns_reg;
-  reg  [      `JK_BIN_CAP_W-1:0] bin_cap_reg;
+  // Slice
   reg                            length_zero_reg;
-  reg  [          `JK_ROW_W-1:0] row_reg;
-  reg  [       `JK_COLUMN_W-1:0] column_reg;
 
   // Issue side of the current CU
   reg  [      `JK_CU_DESC_W-1:0] unit_reg;
@@ -176,32 +169,16 @@ module jk_pe_prediction (
   reg  [                    3:0] greater_known_reg;
   reg  [                    3:0] greater_value_reg;
 
-  // Requests in flight
-  reg  [              TAG_W-1:0] tag_queue_reg       [0:TAG_DEPTH-1];
-  reg  [                    1:0] tag_write_reg;
-  reg  [                    1:0] tag_read_reg;
-  reg  [                    2:0] tag_count_reg;
-
   // Result side: the record being built and the motion vector magnitude
   reg  [       `JK_RECORD_W-1:0] record_reg;
   reg  [                   15:0] magnitude_reg;
   reg  [                    4:0] ones_reg;
 
-  // Bin cap and record space
-  reg  [      `JK_BIN_CAP_W-1:0] cap_left_reg;
+  // Record space
   reg  [     RECORD_COUNT_W-1:0] record_credit_reg;
 
-  // Reports
-  reg                            ctu_done_valid_reg;
-  reg  [          `JK_ROW_W-1:0] ctu_done_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] ctu_done_column_reg;
-  reg                            error_valid_reg;
-  reg  [       `JK_STATUS_W-1:0] error_status_reg;
-  reg  [          `JK_ROW_W-1:0] error_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] error_column_reg;
-
   // ===========================================================================
-  // Arithmetic decoder
+  // Front end
   // ===========================================================================
   reg                            request_valid;
   reg  [     `JK_BIN_KIND_W-1:0] request_kind;
@@ -209,25 +186,84 @@ module jk_pe_prediction (
   reg  [                    2:0] request_count;
   reg  [              TAG_W-1:0] request_tag;
   wire                           request_ready;
-  wire                           result_valid;
+  wire                           tag_room;
+  wire                           result_pop;
   wire [                    3:0] result_values;
   wire [                    2:0] result_count;
   wire                           result_error;
   wire [       `JK_STATUS_W-1:0] result_status;
+  wire [              TAG_W-1:0] head_tag;
+  wire                           in_flight;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A stopped decoder ends the partition through its error result
+  wire                           decoder_stopped;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           allowed;
+  wire [          `JK_ROW_W-1:0] row_reg;
+  wire [       `JK_COLUMN_W-1:0] column_reg;
+  wire                           last_ctu;
+  wire [                    2:0] cap_headroom;
+  wire                           reports_quiet;
 
-  jk_ad decoder (
+  reg                            ctu_open;
+  reg                            ctu_end;
+  reg                            report_ctu;
+  reg                            cap_raise;
+  wire                           result_fault;
+  wire                           raise;
+  wire [       `JK_STATUS_W-1:0] raise_status;
+
+  jk_pe_front #(
+      .PARTITION      (PARTITION),
+      .TAG_W          (TAG_W),
+      .STOP_REGISTERED(1)
+  ) front (
       .clk               (clk),
       .rst_n             (rst_n),
+      .slice_start       (slice_start),
+      .slice_first_row   (slice_first_row),
+      .slice_row_step    (slice_row_step),
+      .slice_ctus        (slice_ctus),
+      .frame_columns     (frame_columns),
+      .bin_cap           (bin_cap),
+      .stop_valid        (stop_valid),
+      .stop_row          (stop_row),
+      .stop_column       (stop_column),
+      .stop_rank         (stop_rank),
+      .allowed           (allowed),
+      .ctu_advance       (ctu_end && !last_ctu),
+      .cap_reload        (ctu_open),
+      .row               (row_reg),
+      .column            (column_reg),
+      .last_ctu          (last_ctu),
+      .cap_headroom      (cap_headroom),
       .s_bin_valid       (request_valid),
       .s_bin_ready       (request_ready),
       .s_bin_kind        (request_kind),
       .s_bin_context     (request_context),
       .s_bin_count       (request_count),
-      .m_bin_valid       (result_valid),
+      .s_bin_tag         (request_tag),
+      .tag_room          (tag_room),
+      .m_bin_valid       (result_pop),
       .m_bin_values      (result_values),
       .m_bin_count       (result_count),
       .m_bin_error       (result_error),
       .m_bin_status      (result_status),
+      .m_bin_tag         (head_tag),
+      .in_flight         (in_flight),
+      .decoder_stopped   (decoder_stopped),
+      .report_ctu        (report_ctu && !result_fault),
+      .raise             (raise),
+      .raise_status      (raise_status),
+      .ctu_done_valid    (ctu_done_valid),
+      .ctu_done_row      (ctu_done_row),
+      .ctu_done_column   (ctu_done_column),
+      .error_valid       (error_valid),
+      .error_status      (error_status),
+      .error_row         (error_row),
+      .error_column      (error_column),
+      .reports_quiet     (reports_quiet),
+      .bins_decoded      (bins_decoded),
       .bank_read_enable  (bank_read_enable),
       .bank_read_address (bank_read_address),
       .bank_read_data    (bank_read_data),
@@ -244,40 +280,10 @@ module jk_pe_prediction (
       .bits_consume      (bits_consume)
   );
 
-  // A result with nothing in flight is left over from an abandoned slice
-  wire result_pop = result_valid && (tag_count_reg != 3'd0);
   wire request_fire = request_valid && request_ready;
   wire result_bin = result_values[0];
   wire result_good = result_pop && !result_error;
-
-  assign bins_decoded = result_good ? result_count : 3'd0;
-
-  // ===========================================================================
-  // Result tags
-  // ===========================================================================
-  wire [TAG_W-1:0] head_tag = tag_queue_reg[tag_read_reg];
   wire [ELEMENT_W-1:0] head_element = head_tag[TAG_ELEMENT_MSB:TAG_ELEMENT_LSB];
-  wire tag_room = tag_count_reg < 3'd3;
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      tag_count_reg <= 3'd0;
-      tag_write_reg <= 2'd0;
-      tag_read_reg  <= 2'd0;
-    end else begin
-      tag_count_reg <= tag_count_reg + {2'd0, request_fire} - {2'd0, result_pop};
-      tag_write_reg <= tag_write_reg + {1'b0, request_fire};
-      tag_read_reg  <= tag_read_reg + {1'b0, result_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (request_fire) begin
-      tag_queue_reg[tag_write_reg] <= request_tag;
-    end
-  end
-
-  wire in_flight = tag_count_reg != 3'd0;
 
   // ===========================================================================
   // Known values for the issue side
@@ -297,55 +303,17 @@ module jk_pe_prediction (
   wire [3:0] greater_value = (greater_value_reg & ~greater_now) | ({4{result_bin}} & greater_now);
 
   // ===========================================================================
-  // Stop point and CTU position
+  // Stop point
   // ===========================================================================
-  // The stop point is taken through a register, off the request and push
-  // paths; one more cycle of lag only lets work past the stop be discarded
-  reg stop_valid_reg;
-  reg [`JK_ROW_W-1:0] stop_row_reg;
-  reg [`JK_COLUMN_W-1:0] stop_column_reg;
-  reg [`JK_PARTITION_W-1:0] stop_rank_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      stop_valid_reg <= 1'b0;
-    end else begin
-      stop_valid_reg <= stop_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    stop_row_reg    <= stop_row;
-    stop_column_reg <= stop_column;
-    stop_rank_reg   <= stop_rank;
-  end
-
-  wire before_stop = (row_reg < stop_row_reg) ||
-      ((row_reg == stop_row_reg) && ((column_reg < stop_column_reg) ||
-      ((column_reg == stop_column_reg) && (PARTITION < stop_rank_reg))));
   wire active = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE);
-  wire stop_now = active && stop_valid_reg && !before_stop;
-
-  wire last_ctu = ctus_left_reg == 14'd1;
-  wire last_column = {1'b0, column_reg} == (columns_reg - 8'd1);
+  wire stop_now = active && !allowed;
 
   // ===========================================================================
   // Bin cap
   // ===========================================================================
-  wire cap_open = cap_left_reg != {`JK_BIN_CAP_W{1'b0}};
-  wire cap_wide = cap_left_reg[`JK_BIN_CAP_W-1:2] != {(`JK_BIN_CAP_W - 2) {1'b0}};
-  wire [2:0] cap_small = {1'b0, cap_left_reg[1:0]};
-
-  // Every count is subtracted ahead, so the request only selects one
-  reg [`JK_BIN_CAP_W-1:0] cap_after;
-  always @(*) begin
-    case (request_count)
-      3'd1:    cap_after = cap_left_reg - `JK_BIN_CAP_W'd1;
-      3'd2:    cap_after = cap_left_reg - `JK_BIN_CAP_W'd2;
-      3'd3:    cap_after = cap_left_reg - `JK_BIN_CAP_W'd3;
-      default: cap_after = cap_left_reg - `JK_BIN_CAP_W'd4;
-    endcase
-  end
+  wire cap_open = cap_headroom != 3'd0;
+  wire cap_wide = cap_headroom[2];
+  wire [2:0] cap_small = {1'b0, cap_headroom[1:0]};
 
   // ===========================================================================
   // First request of a CU, also started in the cycle its previous CU ends
@@ -433,12 +401,8 @@ module jk_pe_prediction (
   reg want;
   reg start_cu;
   reg run_begin;
-  reg ctu_open;
-  reg ctu_end;
   reg push_marker;
-  reg report_ctu;
   reg finish;
-  reg cap_raise;
   reg greater_clear;
   reg [1:0] merge_count_next;
   reg [4:0] prefix_count_next;
@@ -913,7 +877,7 @@ module jk_pe_prediction (
   end
 
   wire result_taken = result_good && active && !stop_now;
-  wire result_fault = result_pop && active && !stop_now && (result_error || syntax_error);
+  assign result_fault = result_pop && active && !stop_now && (result_error || syntax_error);
   wire record_store = result_taken && !syntax_error;
 
   always @(posedge clk) begin
@@ -986,44 +950,11 @@ module jk_pe_prediction (
   end
 
   // ===========================================================================
-  // Slice and CTU registers
+  // Slice registers
   // ===========================================================================
   always @(posedge clk) begin
     if (slice_start) begin
-      row_step_reg    <= {3'd0, slice_row_step};
-      columns_reg     <= frame_columns;
-      bin_cap_reg     <= bin_cap;
       length_zero_reg <= bits_length_zero;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      row_reg       <= {`JK_ROW_W{1'b0}};
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      ctus_left_reg <= 14'd0;
-    end else if (slice_start) begin
-      row_reg       <= slice_first_row;
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      ctus_left_reg <= slice_ctus;
-    end else if (ctu_end && !last_ctu) begin
-      ctus_left_reg <= ctus_left_reg - 14'd1;
-      if (last_column) begin
-        row_reg    <= row_reg + row_step_reg;
-        column_reg <= {`JK_COLUMN_W{1'b0}};
-      end else begin
-        column_reg <= column_reg + {{(`JK_COLUMN_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cap_left_reg <= {`JK_BIN_CAP_W{1'b0}};
-    end else if (ctu_open) begin
-      cap_left_reg <= bin_cap_reg;
-    end else if (request_fire && (request_kind != `JK_BIN_INIT)) begin
-      cap_left_reg <= cap_after;
     end
   end
 
@@ -1083,44 +1014,14 @@ module jk_pe_prediction (
   // ===========================================================================
   // Reports
   // ===========================================================================
-  wire raise = result_fault || cap_raise;
-  wire [`JK_STATUS_W-1:0] raise_status = !result_fault ? `JK_STATUS_BINCAP :
+  assign raise = result_fault || cap_raise;
+  assign raise_status = !result_fault ? `JK_STATUS_BINCAP :
       result_error ? result_status : `JK_STATUS_SYNTAX;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctu_done_valid_reg <= 1'b0;
-      error_valid_reg    <= 1'b0;
-    end else begin
-      ctu_done_valid_reg <= report_ctu && !result_fault;
-      error_valid_reg    <= raise;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (report_ctu) begin
-      ctu_done_row_reg    <= row_reg;
-      ctu_done_column_reg <= column_reg;
-    end
-    if (raise) begin
-      error_status_reg <= raise_status;
-      error_row_reg    <= row_reg;
-      error_column_reg <= column_reg;
-    end
-  end
-
-  assign ctu_done_valid = ctu_done_valid_reg;
-  assign ctu_done_row = ctu_done_row_reg;
-  assign ctu_done_column = ctu_done_column_reg;
-  assign error_valid = error_valid_reg;
-  assign error_status = error_status_reg;
-  assign error_row = error_row_reg;
-  assign error_column = error_column_reg;
 
   // A stopped partition takes and drops its descriptors
   assign s_cu_ready = (state_reg == STATE_DONE) || start_taken;
   assign slice_done = (state_reg == STATE_DONE) &&
       (record_fifo_count == {RECORD_COUNT_W{1'b0}}) &&
-      !ctu_done_valid_reg && !error_valid_reg;
+      reports_quiet;
 
 endmodule

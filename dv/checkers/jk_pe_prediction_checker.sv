@@ -6,8 +6,7 @@
 `include "jk_defs.vh"
 
 module jk_pe_prediction_checker #(
-    parameter int RecordFifoDepth = 8,
-    parameter int TagDepth = 4
+    parameter int RecordFifoDepth = 8
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -29,7 +28,6 @@ module jk_pe_prediction_checker #(
     input logic                     request_ready,
     input logic [              1:0] request_kind,
     input logic [              2:0] request_count,
-    input logic [              2:0] tag_count,
     input logic                     unit_push,
     input logic                     ctu_push,
     input logic                     marker_push,
@@ -60,7 +58,7 @@ module jk_pe_prediction_checker #(
   else $error("m_record dropped or changed before it was taken");
 
   // ===========================================================================
-  // Record FIFO, its reserved space and the request tags
+  // Record FIFO and its reserved space
   // ===========================================================================
   assert_one_push :
   assert property ($onehot0({unit_push, ctu_push, marker_push}))
@@ -76,10 +74,6 @@ module jk_pe_prediction_checker #(
     $error(
         "record credits %0d and occupancy %0d pass the FIFO depth", record_credit, record_fifo_count
     );
-
-  assert_tag_room :
-  assert property (request_valid && request_ready |-> 32'(tag_count) < TagDepth)
-  else $error("request with the tag queue full");
 
   assert_record_type :
   assert property (unit_push |-> record_push_data[63:60] == `JK_RECORD_CU)
@@ -135,7 +129,6 @@ bind jk_pe_prediction jk_pe_prediction_checker checker_instance (
     .request_ready    (request_ready),
     .request_kind     (request_kind),
     .request_count    (request_count),
-    .tag_count        (tag_count_reg),
     .unit_push        (unit_push),
     .ctu_push         (ctu_open),
     .marker_push      (push_marker),
