@@ -86,7 +86,6 @@ module jk_pe_significance (
 
   // Result tags
   localparam TAG_W = 11;
-  localparam TAG_DEPTH = 4;
 
   // States
   localparam [3:0] STATE_IDLE = 4'd0;
@@ -373,18 +372,6 @@ module jk_pe_significance (
   reg  [                    3:0] state_reg;
   reg  [                    3:0] state_next;
 
-  // Slice
-  reg  [                   13:0] ctus_last_reg;
-  reg  [                    7:0] columns_last_reg;
-  reg  [                    3:0] row_step_reg;
-  reg  [      `JK_BIN_CAP_W-1:0] bin_cap_reg;
-
-  // CTU position and bin cap
-  reg  [                   13:0] ctu_count_reg;
-  reg  [          `JK_ROW_W-1:0] row_reg;
-  reg  [       `JK_COLUMN_W-1:0] column_reg;
-  reg  [      `JK_BIN_CAP_W-1:0] cap_left_reg;
-
   // Current TU
   reg  [                    1:0] tu_size_reg;
   reg                            tu_chroma_reg;
@@ -411,10 +398,6 @@ module jk_pe_significance (
   reg                            parity_reg;
   reg  [                   15:0] map_reg             [           0:1];
 
-  // Requests in flight
-  reg  [                    2:0] inflight_reg;
-  reg                            decoder_stopped_reg;
-
   // Token slots
   reg  [                    1:0] slot_kind_reg       [0:SLOT_COUNT-1];
   reg  [         SLOT_COUNT-1:0] slot_complete_reg;
@@ -423,17 +406,8 @@ module jk_pe_significance (
   reg  [             SLOT_W-1:0] slot_tail_reg;
   reg  [                    2:0] slot_count_reg;
 
-  // Reports
-  reg                            ctu_done_valid_reg;
-  reg  [          `JK_ROW_W-1:0] ctu_done_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] ctu_done_column_reg;
-  reg                            error_valid_reg;
-  reg  [       `JK_STATUS_W-1:0] error_status_reg;
-  reg  [          `JK_ROW_W-1:0] error_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] error_column_reg;
-
   // ===========================================================================
-  // Arithmetic decoder
+  // Front end
   // ===========================================================================
   reg                            request_valid;
   reg  [     `JK_BIN_KIND_W-1:0] request_kind;
@@ -443,24 +417,93 @@ module jk_pe_significance (
   /* verilator lint_off UNUSEDSIGNAL */
   // Every request of this partition decodes one bin, at bit 0
   wire [                    3:0] result_values;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                    2:0] result_count;
+  // Tokens carry no position, and the partition ends with its tokens
+  wire [          `JK_ROW_W-1:0] row;
+  wire [       `JK_COLUMN_W-1:0] column;
+  wire                           reports_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                           result_error;
   wire [       `JK_STATUS_W-1:0] result_status;
+  wire                           allowed;
+  wire                           last_ctu;
+  wire [                    2:0] cap_headroom;
+  wire                           tag_push_ready;
+  wire                           tag_valid;
+  wire                           decoder_stopped_reg;
+  wire [              TAG_W-1:0] tag_data;
 
-  jk_ad decoder (
+  // Result tags, one per accepted request
+  reg                            tag_wait;
+  reg                            tag_significance;
+  reg                            tag_group_end;
+  reg                            tag_nonempty;
+  reg                            tag_parity;
+  reg  [                    3:0] tag_position;
+
+  reg                            ctu_finish;
+  wire                           raise_error;
+  wire [       `JK_STATUS_W-1:0] raise_status;
+
+  jk_pe_front #(
+      .PARTITION      (PARTITION),
+      .TAG_W          (TAG_W),
+      .STOP_REGISTERED(0)
+  ) front (
       .clk               (clk),
       .rst_n             (rst_n),
+      .slice_start       (slice_start),
+      .slice_first_row   (slice_first_row),
+      .slice_row_step    (slice_row_step),
+      .slice_ctus        (slice_ctus),
+      .frame_columns     (frame_columns),
+      .bin_cap           (bin_cap),
+      .stop_valid        (stop_valid),
+      .stop_row          (stop_row),
+      .stop_column       (stop_column),
+      .stop_rank         (stop_rank),
+      .allowed           (allowed),
+      .ctu_advance       (ctu_finish),
+      .cap_reload        (ctu_finish),
+      .row               (row),
+      .column            (column),
+      .last_ctu          (last_ctu),
+      .cap_headroom      (cap_headroom),
       .s_bin_valid       (request_valid),
       .s_bin_ready       (request_ready),
       .s_bin_kind        (request_kind),
       .s_bin_context     (request_context),
       .s_bin_count       (3'd1),
+      .s_bin_tag         ({
+        tag_wait,
+        tag_significance,
+        tag_group_end,
+        tag_nonempty,
+        tag_parity,
+        tag_position,
+        slot_tail_reg
+      }),
+      .tag_room          (tag_push_ready),
       .m_bin_valid       (result_valid),
       .m_bin_values      (result_values),
       .m_bin_count       (result_count),
       .m_bin_error       (result_error),
       .m_bin_status      (result_status),
+      .m_bin_tag         (tag_data),
+      .in_flight         (tag_valid),
+      .decoder_stopped   (decoder_stopped_reg),
+      .report_ctu        (ctu_finish),
+      .raise             (raise_error),
+      .raise_status      (raise_status),
+      .ctu_done_valid    (ctu_done_valid),
+      .ctu_done_row      (ctu_done_row),
+      .ctu_done_column   (ctu_done_column),
+      .error_valid       (error_valid),
+      .error_status      (error_status),
+      .error_row         (error_row),
+      .error_column      (error_column),
+      .reports_quiet     (reports_quiet),
+      .bins_decoded      (bins_decoded),
       .bank_read_enable  (bank_read_enable),
       .bank_read_address (bank_read_address),
       .bank_read_data    (bank_read_data),
@@ -477,47 +520,7 @@ module jk_pe_significance (
       .bits_consume      (bits_consume)
   );
 
-  wire             request_fire = request_valid && request_ready;
-
-  // ===========================================================================
-  // Result tags, one per accepted request
-  // ===========================================================================
-  reg              tag_wait;
-  reg              tag_significance;
-  reg              tag_group_end;
-  reg              tag_nonempty;
-  reg              tag_parity;
-  reg  [      3:0] tag_position;
-  wire             tag_push_ready;
-  wire             tag_valid;
-  wire [TAG_W-1:0] tag_data;
-  wire             tag_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      2:0] tag_count;  // occupancy is tracked by inflight_reg
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  jk_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(TAG_DEPTH)
-  ) tags (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(request_fire),
-      .s_ready(tag_push_ready),
-      .s_data({
-        tag_wait,
-        tag_significance,
-        tag_group_end,
-        tag_nonempty,
-        tag_parity,
-        tag_position,
-        slot_tail_reg
-      }),
-      .m_valid(tag_valid),
-      .m_ready(tag_pop),
-      .m_data(tag_data),
-      .count(tag_count)
-  );
+  wire              request_fire = request_valid && request_ready;
 
   wire              result_wait = tag_data[10];
   wire              result_significance = tag_data[9];
@@ -527,13 +530,9 @@ module jk_pe_significance (
   wire [       3:0] result_position = tag_data[5:2];
   wire [SLOT_W-1:0] result_slot = tag_data[1:0];
 
-  assign tag_pop = tag_valid && (result_valid || decoder_stopped_reg);
-
   wire result_good = result_valid && !result_error && !decoder_stopped_reg && tag_valid;
   wire result_bad = result_valid && result_error && !decoder_stopped_reg;
   wire result_bin = result_values[0];
-
-  assign bins_decoded = (result_valid && !result_error) ? result_count : 3'd0;
 
   // Map of a group with its last bin in place
   wire [15:0] result_map = map_reg[result_parity] | ({15'd0, result_bin} << result_position);
@@ -543,10 +542,6 @@ module jk_pe_significance (
   // ===========================================================================
   // Stop point and liveness
   // ===========================================================================
-  wire before_stop = (row_reg < stop_row) ||
-      ((row_reg == stop_row) && ((column_reg < stop_column) ||
-      ((column_reg == stop_column) && (PARTITION < stop_rank))));
-  wire allowed = !stop_valid || before_stop;
   wire working = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE) &&
       (state_reg != STATE_HALT);
   wire failing = result_bad || result_empty;
@@ -602,8 +597,7 @@ module jk_pe_significance (
   end
 
   // CTU progress and bin cap
-  wire                           last_ctu = ctu_count_reg == ctus_last_reg;
-  wire                           cap_spent = cap_left_reg == {`JK_BIN_CAP_W{1'b0}};
+  wire                           cap_spent = cap_headroom == 3'd0;
   wire                           slot_free = slot_count_reg != SLOTS;
   wire [                   15:3] current_map = parity_reg ? map_reg[1][15:3] : map_reg[0][15:3];
 
@@ -636,7 +630,6 @@ module jk_pe_significance (
   reg  [`JK_CONTEXT_INDEX_W-1:0] region_offset;
   reg  [`JK_CONTEXT_INDEX_W-1:0] significance_context;
   reg                            raise_cap;
-  reg                            ctu_finish;
 
   always @(*) begin
     // Resolve a coded-group flag
@@ -761,7 +754,7 @@ module jk_pe_significance (
         issue_state    = STATE_CTU_END;
       end
       STATE_CTU_END: begin
-        if (((inflight_reg == 3'd0) || decoder_stopped_reg) && slot_free) begin
+        if ((!tag_valid || decoder_stopped_reg) && slot_free) begin
           allocate         = 1'b1;
           allocate_kind    = SLOT_CTU_END;
           allocate_payload = {PAYLOAD_W{1'b0}};
@@ -770,7 +763,7 @@ module jk_pe_significance (
         end
       end
       STATE_CAP: begin
-        if (inflight_reg == 3'd0) begin
+        if (!tag_valid) begin
           raise_cap   = 1'b1;
           issue_state = STATE_HALT;
         end
@@ -828,40 +821,6 @@ module jk_pe_significance (
       state_reg <= STATE_INIT;
     end else begin
       state_reg <= state_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (slice_start) begin
-      ctus_last_reg    <= slice_ctus - 14'd1;
-      columns_last_reg <= frame_columns - 8'd1;
-      row_step_reg     <= slice_row_step;
-      bin_cap_reg      <= bin_cap;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctu_count_reg <= 14'd0;
-      row_reg       <= {`JK_ROW_W{1'b0}};
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      cap_left_reg  <= {`JK_BIN_CAP_W{1'b0}};
-    end else if (slice_start) begin
-      ctu_count_reg <= 14'd0;
-      row_reg       <= slice_first_row;
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      cap_left_reg  <= bin_cap;
-    end else if (ctu_finish) begin
-      ctu_count_reg <= ctu_count_reg + 14'd1;
-      cap_left_reg  <= bin_cap_reg;
-      if ({1'b0, column_reg} == columns_last_reg) begin
-        column_reg <= {`JK_COLUMN_W{1'b0}};
-        row_reg    <= row_reg + {3'd0, row_step_reg};
-      end else begin
-        column_reg <= column_reg + 7'd1;
-      end
-    end else if (request_fire && (request_kind != `JK_BIN_INIT)) begin
-      cap_left_reg <= cap_left_reg - {{(`JK_BIN_CAP_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -928,21 +887,6 @@ module jk_pe_significance (
       if (group_start) begin
         parity_reg           <= !parity_reg;
         map_reg[!parity_reg] <= map_initial;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Requests in flight
-  // ===========================================================================
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      inflight_reg        <= 3'd0;
-      decoder_stopped_reg <= 1'b0;
-    end else begin
-      inflight_reg <= inflight_reg + {2'd0, request_fire} - {2'd0, result_valid && tag_valid};
-      if (result_valid && result_error) begin
-        decoder_stopped_reg <= 1'b1;
       end
     end
   end
@@ -1019,40 +963,11 @@ module jk_pe_significance (
   // ===========================================================================
   // Reports
   // ===========================================================================
-  wire raise_error = (working && allowed && failing) || raise_cap;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctu_done_valid_reg <= 1'b0;
-      error_valid_reg    <= 1'b0;
-    end else begin
-      ctu_done_valid_reg <= ctu_finish;
-      error_valid_reg    <= raise_error;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ctu_finish) begin
-      ctu_done_row_reg    <= row_reg;
-      ctu_done_column_reg <= column_reg;
-    end
-    if (raise_error) begin
-      error_status_reg <= result_bad ? result_status : result_empty ? `JK_STATUS_SYNTAX :
-          `JK_STATUS_BINCAP;
-      error_row_reg <= row_reg;
-      error_column_reg <= column_reg;
-    end
-  end
-
-  assign ctu_done_valid = ctu_done_valid_reg;
-  assign ctu_done_row = ctu_done_row_reg;
-  assign ctu_done_column = ctu_done_column_reg;
-  assign error_valid = error_valid_reg;
-  assign error_status = error_status_reg;
-  assign error_row = error_row_reg;
-  assign error_column = error_column_reg;
+  assign raise_error = (working && allowed && failing) || raise_cap;
+  assign raise_status = result_bad ? result_status : result_empty ? `JK_STATUS_SYNTAX :
+      `JK_STATUS_BINCAP;
 
   assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count_reg == 3'd0) &&
-      !tag_valid && ((inflight_reg == 3'd0) || decoder_stopped_reg);
+      !tag_valid;
 
 endmodule

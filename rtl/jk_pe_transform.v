@@ -88,7 +88,6 @@ module jk_pe_transform (
   localparam [2:0] TAG_SUFFIX_X = 3'd2;
   localparam [2:0] TAG_SUFFIX_Y = 3'd3;
   localparam TAG_W = 7;
-  localparam TAG_DEPTH = 4;
 
   // States
   localparam [4:0] STATE_IDLE = 5'd0;
@@ -155,19 +154,6 @@ module jk_pe_transform (
   reg  [                    4:0] state_reg;
   reg  [                    4:0] state_next;
 
-  // Slice
-  reg  [                   13:0] ctus_last_reg;
-  reg  [                    7:0] columns_last_reg;
-  reg  [                    3:0] row_step_reg;
-  reg  [      `JK_BIN_CAP_W-1:0] bin_cap_reg;
-
-  // CTU position and bin cap
-  reg  [                   13:0] ctu_count_reg;
-  reg  [          `JK_ROW_W-1:0] row_reg;
-  reg  [       `JK_COLUMN_W-1:0] column_reg;
-  reg  [      `JK_BIN_CAP_W-1:0] cap_left_reg;
-  reg  [                    2:0] cap_spent_reg;
-
   // Current CU
   reg  [                    2:0] cu_x_reg;
   reg  [                    2:0] cu_y_reg;
@@ -192,10 +178,6 @@ module jk_pe_transform (
   reg                            cbf_cr_next;
   reg  [             SLOT_W-1:0] tu_slot_reg;
 
-  // Requests in flight
-  reg  [                    2:0] inflight_reg;
-  reg                            decoder_stopped_reg;
-
   // Token slots
   reg  [         SLOT_COUNT-1:0] slot_end_reg;
   reg  [         SLOT_COUNT-1:0] slot_complete_reg;
@@ -204,17 +186,8 @@ module jk_pe_transform (
   reg  [             SLOT_W-1:0] slot_tail_reg;
   reg  [                    2:0] slot_count_reg;
 
-  // Reports
-  reg                            ctu_done_valid_reg;
-  reg  [          `JK_ROW_W-1:0] ctu_done_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] ctu_done_column_reg;
-  reg                            error_valid_reg;
-  reg  [       `JK_STATUS_W-1:0] error_status_reg;
-  reg  [          `JK_ROW_W-1:0] error_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] error_column_reg;
-
   // ===========================================================================
-  // Arithmetic decoder
+  // Front end
   // ===========================================================================
   reg                            request_valid;
   reg  [     `JK_BIN_KIND_W-1:0] request_kind;
@@ -226,20 +199,80 @@ module jk_pe_transform (
   wire [                    2:0] result_count;
   wire                           result_error;
   wire [       `JK_STATUS_W-1:0] result_status;
+  wire                           allowed;
+  wire                           last_ctu;
+  wire [                    2:0] cap_headroom;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Tokens carry no position, and the partition ends with its tokens
+  wire [          `JK_ROW_W-1:0] row;
+  wire [       `JK_COLUMN_W-1:0] column;
+  wire                           reports_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           tag_push_ready;
+  wire                           tag_valid;
+  wire                           decoder_stopped_reg;
+  wire [              TAG_W-1:0] tag_data;
 
-  jk_ad decoder (
+  // Result tags, one per accepted request
+  reg                            tag_wait;
+  reg  [                    2:0] tag_kind;
+  reg                            tag_complete;
+
+  reg                            ctu_finish;
+  wire                           raise;
+  wire [       `JK_STATUS_W-1:0] raise_status;
+
+  jk_pe_front #(
+      .PARTITION      (PARTITION),
+      .TAG_W          (TAG_W),
+      .STOP_REGISTERED(0)
+  ) front (
       .clk               (clk),
       .rst_n             (rst_n),
+      .slice_start       (slice_start),
+      .slice_first_row   (slice_first_row),
+      .slice_row_step    (slice_row_step),
+      .slice_ctus        (slice_ctus),
+      .frame_columns     (frame_columns),
+      .bin_cap           (bin_cap),
+      .stop_valid        (stop_valid),
+      .stop_row          (stop_row),
+      .stop_column       (stop_column),
+      .stop_rank         (stop_rank),
+      .allowed           (allowed),
+      .ctu_advance       (ctu_finish),
+      .cap_reload        (ctu_finish),
+      .row               (row),
+      .column            (column),
+      .last_ctu          (last_ctu),
+      .cap_headroom      (cap_headroom),
       .s_bin_valid       (request_valid),
       .s_bin_ready       (request_ready),
       .s_bin_kind        (request_kind),
       .s_bin_context     (request_context),
       .s_bin_count       (request_count),
+      .s_bin_tag         ({tag_wait, tag_kind, tag_complete, tu_slot_reg}),
+      .tag_room          (tag_push_ready),
       .m_bin_valid       (result_valid),
       .m_bin_values      (result_values),
       .m_bin_count       (result_count),
       .m_bin_error       (result_error),
       .m_bin_status      (result_status),
+      .m_bin_tag         (tag_data),
+      .in_flight         (tag_valid),
+      .decoder_stopped   (decoder_stopped_reg),
+      .report_ctu        (ctu_finish),
+      .raise             (raise),
+      .raise_status      (raise_status),
+      .ctu_done_valid    (ctu_done_valid),
+      .ctu_done_row      (ctu_done_row),
+      .ctu_done_column   (ctu_done_column),
+      .error_valid       (error_valid),
+      .error_status      (error_status),
+      .error_row         (error_row),
+      .error_column      (error_column),
+      .reports_quiet     (reports_quiet),
+      .bins_decoded      (bins_decoded),
       .bank_read_enable  (bank_read_enable),
       .bank_read_address (bank_read_address),
       .bank_read_data    (bank_read_data),
@@ -256,62 +289,20 @@ module jk_pe_transform (
       .bits_consume      (bits_consume)
   );
 
-  wire             request_fire = request_valid && request_ready;
-
-  // ===========================================================================
-  // Result tags, one per accepted request
-  // ===========================================================================
-  // Results come back in request order after at least two cycles, so a small
-  // FIFO of tags pairs each result with what it decodes.
-  reg              tag_wait;
-  reg  [      2:0] tag_kind;
-  reg              tag_complete;
-  wire             tag_push_ready;
-  wire             tag_valid;
-  wire [TAG_W-1:0] tag_data;
-  wire             tag_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      2:0] tag_count;  // occupancy is tracked by inflight_reg
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  jk_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(TAG_DEPTH)
-  ) tags (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(request_fire),
-      .s_ready(tag_push_ready),
-      .s_data ({tag_wait, tag_kind, tag_complete, tu_slot_reg}),
-      .m_valid(tag_valid),
-      .m_ready(tag_pop),
-      .m_data (tag_data),
-      .count  (tag_count)
-  );
-
   wire              result_wait = tag_data[6];
   wire [       2:0] result_kind = tag_data[5:3];
   wire              result_complete = tag_data[2];
   wire [SLOT_W-1:0] result_slot = tag_data[1:0];
 
-  // After a decoder error the requests behind it return nothing
-  assign tag_pop = tag_valid && (result_valid || decoder_stopped_reg);
-
-  wire       result_good = result_valid && !result_error && !decoder_stopped_reg;
-  wire       result_bad = result_valid && result_error && !decoder_stopped_reg;
-  wire       result_bin = result_values[0];
-  wire [3:0] result_mask = (4'd1 << result_count) - 4'd1;
-  wire [4:0] result_field = {1'b0, result_values & result_mask};
-
-  assign bins_decoded = (result_valid && !result_error) ? result_count : 3'd0;
+  wire              result_good = result_valid && !result_error && !decoder_stopped_reg;
+  wire              result_bad = result_valid && result_error && !decoder_stopped_reg;
+  wire              result_bin = result_values[0];
+  wire [       3:0] result_mask = (4'd1 << result_count) - 4'd1;
+  wire [       4:0] result_field = {1'b0, result_values & result_mask};
 
   // ===========================================================================
   // Stop point and liveness
   // ===========================================================================
-  wire before_stop = (row_reg < stop_row) ||
-      ((row_reg == stop_row) && ((column_reg < stop_column) ||
-      ((column_reg == stop_column) && (PARTITION < stop_rank))));
-  wire allowed = !stop_valid || before_stop;
   wire working = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE) &&
       (state_reg != STATE_HALT);
   wire halt_now = working && (!allowed || result_bad);
@@ -341,16 +332,8 @@ module jk_pe_transform (
   wire [1:0] in_cu_first_size = (in_cu_size == 2'd3) ? 2'd3 : in_cu_size + 2'd1;
 
   // CTU progress
-  wire last_ctu = ctu_count_reg == ctus_last_reg;
   wire [4:0] cu_done_state = !cu_last_reg ? STATE_CU :
       (last_ctu && !bits_length_zero) ? STATE_TERMINATE : STATE_CTU_END;
-
-  // Bin cap headroom, saturated at seven. The bins of the last request are
-  // taken off the count one cycle late to keep the wide subtract off the
-  // request path.
-  wire cap_high = cap_left_reg[`JK_BIN_CAP_W-1:4] != 0;
-  wire [3:0] cap_low = cap_left_reg[3:0] - {1'b0, cap_spent_reg};
-  wire [2:0] cap_headroom = (cap_high || cap_low[3]) ? 3'd7 : cap_low[2:0];
 
   // Token slots
   wire slot_free = slot_count_reg != SLOTS;
@@ -383,7 +366,6 @@ module jk_pe_transform (
   reg allocate;
   reg allocate_end;
   reg raise_cap;
-  reg ctu_finish;
   reg cap_stop;
 
   // Last position of the TU in progress
@@ -643,7 +625,7 @@ module jk_pe_transform (
         issue_state    = STATE_CTU_END;
       end
       STATE_CTU_END: begin
-        if (((inflight_reg == 3'd0) || decoder_stopped_reg) && slot_free) begin
+        if ((!tag_valid || decoder_stopped_reg) && slot_free) begin
           allocate     = 1'b1;
           allocate_end = 1'b1;
           ctu_finish   = 1'b1;
@@ -651,7 +633,7 @@ module jk_pe_transform (
         end
       end
       STATE_CAP: begin
-        if (inflight_reg == 3'd0) begin
+        if (!tag_valid) begin
           raise_cap   = 1'b1;
           issue_state = STATE_HALT;
         end
@@ -726,45 +708,6 @@ module jk_pe_transform (
   end
 
   always @(posedge clk) begin
-    if (slice_start) begin
-      ctus_last_reg    <= slice_ctus - 14'd1;
-      columns_last_reg <= frame_columns - 8'd1;
-      row_step_reg     <= slice_row_step;
-      bin_cap_reg      <= bin_cap;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctu_count_reg <= 14'd0;
-      row_reg       <= {`JK_ROW_W{1'b0}};
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      cap_left_reg  <= {`JK_BIN_CAP_W{1'b0}};
-      cap_spent_reg <= 3'd0;
-    end else if (slice_start) begin
-      ctu_count_reg <= 14'd0;
-      row_reg       <= slice_first_row;
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      cap_left_reg  <= bin_cap;
-      cap_spent_reg <= 3'd0;
-    end else if (ctu_finish) begin
-      // No request is in flight here, so nothing is left in cap_spent_reg
-      ctu_count_reg <= ctu_count_reg + 14'd1;
-      cap_left_reg  <= bin_cap_reg;
-      cap_spent_reg <= 3'd0;
-      if ({1'b0, column_reg} == columns_last_reg) begin
-        column_reg <= {`JK_COLUMN_W{1'b0}};
-        row_reg    <= row_reg + {3'd0, row_step_reg};
-      end else begin
-        column_reg <= column_reg + 7'd1;
-      end
-    end else begin
-      cap_left_reg  <= cap_left_reg - {{(`JK_BIN_CAP_W - 3) {1'b0}}, cap_spent_reg};
-      cap_spent_reg <= request_fire ? request_bins : 3'd0;
-    end
-  end
-
-  always @(posedge clk) begin
     if (!rst_n) begin
       cu_x_reg       <= 3'd0;
       cu_y_reg       <= 3'd0;
@@ -804,21 +747,6 @@ module jk_pe_transform (
       cbf_cb_reg <= 1'b0;
     end else if (result_good && tag_valid && (result_kind == TAG_CBF_CB)) begin
       cbf_cb_reg <= result_bin;
-    end
-  end
-
-  // ===========================================================================
-  // Requests in flight
-  // ===========================================================================
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      inflight_reg        <= 3'd0;
-      decoder_stopped_reg <= 1'b0;
-    end else begin
-      inflight_reg <= inflight_reg + {2'd0, request_fire} - {2'd0, result_valid && tag_valid};
-      if (result_valid && result_error) begin
-        decoder_stopped_reg <= 1'b1;
-      end
     end
   end
 
@@ -898,37 +826,10 @@ module jk_pe_transform (
   // ===========================================================================
   // Reports
   // ===========================================================================
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctu_done_valid_reg <= 1'b0;
-      error_valid_reg    <= 1'b0;
-    end else begin
-      ctu_done_valid_reg <= ctu_finish;
-      error_valid_reg    <= (working && allowed && result_bad) || raise_cap;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ctu_finish) begin
-      ctu_done_row_reg    <= row_reg;
-      ctu_done_column_reg <= column_reg;
-    end
-    if ((working && allowed && result_bad) || raise_cap) begin
-      error_status_reg <= result_bad ? result_status : `JK_STATUS_BINCAP;
-      error_row_reg    <= row_reg;
-      error_column_reg <= column_reg;
-    end
-  end
-
-  assign ctu_done_valid = ctu_done_valid_reg;
-  assign ctu_done_row = ctu_done_row_reg;
-  assign ctu_done_column = ctu_done_column_reg;
-  assign error_valid = error_valid_reg;
-  assign error_status = error_status_reg;
-  assign error_row = error_row_reg;
-  assign error_column = error_column_reg;
+  assign raise = (working && allowed && result_bad) || raise_cap;
+  assign raise_status = result_bad ? result_status : `JK_STATUS_BINCAP;
 
   assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count_reg == 3'd0) &&
-      !tag_valid && ((inflight_reg == 3'd0) || decoder_stopped_reg);
+      !tag_valid;
 
 endmodule

@@ -28,8 +28,6 @@ module jk_pe_significance_checker (
     input wire                           allowed,
     input wire                           tag_valid,
     input wire                           tag_push_ready,
-    input wire [                    2:0] inflight_reg,
-    input wire                           decoder_stopped_reg,
     input wire [                    2:0] slot_count_reg,
     input wire                           allocate,
     input wire                           ctu_finish,
@@ -82,9 +80,6 @@ module jk_pe_significance_checker (
 
   a_result_tagged :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> tag_valid);
-
-  a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || decoder_stopped_reg) inflight_reg <= 3'd2);
 
   // Bins of the current CTU, counted apart from the design's own count
   reg [20:0] ctu_bins_reg;
@@ -228,8 +223,6 @@ bind jk_pe_significance jk_pe_significance_checker checker_instance (
     .allowed            (allowed),
     .tag_valid          (tag_valid),
     .tag_push_ready     (tag_push_ready),
-    .inflight_reg       (inflight_reg),
-    .decoder_stopped_reg(decoder_stopped_reg),
     .slot_count_reg     (slot_count_reg),
     .allocate           (allocate),
     .ctu_finish         (ctu_finish),
