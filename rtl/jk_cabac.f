@@ -11,7 +11,12 @@ rtl/jk_fifo.v
 rtl/jk_ad.v
 rtl/jk_ctx.v
 rtl/jk_pe_front.v
+rtl/jk_pe_transform_slots.v
+rtl/jk_pe_transform_node.v
+rtl/jk_pe_transform_resolve.v
 rtl/jk_pe_transform.v
+rtl/jk_pe_significance_scan.v
+rtl/jk_pe_significance_template.v
 rtl/jk_pe_significance.v
 rtl/jk_pe_tu.v
 rtl/jk_pe_modes.v

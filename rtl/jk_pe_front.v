@@ -92,41 +92,41 @@ module jk_pe_front #(
   // Registers
   // ===========================================================================
   // Slice
-  reg  [                13:0] ctus_left_reg;
-  reg  [                 7:0] columns_last_reg;
-  reg  [                 3:0] row_step_reg;
-  reg  [   `JK_BIN_CAP_W-1:0] bin_cap_reg;
+  reg  [             13:0] ctus_left_reg;
+  reg  [              7:0] columns_last_reg;
+  reg  [              3:0] row_step_reg;
+  reg  [`JK_BIN_CAP_W-1:0] bin_cap_reg;
 
   // CTU position and bin cap
-  reg  [       `JK_ROW_W-1:0] row_reg;
-  reg  [    `JK_COLUMN_W-1:0] column_reg;
-  reg  [   `JK_BIN_CAP_W-1:0] cap_left_reg;
-  reg  [                 2:0] cap_spent_reg;
+  reg  [    `JK_ROW_W-1:0] row_reg;
+  reg  [ `JK_COLUMN_W-1:0] column_reg;
+  reg  [`JK_BIN_CAP_W-1:0] cap_left_reg;
+  reg  [              2:0] cap_spent_reg;
 
   // Tags in flight
-  reg  [           TAG_W-1:0] tag_queue_reg      [0:TAG_DEPTH-1];
-  reg  [   TAG_ADDRESS_W-1:0] tag_write_reg;
-  reg  [   TAG_ADDRESS_W-1:0] tag_read_reg;
-  reg  [     TAG_COUNT_W-1:0] tag_count_reg;
-  reg                         decoder_stopped_reg;
+  reg  [        TAG_W-1:0] tag_queue_reg       [0:TAG_DEPTH-1];
+  reg  [TAG_ADDRESS_W-1:0] tag_write_reg;
+  reg  [TAG_ADDRESS_W-1:0] tag_read_reg;
+  reg  [  TAG_COUNT_W-1:0] tag_count_reg;
+  reg                      decoder_stopped_reg;
 
   // Reports
-  reg                         ctu_done_valid_reg;
-  reg  [       `JK_ROW_W-1:0] ctu_done_row_reg;
-  reg  [    `JK_COLUMN_W-1:0] ctu_done_column_reg;
-  reg                         error_valid_reg;
-  reg  [    `JK_STATUS_W-1:0] error_status_reg;
-  reg  [       `JK_ROW_W-1:0] error_row_reg;
-  reg  [    `JK_COLUMN_W-1:0] error_column_reg;
+  reg                      ctu_done_valid_reg;
+  reg  [    `JK_ROW_W-1:0] ctu_done_row_reg;
+  reg  [ `JK_COLUMN_W-1:0] ctu_done_column_reg;
+  reg                      error_valid_reg;
+  reg  [ `JK_STATUS_W-1:0] error_status_reg;
+  reg  [    `JK_ROW_W-1:0] error_row_reg;
+  reg  [ `JK_COLUMN_W-1:0] error_column_reg;
 
   // ===========================================================================
   // Arithmetic decoder
   // ===========================================================================
-  wire                        result_valid;
-  wire [                 3:0] result_values;
-  wire [                 2:0] result_count;
-  wire                        result_error;
-  wire [    `JK_STATUS_W-1:0] result_status;
+  wire                     result_valid;
+  wire [              3:0] result_values;
+  wire [              2:0] result_count;
+  wire                     result_error;
+  wire [ `JK_STATUS_W-1:0] result_status;
 
   jk_ad decoder (
       .clk               (clk),

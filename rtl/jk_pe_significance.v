@@ -81,8 +81,6 @@ module jk_pe_significance (
   // Contexts
   localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_SIGNIFICANCE = 7'd4;
   localparam [`JK_CONTEXT_INDEX_W-1:0] SET_STEP = 7'd18;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] REGION_STEP = 7'd6;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] NEIGHBOR_STEP = 7'd3;
 
   // Result tags
   localparam TAG_W = 11;
@@ -99,272 +97,6 @@ module jk_pe_significance (
   localparam [3:0] STATE_CAP = 4'd8;
   localparam [3:0] STATE_DONE = 4'd9;
   localparam [3:0] STATE_HALT = 4'd10;
-
-  // ===========================================================================
-  // Scan tables
-  // ===========================================================================
-  // Group (x, y) at index g of the up-right diagonal scan of a TU of 4 << size
-  function [5:0] group_position;
-    input [1:0] size;
-    input [5:0] group;
-    begin
-      case ({
-        size, group
-      })
-        {2'd0, 6'd0} : group_position = {3'd0, 3'd0};
-        {2'd1, 6'd0} : group_position = {3'd0, 3'd0};
-        {2'd1, 6'd1} : group_position = {3'd0, 3'd1};
-        {2'd1, 6'd2} : group_position = {3'd1, 3'd0};
-        {2'd1, 6'd3} : group_position = {3'd1, 3'd1};
-        {2'd2, 6'd0} : group_position = {3'd0, 3'd0};
-        {2'd2, 6'd1} : group_position = {3'd0, 3'd1};
-        {2'd2, 6'd2} : group_position = {3'd1, 3'd0};
-        {2'd2, 6'd3} : group_position = {3'd0, 3'd2};
-        {2'd2, 6'd4} : group_position = {3'd1, 3'd1};
-        {2'd2, 6'd5} : group_position = {3'd2, 3'd0};
-        {2'd2, 6'd6} : group_position = {3'd0, 3'd3};
-        {2'd2, 6'd7} : group_position = {3'd1, 3'd2};
-        {2'd2, 6'd8} : group_position = {3'd2, 3'd1};
-        {2'd2, 6'd9} : group_position = {3'd3, 3'd0};
-        {2'd2, 6'd10} : group_position = {3'd1, 3'd3};
-        {2'd2, 6'd11} : group_position = {3'd2, 3'd2};
-        {2'd2, 6'd12} : group_position = {3'd3, 3'd1};
-        {2'd2, 6'd13} : group_position = {3'd2, 3'd3};
-        {2'd2, 6'd14} : group_position = {3'd3, 3'd2};
-        {2'd2, 6'd15} : group_position = {3'd3, 3'd3};
-        {2'd3, 6'd0} : group_position = {3'd0, 3'd0};
-        {2'd3, 6'd1} : group_position = {3'd0, 3'd1};
-        {2'd3, 6'd2} : group_position = {3'd1, 3'd0};
-        {2'd3, 6'd3} : group_position = {3'd0, 3'd2};
-        {2'd3, 6'd4} : group_position = {3'd1, 3'd1};
-        {2'd3, 6'd5} : group_position = {3'd2, 3'd0};
-        {2'd3, 6'd6} : group_position = {3'd0, 3'd3};
-        {2'd3, 6'd7} : group_position = {3'd1, 3'd2};
-        {2'd3, 6'd8} : group_position = {3'd2, 3'd1};
-        {2'd3, 6'd9} : group_position = {3'd3, 3'd0};
-        {2'd3, 6'd10} : group_position = {3'd0, 3'd4};
-        {2'd3, 6'd11} : group_position = {3'd1, 3'd3};
-        {2'd3, 6'd12} : group_position = {3'd2, 3'd2};
-        {2'd3, 6'd13} : group_position = {3'd3, 3'd1};
-        {2'd3, 6'd14} : group_position = {3'd4, 3'd0};
-        {2'd3, 6'd15} : group_position = {3'd0, 3'd5};
-        {2'd3, 6'd16} : group_position = {3'd1, 3'd4};
-        {2'd3, 6'd17} : group_position = {3'd2, 3'd3};
-        {2'd3, 6'd18} : group_position = {3'd3, 3'd2};
-        {2'd3, 6'd19} : group_position = {3'd4, 3'd1};
-        {2'd3, 6'd20} : group_position = {3'd5, 3'd0};
-        {2'd3, 6'd21} : group_position = {3'd0, 3'd6};
-        {2'd3, 6'd22} : group_position = {3'd1, 3'd5};
-        {2'd3, 6'd23} : group_position = {3'd2, 3'd4};
-        {2'd3, 6'd24} : group_position = {3'd3, 3'd3};
-        {2'd3, 6'd25} : group_position = {3'd4, 3'd2};
-        {2'd3, 6'd26} : group_position = {3'd5, 3'd1};
-        {2'd3, 6'd27} : group_position = {3'd6, 3'd0};
-        {2'd3, 6'd28} : group_position = {3'd0, 3'd7};
-        {2'd3, 6'd29} : group_position = {3'd1, 3'd6};
-        {2'd3, 6'd30} : group_position = {3'd2, 3'd5};
-        {2'd3, 6'd31} : group_position = {3'd3, 3'd4};
-        {2'd3, 6'd32} : group_position = {3'd4, 3'd3};
-        {2'd3, 6'd33} : group_position = {3'd5, 3'd2};
-        {2'd3, 6'd34} : group_position = {3'd6, 3'd1};
-        {2'd3, 6'd35} : group_position = {3'd7, 3'd0};
-        {2'd3, 6'd36} : group_position = {3'd1, 3'd7};
-        {2'd3, 6'd37} : group_position = {3'd2, 3'd6};
-        {2'd3, 6'd38} : group_position = {3'd3, 3'd5};
-        {2'd3, 6'd39} : group_position = {3'd4, 3'd4};
-        {2'd3, 6'd40} : group_position = {3'd5, 3'd3};
-        {2'd3, 6'd41} : group_position = {3'd6, 3'd2};
-        {2'd3, 6'd42} : group_position = {3'd7, 3'd1};
-        {2'd3, 6'd43} : group_position = {3'd2, 3'd7};
-        {2'd3, 6'd44} : group_position = {3'd3, 3'd6};
-        {2'd3, 6'd45} : group_position = {3'd4, 3'd5};
-        {2'd3, 6'd46} : group_position = {3'd5, 3'd4};
-        {2'd3, 6'd47} : group_position = {3'd6, 3'd3};
-        {2'd3, 6'd48} : group_position = {3'd7, 3'd2};
-        {2'd3, 6'd49} : group_position = {3'd3, 3'd7};
-        {2'd3, 6'd50} : group_position = {3'd4, 3'd6};
-        {2'd3, 6'd51} : group_position = {3'd5, 3'd5};
-        {2'd3, 6'd52} : group_position = {3'd6, 3'd4};
-        {2'd3, 6'd53} : group_position = {3'd7, 3'd3};
-        {2'd3, 6'd54} : group_position = {3'd4, 3'd7};
-        {2'd3, 6'd55} : group_position = {3'd5, 3'd6};
-        {2'd3, 6'd56} : group_position = {3'd6, 3'd5};
-        {2'd3, 6'd57} : group_position = {3'd7, 3'd4};
-        {2'd3, 6'd58} : group_position = {3'd5, 3'd7};
-        {2'd3, 6'd59} : group_position = {3'd6, 3'd6};
-        {2'd3, 6'd60} : group_position = {3'd7, 3'd5};
-        {2'd3, 6'd61} : group_position = {3'd6, 3'd7};
-        {2'd3, 6'd62} : group_position = {3'd7, 3'd6};
-        {2'd3, 6'd63} : group_position = {3'd7, 3'd7};
-        default: group_position = 6'd0;
-      endcase
-    end
-  endfunction
-
-  // Scan index of group (x, y)
-  function [5:0] group_index;
-    input [1:0] size;
-    input [2:0] x;
-    input [2:0] y;
-    begin
-      case ({
-        size, x, y
-      })
-        {2'd0, 3'd0, 3'd0} : group_index = 6'd0;
-        {2'd1, 3'd0, 3'd0} : group_index = 6'd0;
-        {2'd1, 3'd0, 3'd1} : group_index = 6'd1;
-        {2'd1, 3'd1, 3'd0} : group_index = 6'd2;
-        {2'd1, 3'd1, 3'd1} : group_index = 6'd3;
-        {2'd2, 3'd0, 3'd0} : group_index = 6'd0;
-        {2'd2, 3'd0, 3'd1} : group_index = 6'd1;
-        {2'd2, 3'd1, 3'd0} : group_index = 6'd2;
-        {2'd2, 3'd0, 3'd2} : group_index = 6'd3;
-        {2'd2, 3'd1, 3'd1} : group_index = 6'd4;
-        {2'd2, 3'd2, 3'd0} : group_index = 6'd5;
-        {2'd2, 3'd0, 3'd3} : group_index = 6'd6;
-        {2'd2, 3'd1, 3'd2} : group_index = 6'd7;
-        {2'd2, 3'd2, 3'd1} : group_index = 6'd8;
-        {2'd2, 3'd3, 3'd0} : group_index = 6'd9;
-        {2'd2, 3'd1, 3'd3} : group_index = 6'd10;
-        {2'd2, 3'd2, 3'd2} : group_index = 6'd11;
-        {2'd2, 3'd3, 3'd1} : group_index = 6'd12;
-        {2'd2, 3'd2, 3'd3} : group_index = 6'd13;
-        {2'd2, 3'd3, 3'd2} : group_index = 6'd14;
-        {2'd2, 3'd3, 3'd3} : group_index = 6'd15;
-        {2'd3, 3'd0, 3'd0} : group_index = 6'd0;
-        {2'd3, 3'd0, 3'd1} : group_index = 6'd1;
-        {2'd3, 3'd1, 3'd0} : group_index = 6'd2;
-        {2'd3, 3'd0, 3'd2} : group_index = 6'd3;
-        {2'd3, 3'd1, 3'd1} : group_index = 6'd4;
-        {2'd3, 3'd2, 3'd0} : group_index = 6'd5;
-        {2'd3, 3'd0, 3'd3} : group_index = 6'd6;
-        {2'd3, 3'd1, 3'd2} : group_index = 6'd7;
-        {2'd3, 3'd2, 3'd1} : group_index = 6'd8;
-        {2'd3, 3'd3, 3'd0} : group_index = 6'd9;
-        {2'd3, 3'd0, 3'd4} : group_index = 6'd10;
-        {2'd3, 3'd1, 3'd3} : group_index = 6'd11;
-        {2'd3, 3'd2, 3'd2} : group_index = 6'd12;
-        {2'd3, 3'd3, 3'd1} : group_index = 6'd13;
-        {2'd3, 3'd4, 3'd0} : group_index = 6'd14;
-        {2'd3, 3'd0, 3'd5} : group_index = 6'd15;
-        {2'd3, 3'd1, 3'd4} : group_index = 6'd16;
-        {2'd3, 3'd2, 3'd3} : group_index = 6'd17;
-        {2'd3, 3'd3, 3'd2} : group_index = 6'd18;
-        {2'd3, 3'd4, 3'd1} : group_index = 6'd19;
-        {2'd3, 3'd5, 3'd0} : group_index = 6'd20;
-        {2'd3, 3'd0, 3'd6} : group_index = 6'd21;
-        {2'd3, 3'd1, 3'd5} : group_index = 6'd22;
-        {2'd3, 3'd2, 3'd4} : group_index = 6'd23;
-        {2'd3, 3'd3, 3'd3} : group_index = 6'd24;
-        {2'd3, 3'd4, 3'd2} : group_index = 6'd25;
-        {2'd3, 3'd5, 3'd1} : group_index = 6'd26;
-        {2'd3, 3'd6, 3'd0} : group_index = 6'd27;
-        {2'd3, 3'd0, 3'd7} : group_index = 6'd28;
-        {2'd3, 3'd1, 3'd6} : group_index = 6'd29;
-        {2'd3, 3'd2, 3'd5} : group_index = 6'd30;
-        {2'd3, 3'd3, 3'd4} : group_index = 6'd31;
-        {2'd3, 3'd4, 3'd3} : group_index = 6'd32;
-        {2'd3, 3'd5, 3'd2} : group_index = 6'd33;
-        {2'd3, 3'd6, 3'd1} : group_index = 6'd34;
-        {2'd3, 3'd7, 3'd0} : group_index = 6'd35;
-        {2'd3, 3'd1, 3'd7} : group_index = 6'd36;
-        {2'd3, 3'd2, 3'd6} : group_index = 6'd37;
-        {2'd3, 3'd3, 3'd5} : group_index = 6'd38;
-        {2'd3, 3'd4, 3'd4} : group_index = 6'd39;
-        {2'd3, 3'd5, 3'd3} : group_index = 6'd40;
-        {2'd3, 3'd6, 3'd2} : group_index = 6'd41;
-        {2'd3, 3'd7, 3'd1} : group_index = 6'd42;
-        {2'd3, 3'd2, 3'd7} : group_index = 6'd43;
-        {2'd3, 3'd3, 3'd6} : group_index = 6'd44;
-        {2'd3, 3'd4, 3'd5} : group_index = 6'd45;
-        {2'd3, 3'd5, 3'd4} : group_index = 6'd46;
-        {2'd3, 3'd6, 3'd3} : group_index = 6'd47;
-        {2'd3, 3'd7, 3'd2} : group_index = 6'd48;
-        {2'd3, 3'd3, 3'd7} : group_index = 6'd49;
-        {2'd3, 3'd4, 3'd6} : group_index = 6'd50;
-        {2'd3, 3'd5, 3'd5} : group_index = 6'd51;
-        {2'd3, 3'd6, 3'd4} : group_index = 6'd52;
-        {2'd3, 3'd7, 3'd3} : group_index = 6'd53;
-        {2'd3, 3'd4, 3'd7} : group_index = 6'd54;
-        {2'd3, 3'd5, 3'd6} : group_index = 6'd55;
-        {2'd3, 3'd6, 3'd5} : group_index = 6'd56;
-        {2'd3, 3'd7, 3'd4} : group_index = 6'd57;
-        {2'd3, 3'd5, 3'd7} : group_index = 6'd58;
-        {2'd3, 3'd6, 3'd6} : group_index = 6'd59;
-        {2'd3, 3'd7, 3'd5} : group_index = 6'd60;
-        {2'd3, 3'd6, 3'd7} : group_index = 6'd61;
-        {2'd3, 3'd7, 3'd6} : group_index = 6'd62;
-        {2'd3, 3'd7, 3'd7} : group_index = 6'd63;
-        default: group_index = 6'd0;
-      endcase
-    end
-  endfunction
-
-  // Scan index of position (x, y) in a group
-  function [3:0] position_index;
-    input [1:0] x;
-    input [1:0] y;
-    begin
-      case ({
-        x, y
-      })
-        {2'd0, 2'd0} : position_index = 4'd0;
-        {2'd0, 2'd1} : position_index = 4'd1;
-        {2'd1, 2'd0} : position_index = 4'd2;
-        {2'd0, 2'd2} : position_index = 4'd3;
-        {2'd1, 2'd1} : position_index = 4'd4;
-        {2'd2, 2'd0} : position_index = 4'd5;
-        {2'd0, 2'd3} : position_index = 4'd6;
-        {2'd1, 2'd2} : position_index = 4'd7;
-        {2'd2, 2'd1} : position_index = 4'd8;
-        {2'd3, 2'd0} : position_index = 4'd9;
-        {2'd1, 2'd3} : position_index = 4'd10;
-        {2'd2, 2'd2} : position_index = 4'd11;
-        {2'd3, 2'd1} : position_index = 4'd12;
-        {2'd2, 2'd3} : position_index = 4'd13;
-        {2'd3, 2'd2} : position_index = 4'd14;
-        {2'd3, 2'd3} : position_index = 4'd15;
-        default: position_index = 4'd0;
-      endcase
-    end
-  endfunction
-
-  // Template of position i: (x + 2, y), (x, y + 2) and (x + 1, y + 1)
-  function [2:0] template_bits;
-    input [3:0] position;
-    input [15:3] map;
-    begin
-      case (position)
-        4'd0: template_bits = {map[5], map[3], map[4]};
-        4'd1: template_bits = {map[8], map[6], map[7]};
-        4'd2: template_bits = {map[9], map[7], map[8]};
-        4'd3: template_bits = {map[11], map[10], 1'b0};
-        4'd4: template_bits = {map[12], map[10], map[11]};
-        4'd5: template_bits = {map[11], map[12], 1'b0};
-        4'd6: template_bits = {map[13], 1'b0, 1'b0};
-        4'd7: template_bits = {map[14], map[13], 1'b0};
-        4'd8: template_bits = {map[13], map[14], 1'b0};
-        4'd9: template_bits = {map[14], 1'b0, 1'b0};
-        4'd10: template_bits = {map[15], 1'b0, 1'b0};
-        4'd11: template_bits = {map[15], 1'b0, 1'b0};
-        4'd12: template_bits = {map[15], 1'b0, 1'b0};
-        4'd13: template_bits = {1'b0, 1'b0, 1'b0};
-        4'd14: template_bits = {1'b0, 1'b0, 1'b0};
-        4'd15: template_bits = {1'b0, 1'b0, 1'b0};
-        default: template_bits = 3'd0;
-      endcase
-    end
-  endfunction
-
-  function [1:0] template_count;
-    input [3:0] position;
-    input [15:3] map;
-    reg [2:0] bits;
-    begin
-      bits = template_bits(position, map);
-      template_count = (bits[0] + bits[1] + bits[2] > 2'd1) ? 2'd2 : {1'b0, |bits};
-    end
-  endfunction
 
   // ===========================================================================
   // Registers
@@ -450,31 +182,31 @@ module jk_pe_significance (
       .TAG_W          (TAG_W),
       .STOP_REGISTERED(0)
   ) front (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .slice_start       (slice_start),
-      .slice_first_row   (slice_first_row),
-      .slice_row_step    (slice_row_step),
-      .slice_ctus        (slice_ctus),
-      .frame_columns     (frame_columns),
-      .bin_cap           (bin_cap),
-      .stop_valid        (stop_valid),
-      .stop_row          (stop_row),
-      .stop_column       (stop_column),
-      .stop_rank         (stop_rank),
-      .allowed           (allowed),
-      .ctu_advance       (ctu_finish),
-      .cap_reload        (ctu_finish),
-      .row               (row),
-      .column            (column),
-      .last_ctu          (last_ctu),
-      .cap_headroom      (cap_headroom),
-      .s_bin_valid       (request_valid),
-      .s_bin_ready       (request_ready),
-      .s_bin_kind        (request_kind),
-      .s_bin_context     (request_context),
-      .s_bin_count       (3'd1),
-      .s_bin_tag         ({
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_start(slice_start),
+      .slice_first_row(slice_first_row),
+      .slice_row_step(slice_row_step),
+      .slice_ctus(slice_ctus),
+      .frame_columns(frame_columns),
+      .bin_cap(bin_cap),
+      .stop_valid(stop_valid),
+      .stop_row(stop_row),
+      .stop_column(stop_column),
+      .stop_rank(stop_rank),
+      .allowed(allowed),
+      .ctu_advance(ctu_finish),
+      .cap_reload(ctu_finish),
+      .row(row),
+      .column(column),
+      .last_ctu(last_ctu),
+      .cap_headroom(cap_headroom),
+      .s_bin_valid(request_valid),
+      .s_bin_ready(request_ready),
+      .s_bin_kind(request_kind),
+      .s_bin_context(request_context),
+      .s_bin_count(3'd1),
+      .s_bin_tag({
         tag_wait,
         tag_significance,
         tag_group_end,
@@ -483,51 +215,51 @@ module jk_pe_significance (
         tag_position,
         slot_tail_reg
       }),
-      .tag_room          (tag_push_ready),
-      .m_bin_valid       (result_valid),
-      .m_bin_values      (result_values),
-      .m_bin_count       (result_count),
-      .m_bin_error       (result_error),
-      .m_bin_status      (result_status),
-      .m_bin_tag         (tag_data),
-      .in_flight         (tag_valid),
-      .decoder_stopped   (decoder_stopped_reg),
-      .report_ctu        (ctu_finish),
-      .raise             (raise_error),
-      .raise_status      (raise_status),
-      .ctu_done_valid    (ctu_done_valid),
-      .ctu_done_row      (ctu_done_row),
-      .ctu_done_column   (ctu_done_column),
-      .error_valid       (error_valid),
-      .error_status      (error_status),
-      .error_row         (error_row),
-      .error_column      (error_column),
-      .reports_quiet     (reports_quiet),
-      .bins_decoded      (bins_decoded),
-      .bank_read_enable  (bank_read_enable),
-      .bank_read_address (bank_read_address),
-      .bank_read_data    (bank_read_data),
-      .bank_write_enable (bank_write_enable),
+      .tag_room(tag_push_ready),
+      .m_bin_valid(result_valid),
+      .m_bin_values(result_values),
+      .m_bin_count(result_count),
+      .m_bin_error(result_error),
+      .m_bin_status(result_status),
+      .m_bin_tag(tag_data),
+      .in_flight(tag_valid),
+      .decoder_stopped(decoder_stopped_reg),
+      .report_ctu(ctu_finish),
+      .raise(raise_error),
+      .raise_status(raise_status),
+      .ctu_done_valid(ctu_done_valid),
+      .ctu_done_row(ctu_done_row),
+      .ctu_done_column(ctu_done_column),
+      .error_valid(error_valid),
+      .error_status(error_status),
+      .error_row(error_row),
+      .error_column(error_column),
+      .reports_quiet(reports_quiet),
+      .bins_decoded(bins_decoded),
+      .bank_read_enable(bank_read_enable),
+      .bank_read_address(bank_read_address),
+      .bank_read_data(bank_read_data),
+      .bank_write_enable(bank_write_enable),
       .bank_write_address(bank_write_address),
-      .bank_write_data   (bank_write_data),
-      .bits_window       (bits_window),
-      .bits_valid        (bits_valid),
-      .bits_past_end     (bits_past_end),
+      .bank_write_data(bank_write_data),
+      .bits_window(bits_window),
+      .bits_valid(bits_valid),
+      .bits_past_end(bits_past_end),
       .bits_poison_window(bits_poison_window),
-      .bits_poison_read  (bits_poison_read),
-      .bits_length_zero  (bits_length_zero),
-      .bits_at_end       (bits_at_end),
-      .bits_consume      (bits_consume)
+      .bits_poison_read(bits_poison_read),
+      .bits_length_zero(bits_length_zero),
+      .bits_at_end(bits_at_end),
+      .bits_consume(bits_consume)
   );
 
-  wire              request_fire = request_valid && request_ready;
+  wire request_fire = request_valid && request_ready;
 
-  wire              result_wait = tag_data[10];
-  wire              result_significance = tag_data[9];
-  wire              result_group_end = tag_data[8];
-  wire              result_nonempty = tag_data[7];
-  wire              result_parity = tag_data[6];
-  wire [       3:0] result_position = tag_data[5:2];
+  wire result_wait = tag_data[10];
+  wire result_significance = tag_data[9];
+  wire result_group_end = tag_data[8];
+  wire result_nonempty = tag_data[7];
+  wire result_parity = tag_data[6];
+  wire [3:0] result_position = tag_data[5:2];
   wire [SLOT_W-1:0] result_slot = tag_data[1:0];
 
   wire result_good = result_valid && !result_error && !decoder_stopped_reg && tag_valid;
@@ -560,8 +292,8 @@ module jk_pe_significance (
   wire [4:0] in_last_y = s_token_data[`JK_TU_LAST_Y_MSB:`JK_TU_LAST_Y_LSB];
   wire [PAYLOAD_W-1:0] in_payload = s_token_data[`JK_TU_COMPONENT_MSB:`JK_TU_LAST_Y_LSB];
   wire in_chroma = in_component != `JK_COMPONENT_LUMA;
-  wire [5:0] in_last_group = group_index(in_size, in_last_x[4:2], in_last_y[4:2]);
-  wire [3:0] in_last_position = position_index(in_last_x[1:0], in_last_y[1:0]);
+  wire [5:0] in_last_group;
+  wire [3:0] in_last_position;
 
   // 4 + 18 x set: luma 4x4, 8x8, larger, then chroma 4x4, larger
   reg [`JK_CONTEXT_INDEX_W-1:0] in_set_base;
@@ -580,9 +312,21 @@ module jk_pe_significance (
   // Registered every cycle. A flag of 0 resolves to the next group from this
   // copy, which is current because the flag took two cycles to return.
   wire [5:0] follow_group = group_reg - 6'd1;
-  wire [5:0] follow_position = group_position(tu_size_reg, follow_group);
-  wire [2:0] follow_x = follow_position[5:3];
-  wire [2:0] follow_y = follow_position[2:0];
+  wire [2:0] follow_x;
+  wire [2:0] follow_y;
+
+  jk_pe_significance_scan scan (
+      .last_size    (in_size),
+      .last_x       (in_last_x),
+      .last_y       (in_last_y),
+      .last_group   (in_last_group),
+      .last_position(in_last_position),
+      .follow_size  (tu_size_reg),
+      .follow_group (follow_group),
+      .follow_x     (follow_x),
+      .follow_y     (follow_y)
+  );
+
   wire [2:0] follow_x_right = follow_x + 3'd1;
   wire [2:0] follow_y_below = follow_y + 3'd1;
   wire follow_right = (follow_x != 3'd7) && coded_reg[{follow_y, follow_x_right}];
@@ -613,9 +357,9 @@ module jk_pe_significance (
   reg                            eff_zero;
   reg  [                    3:0] eff_position;
   reg                            eff_first;
+  reg                            coded_flag;
   reg                            coded_set;
-  reg  [`JK_CONTEXT_INDEX_W-1:0] group_base;
-  reg  [                    1:0] count;
+  wire [`JK_CONTEXT_INDEX_W-1:0] significance_context;
 
   reg                            request_wanted;
   reg                            slot_needed;
@@ -627,8 +371,6 @@ module jk_pe_significance (
   reg  [          PAYLOAD_W-1:0] allocate_payload;
   reg                            group_start;
   reg  [                   15:0] map_initial;
-  reg  [`JK_CONTEXT_INDEX_W-1:0] region_offset;
-  reg  [`JK_CONTEXT_INDEX_W-1:0] significance_context;
   reg                            raise_cap;
 
   always @(*) begin
@@ -642,10 +384,10 @@ module jk_pe_significance (
     eff_zero     = group_reg == 6'd0;
     eff_position = position_reg;
     eff_first    = position_first_reg;
-    coded_set    = 1'b0;
+    coded_flag   = 1'b0;
     if (wait_result && (state_reg == STATE_FLAG_WAIT)) begin
       if (result_bin) begin
-        coded_set    = 1'b1;
+        coded_flag   = 1'b1;
         eff_state    = STATE_SIGNIFICANCE;
         eff_position = 4'd15;
         eff_first    = 1'b1;
@@ -667,14 +409,22 @@ module jk_pe_significance (
       eff_position = eff_last ? last_position_reg - 4'd1 : 4'd15;
       eff_first    = 1'b1;
     end
+  end
 
-    // Context of the group's significance flags
-    group_base = set_base_reg + (eff_neighbor ? NEIGHBOR_STEP : 7'd0) +
-        (eff_zero ? 7'd0 : {REGION_STEP[5:0], 1'b0});
-    count = eff_first ? 2'd0 : template_count(eff_position, current_map);
+  // Context of the group's significance flags
+  jk_pe_significance_template template (
+      .set_base     (set_base_reg),
+      .neighbor     (eff_neighbor),
+      .group_zero   (eff_zero),
+      .first        (eff_first),
+      .flag_position(eff_position),
+      .group_map    (current_map),
+      .flag_context (significance_context)
+  );
+
+  always @(*) begin
+    coded_set = coded_flag;
     map_initial = eff_last ? (16'd1 << last_position_reg) : 16'd0;
-    region_offset = (eff_zero && (eff_position >= 4'd3)) ? REGION_STEP : 7'd0;
-    significance_context = group_base + region_offset + {5'd0, count};
 
     // Request of the resolved state
     request_wanted = 1'b0;
@@ -958,7 +708,7 @@ module jk_pe_significance (
   end
 
   assign m_token_valid = (slot_count_reg != 3'd0) && slot_complete_reg[slot_head_reg];
-  assign m_token_data  = head_token;
+  assign m_token_data = head_token;
 
   // ===========================================================================
   // Reports

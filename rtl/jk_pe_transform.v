@@ -67,7 +67,6 @@ module jk_pe_transform (
   localparam [`JK_PARTITION_W-1:0] PARTITION = 3'd2;
 
   // Token slots
-  localparam SLOT_COUNT = 4;
   localparam SLOT_W = 2;
   localparam [2:0] SLOTS = 3'd4;
   localparam PAYLOAD_W = 22;
@@ -90,28 +89,7 @@ module jk_pe_transform (
   localparam TAG_W = 7;
 
   // States
-  localparam [4:0] STATE_IDLE = 5'd0;
-  localparam [4:0] STATE_INIT = 5'd1;
-  localparam [4:0] STATE_CU = 5'd2;
-  localparam [4:0] STATE_ROOT_WAIT = 5'd3;
-  localparam [4:0] STATE_NODE = 5'd4;
-  localparam [4:0] STATE_SPLIT_WAIT = 5'd5;
-  localparam [4:0] STATE_CBF_LUMA = 5'd6;
-  localparam [4:0] STATE_CBF_LUMA_WAIT = 5'd7;
-  localparam [4:0] STATE_CBF_CB = 5'd8;
-  localparam [4:0] STATE_CBF_CR = 5'd9;
-  localparam [4:0] STATE_CBF_CR_WAIT = 5'd10;
-  localparam [4:0] STATE_PREFIX_X = 5'd11;
-  localparam [4:0] STATE_PREFIX_X_WAIT = 5'd12;
-  localparam [4:0] STATE_PREFIX_Y = 5'd13;
-  localparam [4:0] STATE_PREFIX_Y_WAIT = 5'd14;
-  localparam [4:0] STATE_SUFFIX_X = 5'd15;
-  localparam [4:0] STATE_SUFFIX_Y = 5'd16;
-  localparam [4:0] STATE_TERMINATE = 5'd17;
-  localparam [4:0] STATE_CTU_END = 5'd18;
-  localparam [4:0] STATE_CAP = 5'd19;
-  localparam [4:0] STATE_DONE = 5'd20;
-  localparam [4:0] STATE_HALT = 5'd21;
+  `include "jk_pe_transform_states.vh"
 
   // ===========================================================================
   // Helpers
@@ -129,62 +107,43 @@ module jk_pe_transform (
     end
   endfunction
 
-  // Coordinate of a prefix before its suffix
-  function [4:0] prefix_base;
-    input [2:0] prefix;
-    begin
-      prefix_base = (prefix < 3'd2) ? {2'b00, prefix} : (5'd1 << (prefix - 3'd1));
-    end
-  endfunction
-
-  // Largest node size code whose grid the z index is aligned to
-  function [1:0] z_alignment;
-    input [5:0] z;
-    begin
-      if (z[5:0] == 6'd0) z_alignment = 2'd3;
-      else if (z[3:0] == 4'd0) z_alignment = 2'd2;
-      else if (z[1:0] == 2'd0) z_alignment = 2'd1;
-      else z_alignment = 2'd0;
-    end
-  endfunction
-
   // ===========================================================================
   // Registers
   // ===========================================================================
   reg  [                    4:0] state_reg;
   reg  [                    4:0] state_next;
 
-  // Current CU
-  reg  [                    2:0] cu_x_reg;
-  reg  [                    2:0] cu_y_reg;
-  reg  [                    1:0] cu_size_reg;
-  reg                            cu_last_reg;
-
-  // Transform node and last position
-  reg  [                    7:0] node_z_reg;
-  reg  [                    7:0] node_z_next;
-  reg  [                    1:0] node_size_reg;
-  reg  [                    1:0] node_size_next;
-  reg  [                    1:0] component_reg;
-  reg  [                    1:0] component_next;
-  reg  [                    2:0] prefix_bin_reg;
-  reg  [                    2:0] prefix_bin_next;
-  reg  [                    2:0] prefix_x_reg;
-  reg  [                    2:0] prefix_x_next;
-  reg  [                    2:0] prefix_y_reg;
-  reg  [                    2:0] prefix_y_next;
   reg                            cbf_cb_reg;
-  reg                            cbf_cr_reg;
+
+  // Current CU and transform node
+  wire [                    1:0] cu_size;
+  wire                           cu_last;
+  wire [                    7:0] node_z;
+  reg  [                    7:0] node_z_next;
+  wire [                    1:0] node_size;
+  reg  [                    1:0] node_size_next;
+  wire [                    1:0] component;
+  reg  [                    1:0] component_next;
+  wire [                    2:0] prefix_bin;
+  reg  [                    2:0] prefix_bin_next;
+  wire [                    2:0] prefix_x;
+  reg  [                    2:0] prefix_x_next;
+  wire [                    2:0] prefix_y;
+  reg  [                    2:0] prefix_y_next;
+  wire                           cbf_cr;
   reg                            cbf_cr_next;
-  reg  [             SLOT_W-1:0] tu_slot_reg;
+  wire [             SLOT_W-1:0] tu_slot;
+  wire [                    1:0] cu_first_size;
+  wire                           tree_end;
+  wire                           node_depth_zero;
+  wire [                    7:0] node_next_z;
+  wire [                    1:0] node_next_size;
+  wire [                    2:0] prefix_limit;
+  wire [          PAYLOAD_W-1:0] tu_payload;
 
   // Token slots
-  reg  [         SLOT_COUNT-1:0] slot_end_reg;
-  reg  [         SLOT_COUNT-1:0] slot_complete_reg;
-  reg  [          PAYLOAD_W-1:0] slot_payload_reg    [0:SLOT_COUNT-1];
-  reg  [             SLOT_W-1:0] slot_head_reg;
-  reg  [             SLOT_W-1:0] slot_tail_reg;
-  reg  [                    2:0] slot_count_reg;
+  wire [             SLOT_W-1:0] slot_tail;
+  wire [                    2:0] slot_count;
 
   // ===========================================================================
   // Front end
@@ -251,7 +210,7 @@ module jk_pe_transform (
       .s_bin_kind        (request_kind),
       .s_bin_context     (request_context),
       .s_bin_count       (request_count),
-      .s_bin_tag         ({tag_wait, tag_kind, tag_complete, tu_slot_reg}),
+      .s_bin_tag         ({tag_wait, tag_kind, tag_complete, tu_slot}),
       .tag_room          (tag_push_ready),
       .m_bin_valid       (result_valid),
       .m_bin_values      (result_values),
@@ -289,16 +248,16 @@ module jk_pe_transform (
       .bits_consume      (bits_consume)
   );
 
-  wire              result_wait = tag_data[6];
-  wire [       2:0] result_kind = tag_data[5:3];
-  wire              result_complete = tag_data[2];
+  wire result_wait = tag_data[6];
+  wire [2:0] result_kind = tag_data[5:3];
+  wire result_complete = tag_data[2];
   wire [SLOT_W-1:0] result_slot = tag_data[1:0];
 
-  wire              result_good = result_valid && !result_error && !decoder_stopped_reg;
-  wire              result_bad = result_valid && result_error && !decoder_stopped_reg;
-  wire              result_bin = result_values[0];
-  wire [       3:0] result_mask = (4'd1 << result_count) - 4'd1;
-  wire [       4:0] result_field = {1'b0, result_values & result_mask};
+  wire result_good = result_valid && !result_error && !decoder_stopped_reg;
+  wire result_bad = result_valid && result_error && !decoder_stopped_reg;
+  wire result_bin = result_values[0];
+  wire [3:0] result_mask = (4'd1 << result_count) - 4'd1;
+  wire [4:0] result_field = {1'b0, result_values & result_mask};
 
   // ===========================================================================
   // Stop point and liveness
@@ -311,20 +270,7 @@ module jk_pe_transform (
   // Results the FSM waits for
   wire wait_result = result_good && tag_valid && result_wait;
 
-  // ===========================================================================
-  // Geometry of the current CU and node
-  // ===========================================================================
-  wire [1:0] cu_first_size = (cu_size_reg == 2'd3) ? 2'd3 : cu_size_reg + 2'd1;
-  wire [8:0] node_z_after = {1'b0, node_z_reg} + (9'd1 << {node_size_reg, 1'b0});
-  wire [8:0] cu_area = 9'd4 << {cu_size_reg, 1'b0};
-  wire tree_end = node_z_after == cu_area;
-  wire [1:0] node_alignment = z_alignment(node_z_after[5:0]);
-  wire [1:0] node_size_after = (node_alignment < cu_first_size) ? node_alignment : cu_first_size;
-  wire node_depth_zero = {1'b0, node_size_reg} == {1'b0, cu_size_reg} + 3'd1;
-
   // CU descriptor fields at the input
-  wire [2:0] in_cu_x = s_cu_data[`JK_CU_DESC_X_MSB:`JK_CU_DESC_X_LSB];
-  wire [2:0] in_cu_y = s_cu_data[`JK_CU_DESC_Y_MSB:`JK_CU_DESC_Y_LSB];
   wire [1:0] in_cu_size = s_cu_data[`JK_CU_DESC_SIZE_MSB:`JK_CU_DESC_SIZE_LSB];
   wire in_cu_skip = s_cu_data[`JK_CU_DESC_SKIP];
   wire in_cu_intra = s_cu_data[`JK_CU_DESC_INTRA];
@@ -332,11 +278,11 @@ module jk_pe_transform (
   wire [1:0] in_cu_first_size = (in_cu_size == 2'd3) ? 2'd3 : in_cu_size + 2'd1;
 
   // CTU progress
-  wire [4:0] cu_done_state = !cu_last_reg ? STATE_CU :
+  wire [4:0] cu_done_state = !cu_last ? STATE_CU :
       (last_ctu && !bits_length_zero) ? STATE_TERMINATE : STATE_CTU_END;
 
   // Token slots
-  wire slot_free = slot_count_reg != SLOTS;
+  wire slot_free = slot_count != SLOTS;
 
   // A skip CU needs no bin; with the cap spent a coded one goes to BINCAP
   wire cu_pop_ok = (request_ready && tag_push_ready) || (cap_headroom == 3'd0);
@@ -346,16 +292,21 @@ module jk_pe_transform (
   // ===========================================================================
   // A waiting state first takes the result of its bin; the state it resolves
   // to then issues its request in the same cycle.
-  reg [4:0] eff_state;
-  reg [7:0] eff_node_z;
-  reg [1:0] eff_node_size;
-  reg [1:0] eff_component;
-  reg [2:0] eff_prefix_bin;
-  reg [2:0] eff_prefix_x;
-  reg [2:0] eff_prefix_y;
-  reg eff_cbf_cr;
+  wire [4:0] eff_state;
+  wire [7:0] eff_node_z;
+  wire [1:0] eff_node_size;
+  wire [1:0] eff_component;
+  wire [2:0] eff_prefix_bin;
+  wire [2:0] eff_prefix_x;
+  wire [2:0] eff_prefix_y;
+  wire eff_cbf_cr;
+  wire tu_write_resolved;
   reg tu_write;
-  reg tu_finished;
+  wire tu_finished;
+  wire [4:0] after_state;
+  wire [7:0] after_node_z;
+  wire [1:0] after_node_size;
+  wire [1:0] after_component;
   reg [1:0] eff_tu_size;
 
   reg [2:0] request_bins;
@@ -368,138 +319,45 @@ module jk_pe_transform (
   reg raise_cap;
   reg cap_stop;
 
-  // Last position of the TU in progress
-  wire [1:0] tu_size = (component_reg == `JK_COMPONENT_LUMA) ? node_size_reg : cu_size_reg;
-  wire [3:0] tu_luma_x = {cu_x_reg, 1'b0} + {node_z_reg[6], node_z_reg[4], node_z_reg[2],
-      node_z_reg[0]};
-  wire [3:0] tu_luma_y = {cu_y_reg, 1'b0} + {node_z_reg[7], node_z_reg[5], node_z_reg[3],
-      node_z_reg[1]};
-  wire [3:0] tu_x = (component_reg == `JK_COMPONENT_LUMA) ? tu_luma_x : {1'b0, cu_x_reg};
-  wire [3:0] tu_y = (component_reg == `JK_COMPONENT_LUMA) ? tu_luma_y : {1'b0, cu_y_reg};
-  wire [2:0] prefix_limit = {1'b0, tu_size} + 3'd2;
-  wire [PAYLOAD_W-1:0] tu_payload = {
-    component_reg, tu_size, tu_x, tu_y, prefix_base(eff_prefix_x), prefix_base(eff_prefix_y)
-  };
-
-  // Transform node after the current one
-  wire [4:0] node_next_state = tree_end ? STATE_CBF_CB : STATE_NODE;
-  wire [7:0] node_next_z = tree_end ? node_z_reg : node_z_after[7:0];
-  wire [1:0] node_next_size = tree_end ? node_size_reg : node_size_after;
-
-  // Element after a finished TU
-  reg [4:0] after_state;
-  reg [7:0] after_node_z;
-  reg [1:0] after_node_size;
-  reg [1:0] after_component;
-  always @(*) begin
-    after_node_z    = node_z_reg;
-    after_node_size = node_size_reg;
-    after_component = component_reg;
-    if (component_reg == `JK_COMPONENT_LUMA) begin
-      after_state     = node_next_state;
-      after_node_z    = node_next_z;
-      after_node_size = node_next_size;
-    end else if ((component_reg == `JK_COMPONENT_CB) && cbf_cr_reg) begin
-      after_state     = STATE_PREFIX_X;
-      after_component = `JK_COMPONENT_CR;
-    end else begin
-      after_state = cu_done_state;
-    end
-  end
+  // Waiting state resolved by its result
+  jk_pe_transform_resolve resolve (
+      .state          (state_reg),
+      .wait_result    (wait_result),
+      .result_bin     (result_bin),
+      .cu_first_size  (cu_first_size),
+      .cu_done_state  (cu_done_state),
+      .tree_end       (tree_end),
+      .node_z         (node_z),
+      .node_size      (node_size),
+      .node_next_z    (node_next_z),
+      .node_next_size (node_next_size),
+      .component      (component),
+      .prefix_bin     (prefix_bin),
+      .prefix_limit   (prefix_limit),
+      .prefix_x       (prefix_x),
+      .prefix_y       (prefix_y),
+      .cbf_cb         (cbf_cb_reg),
+      .cbf_cr         (cbf_cr),
+      .eff_state      (eff_state),
+      .eff_node_z     (eff_node_z),
+      .eff_node_size  (eff_node_size),
+      .eff_component  (eff_component),
+      .eff_prefix_bin (eff_prefix_bin),
+      .eff_prefix_x   (eff_prefix_x),
+      .eff_prefix_y   (eff_prefix_y),
+      .eff_cbf_cr     (eff_cbf_cr),
+      .tu_write       (tu_write_resolved),
+      .tu_finished    (tu_finished),
+      .after_state    (after_state),
+      .after_node_z   (after_node_z),
+      .after_node_size(after_node_size),
+      .after_component(after_component)
+  );
 
   always @(*) begin
-    // Resolve a waiting state
-    eff_state      = state_reg;
-    eff_node_z     = node_z_reg;
-    eff_node_size  = node_size_reg;
-    eff_component  = component_reg;
-    eff_prefix_bin = prefix_bin_reg;
-    eff_prefix_x   = prefix_x_reg;
-    eff_prefix_y   = prefix_y_reg;
-    eff_cbf_cr     = cbf_cr_reg;
-    tu_write       = 1'b0;
-    tu_finished    = 1'b0;
-    if (wait_result) begin
-      case (state_reg)
-        STATE_ROOT_WAIT: begin
-          if (result_bin) begin
-            eff_state     = STATE_NODE;
-            eff_node_z    = 8'd0;
-            eff_node_size = cu_first_size;
-          end else begin
-            eff_state = cu_done_state;
-          end
-        end
-        STATE_SPLIT_WAIT: begin
-          if (result_bin) begin
-            eff_state     = STATE_NODE;
-            eff_node_size = node_size_reg - 2'd1;
-          end else begin
-            eff_state = STATE_CBF_LUMA;
-          end
-        end
-        STATE_CBF_LUMA_WAIT: begin
-          if (result_bin) begin
-            eff_state      = STATE_PREFIX_X;
-            eff_component  = `JK_COMPONENT_LUMA;
-            eff_prefix_bin = 3'd0;
-          end else begin
-            eff_state     = node_next_state;
-            eff_node_z    = node_next_z;
-            eff_node_size = node_next_size;
-          end
-        end
-        STATE_CBF_CR_WAIT: begin
-          eff_cbf_cr     = result_bin;
-          eff_prefix_bin = 3'd0;
-          if (cbf_cb_reg) begin
-            eff_state     = STATE_PREFIX_X;
-            eff_component = `JK_COMPONENT_CB;
-          end else if (result_bin) begin
-            eff_state     = STATE_PREFIX_X;
-            eff_component = `JK_COMPONENT_CR;
-          end else begin
-            eff_state = cu_done_state;
-          end
-        end
-        STATE_PREFIX_X_WAIT: begin
-          if (result_bin && (prefix_bin_reg + 3'd1 < prefix_limit)) begin
-            eff_state      = STATE_PREFIX_X;
-            eff_prefix_bin = prefix_bin_reg + 3'd1;
-          end else begin
-            eff_state      = STATE_PREFIX_Y;
-            eff_prefix_bin = 3'd0;
-            eff_prefix_x   = prefix_bin_reg + {2'b00, result_bin};
-          end
-        end
-        STATE_PREFIX_Y_WAIT: begin
-          if (result_bin && (prefix_bin_reg + 3'd1 < prefix_limit)) begin
-            eff_state      = STATE_PREFIX_Y;
-            eff_prefix_bin = prefix_bin_reg + 3'd1;
-          end else begin
-            eff_prefix_y   = prefix_bin_reg + {2'b00, result_bin};
-            eff_prefix_bin = 3'd0;
-            tu_write       = 1'b1;
-            if (prefix_x_reg >= 3'd2) begin
-              eff_state = STATE_SUFFIX_X;
-            end else if (eff_prefix_y >= 3'd2) begin
-              eff_state = STATE_SUFFIX_Y;
-            end else begin
-              tu_finished   = 1'b1;
-              eff_state     = after_state;
-              eff_node_z    = after_node_z;
-              eff_node_size = after_node_size;
-              eff_component = after_component;
-            end
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-
     // Request of the resolved state
-    eff_tu_size     = (eff_component == `JK_COMPONENT_LUMA) ? eff_node_size : cu_size_reg;
+    tu_write        = tu_write_resolved;
+    eff_tu_size     = (eff_component == `JK_COMPONENT_LUMA) ? eff_node_size : cu_size;
     request_wanted  = 1'b0;
     request_kind    = `JK_BIN_CONTEXT;
     request_context = 7'd0;
@@ -707,39 +565,46 @@ module jk_pe_transform (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cu_x_reg       <= 3'd0;
-      cu_y_reg       <= 3'd0;
-      cu_size_reg    <= 2'd0;
-      cu_last_reg    <= 1'b0;
-      node_z_reg     <= 8'd0;
-      node_size_reg  <= 2'd0;
-      component_reg  <= `JK_COMPONENT_LUMA;
-      prefix_bin_reg <= 3'd0;
-      prefix_x_reg   <= 3'd0;
-      prefix_y_reg   <= 3'd0;
-      cbf_cr_reg     <= 1'b0;
-      tu_slot_reg    <= {SLOT_W{1'b0}};
-    end else begin
-      if (cu_take) begin
-        cu_x_reg    <= in_cu_x;
-        cu_y_reg    <= in_cu_y;
-        cu_size_reg <= in_cu_size;
-        cu_last_reg <= in_cu_last;
-      end
-      node_z_reg     <= node_z_next;
-      node_size_reg  <= node_size_next;
-      component_reg  <= component_next;
-      prefix_bin_reg <= prefix_bin_next;
-      prefix_x_reg   <= prefix_x_next;
-      prefix_y_reg   <= prefix_y_next;
-      cbf_cr_reg     <= cbf_cr_next;
-      if (allocate && !allocate_end) begin
-        tu_slot_reg <= slot_tail_reg;
-      end
-    end
-  end
+  // ===========================================================================
+  // Current CU and transform node
+  // ===========================================================================
+  jk_pe_transform_node node (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cu_take        (cu_take),
+      .cu_x_in        (s_cu_data[`JK_CU_DESC_X_MSB:`JK_CU_DESC_X_LSB]),
+      .cu_y_in        (s_cu_data[`JK_CU_DESC_Y_MSB:`JK_CU_DESC_Y_LSB]),
+      .cu_size_in     (in_cu_size),
+      .cu_last_in     (in_cu_last),
+      .node_z_next    (node_z_next),
+      .node_size_next (node_size_next),
+      .component_next (component_next),
+      .prefix_bin_next(prefix_bin_next),
+      .prefix_x_next  (prefix_x_next),
+      .prefix_y_next  (prefix_y_next),
+      .cbf_cr_next    (cbf_cr_next),
+      .tu_slot_load   (allocate && !allocate_end),
+      .slot_tail      (slot_tail),
+      .payload_x      (eff_prefix_x),
+      .payload_y      (eff_prefix_y),
+      .cu_size        (cu_size),
+      .cu_last        (cu_last),
+      .cu_first_size  (cu_first_size),
+      .node_z         (node_z),
+      .node_size      (node_size),
+      .component      (component),
+      .prefix_bin     (prefix_bin),
+      .prefix_x       (prefix_x),
+      .prefix_y       (prefix_y),
+      .cbf_cr         (cbf_cr),
+      .tu_slot        (tu_slot),
+      .tree_end       (tree_end),
+      .node_depth_zero(node_depth_zero),
+      .node_next_z    (node_next_z),
+      .node_next_size (node_next_size),
+      .prefix_limit   (prefix_limit),
+      .tu_payload     (tu_payload)
+  );
 
   // cbf_cb returns ahead of cbf_cr, which is the one the FSM waits for
   always @(posedge clk) begin
@@ -753,75 +618,32 @@ module jk_pe_transform (
   // ===========================================================================
   // Token slots
   // ===========================================================================
-  // Slots are taken in syntax order and filled in place, since a TU's last
-  // position is complete only when its suffix bins return.
-  wire                  token_pop = m_token_valid && m_token_ready;
-  wire                  halted = state_reg == STATE_HALT;
-  wire [SLOT_COUNT-1:0] slot_live;
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOT_COUNT; slot = slot + 1) begin : g_live
-      wire [SLOT_W-1:0] distance = slot[SLOT_W-1:0] - slot_head_reg;
-      assign slot_live[slot] = {1'b0, distance} < slot_count_reg;
-    end
-  endgenerate
+  wire halted = state_reg == STATE_HALT;
+  wire result_fill = result_good && tag_valid;
 
-  // A halted partition keeps only the finished tokens ahead of the first
-  // unfinished one; the rest belong to the abandoned CTU.
-  wire slot_trim = halted && ((slot_live & ~slot_complete_reg) != {SLOT_COUNT{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      slot_head_reg  <= {SLOT_W{1'b0}};
-      slot_tail_reg  <= {SLOT_W{1'b0}};
-      slot_count_reg <= 3'd0;
-    end else begin
-      slot_head_reg <= slot_head_reg + {{(SLOT_W - 1) {1'b0}}, token_pop};
-      slot_tail_reg  <= slot_tail_reg + {{(SLOT_W - 1) {1'b0}}, allocate} -
-          {{(SLOT_W - 1) {1'b0}}, slot_trim};
-      slot_count_reg <= slot_count_reg + {2'd0, allocate} - {2'd0, token_pop} - {2'd0, slot_trim};
-    end
-  end
-
-  integer index;
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      slot_complete_reg <= {SLOT_COUNT{1'b0}};
-      slot_end_reg      <= {SLOT_COUNT{1'b0}};
-      for (index = 0; index < SLOT_COUNT; index = index + 1) begin
-        slot_payload_reg[index] <= {PAYLOAD_W{1'b0}};
-      end
-    end else begin
-      for (index = 0; index < SLOT_COUNT; index = index + 1) begin
-        if (allocate && (slot_tail_reg == index[SLOT_W-1:0])) begin
-          slot_complete_reg[index] <= allocate_end;
-          slot_end_reg[index]      <= allocate_end;
-        end
-        if (tu_write && (tu_slot_reg == index[SLOT_W-1:0])) begin
-          slot_payload_reg[index] <= tu_payload;
-          if (tu_finished) begin
-            slot_complete_reg[index] <= 1'b1;
-          end
-        end
-        if (result_good && tag_valid && (result_slot == index[SLOT_W-1:0])) begin
-          if (result_kind == TAG_SUFFIX_X) begin
-            slot_payload_reg[index][9:5] <= slot_payload_reg[index][9:5] | result_field;
-          end
-          if (result_kind == TAG_SUFFIX_Y) begin
-            slot_payload_reg[index][4:0] <= slot_payload_reg[index][4:0] | result_field;
-          end
-          if (result_complete) begin
-            slot_complete_reg[index] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign m_token_valid = (slot_count_reg != 3'd0) && slot_complete_reg[slot_head_reg];
-  assign m_token_data = slot_end_reg[slot_head_reg] ? {`JK_TOKEN_CTU_END, 64'd0} : {
-    `JK_TOKEN_TU, `JK_RECORD_TU, slot_payload_reg[slot_head_reg], 38'd0
-  };
+  jk_pe_transform_slots slots (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slice_start  (slice_start),
+      .halted       (halted),
+      .allocate     (allocate),
+      .allocate_end (allocate_end),
+      .slot_tail    (slot_tail),
+      .slot_count   (slot_count),
+      .tu_write     (tu_write),
+      .tu_slot      (tu_slot),
+      .tu_payload   (tu_payload),
+      .tu_finished  (tu_finished),
+      .fill_valid   (result_fill),
+      .fill_slot    (result_slot),
+      .fill_x       (result_kind == TAG_SUFFIX_X),
+      .fill_y       (result_kind == TAG_SUFFIX_Y),
+      .fill_complete(result_complete),
+      .fill_field   (result_field),
+      .m_token_valid(m_token_valid),
+      .m_token_ready(m_token_ready),
+      .m_token_data (m_token_data)
+  );
 
   // ===========================================================================
   // Reports
@@ -829,7 +651,6 @@ module jk_pe_transform (
   assign raise = (working && allowed && result_bad) || raise_cap;
   assign raise_status = result_bad ? result_status : `JK_STATUS_BINCAP;
 
-  assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count_reg == 3'd0) &&
-      !tag_valid;
+  assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count == 3'd0) && !tag_valid;
 
 endmodule

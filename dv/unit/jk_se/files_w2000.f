@@ -14,7 +14,12 @@ rtl/jk_bsfe.v
 rtl/jk_pe_modes.v
 rtl/jk_pe_prediction.v
 rtl/jk_pe_tree.v
+rtl/jk_pe_transform_slots.v
+rtl/jk_pe_transform_node.v
+rtl/jk_pe_transform_resolve.v
 rtl/jk_pe_transform.v
+rtl/jk_pe_significance_scan.v
+rtl/jk_pe_significance_template.v
 rtl/jk_pe_significance.v
 rtl/jk_pe_tu.v
 rtl/jk_pe_lvl_request.v
