@@ -213,51 +213,51 @@ module jk_pe_front #(
   // ===========================================================================
   // Stop point
   // ===========================================================================
-  wire                       stop_valid_used;
-  wire [      `JK_ROW_W-1:0] stop_row_used;
-  wire [   `JK_COLUMN_W-1:0] stop_column_used;
-  wire [`JK_PARTITION_W-1:0] stop_rank_used;
+  function precedes;
+    input [`JK_ROW_W-1:0] row_value;
+    input [`JK_COLUMN_W-1:0] column_value;
+    input [`JK_ROW_W-1:0] stop_row_value;
+    input [`JK_COLUMN_W-1:0] stop_column_value;
+    input [`JK_PARTITION_W-1:0] stop_rank_value;
+    begin
+      precedes = (row_value < stop_row_value) ||
+          ((row_value == stop_row_value) && ((column_value < stop_column_value) ||
+          ((column_value == stop_column_value) && (PARTITION < stop_rank_value))));
+    end
+  endfunction
 
   generate
     if (STOP_REGISTERED != 0) begin : g_stop_registered
-      // Taken through a register, off the request and push paths. One more
-      // cycle of lag only lets work past the stop be discarded.
-      reg                       stop_valid_reg;
-      reg [      `JK_ROW_W-1:0] stop_row_reg;
-      reg [   `JK_COLUMN_W-1:0] stop_column_reg;
-      reg [`JK_PARTITION_W-1:0] stop_rank_reg;
+      // The stop point is taken one cycle late, off the request and push
+      // paths, and one more cycle of lag only lets work past the stop be
+      // discarded. The compare is made with the position of the next cycle
+      // and registered, which gives the compare of both registers.
+      reg allowed_reg;
+
+      wire [`JK_ROW_W-1:0] advanced_row = last_column ?
+          row_reg + {{(`JK_ROW_W - 4) {1'b0}}, row_step_reg} : row_reg;
+      wire [`JK_COLUMN_W-1:0] advanced_column = last_column ? {`JK_COLUMN_W{1'b0}} :
+          column_reg + {{(`JK_COLUMN_W - 1) {1'b0}}, 1'b1};
+      wire before_same = precedes(row_reg, column_reg, stop_row, stop_column, stop_rank);
+      wire before_advanced = precedes(
+          advanced_row, advanced_column, stop_row, stop_column, stop_rank
+      );
 
       always @(posedge clk) begin
         if (!rst_n || slice_start) begin
-          stop_valid_reg <= 1'b0;
+          allowed_reg <= 1'b1;
         end else begin
-          stop_valid_reg <= stop_valid;
+          allowed_reg <= !stop_valid || (ctu_advance ? before_advanced : before_same);
         end
       end
 
-      always @(posedge clk) begin
-        stop_row_reg    <= stop_row;
-        stop_column_reg <= stop_column;
-        stop_rank_reg   <= stop_rank;
-      end
-
-      assign stop_valid_used  = stop_valid_reg;
-      assign stop_row_used    = stop_row_reg;
-      assign stop_column_used = stop_column_reg;
-      assign stop_rank_used   = stop_rank_reg;
+      assign allowed = allowed_reg;
     end else begin : g_stop_direct
-      assign stop_valid_used  = stop_valid;
-      assign stop_row_used    = stop_row;
-      assign stop_column_used = stop_column;
-      assign stop_rank_used   = stop_rank;
+      assign allowed = !stop_valid || precedes(
+          row_reg, column_reg, stop_row, stop_column, stop_rank
+      );
     end
   endgenerate
-
-  wire before_stop = (row_reg < stop_row_used) ||
-      ((row_reg == stop_row_used) && ((column_reg < stop_column_used) ||
-      ((column_reg == stop_column_used) && (PARTITION < stop_rank_used))));
-
-  assign allowed = !stop_valid_used || before_stop;
 
   // ===========================================================================
   // CTU position
