@@ -380,6 +380,12 @@ def main_cases():
     rate = frame_case(384, 128, 1, 22, with_parameters("fine", qp=14), "rate")
     add(SliceCase("rate_fine", rate), latency_fixed=1, lane_mode=LANE_READY, flags=REPORT_RATE)
     add(SliceCase("rate_dense", dense), latency_fixed=1, lane_mode=LANE_READY, flags=REPORT_RATE)
+
+    # Partition 0's share and stalls on streams of realistic statistics
+    for seed, preset in ((24, "broadcast"), (25, "typical"), (26, "coarse")):
+        stream = frame_case(256, 128, 1, seed, preset, "rate_" + preset)
+        add(SliceCase("rate_" + preset, stream), latency_fixed=1, lane_mode=LANE_READY,
+            flags=REPORT_RATE)
     return cases
 
 
