@@ -43,6 +43,8 @@ The units are listed below in data-flow order.
    jk_pe_transform     1 per engine           partition 2, transform tree and last position
    jk_pe_significance  1 per engine           partition 3, significance
    jk_pe_lvl           1 per engine           partition 4, levels and signs
+   jk_pe_front         4 per engine           decoder, request tags, CTU position, bin cap
+                                              and reports of partitions 0 to 3
    jk_ad               5 per engine           arithmetic decoder
    jk_rec              1                      record lanes, slice regions, completion entries
    jk_memif            1                      AXI4 manager, read slots, write combining,
@@ -50,6 +52,11 @@ The units are listed below in data-flow order.
    ==================  =====================  ==========================================
 
 jk_pe_tree wraps partitions 0 and 1, and jk_pe_tu wraps partitions 2 and 3.
+Partition 2 keeps its token slots, its current CU and transform node, and the
+resolution of a waiting state in jk_pe_transform_slots, jk_pe_transform_node
+and jk_pe_transform_resolve. Partition 3 keeps its scan tables in
+jk_pe_significance_scan and its context template in
+jk_pe_significance_template.
 RAM arrays sit behind jk_ram_1r1w and FIFOs behind jk_fifo. Shared widths and
 encodings are in rtl/include/jk_defs.vh.
 
@@ -106,6 +113,33 @@ one context per cycle from a staging buffer. Partition 3's bank holds 94
 contexts and is built as even and odd halves, so it takes two per cycle and
 the load stays within 300 cycles of the first request at a 200-cycle read
 latency.
+
+3.4 Partition Front End
+-----------------------
+
+Partitions 0 to 3 share jk_pe_front, which holds the partition's jk_ad with
+its bank and substream wiring, a queue of four request tags, the CTU
+position, the bin cap and the report registers. Each request carries a tag
+chosen by the partition, such as its syntax element or the token slot it
+fills, and the front end returns each result with the tag of its request,
+because results come back in request order. After a decoder error the
+requests behind it return nothing, and their tags are dropped one per cycle.
+
+A bypass request counts its bins against the cap, a context or terminate
+request counts one bin and the initialization none. The bins of a request
+are taken off the count one cycle later, and the partition sees the headroom
+saturated at seven, so the wide subtraction stays off the request path.
+
+The front end also compares the stop point with the CTU position. Partitions
+2 and 3 compare it in the same cycle. Partitions 0 and 1 take it one cycle
+late, and the compare is made with the position of the next cycle and
+registered, so their request and push paths start at a flop.
+
+Partition 0 waits for the result of each bin before its next request,
+because every bin of the quadtree and the modes selects the next context.
+It therefore takes at most one bin every two cycles. This does not limit the
+engine, because partition 0 holds a small share of the bins and runs up to
+four CTUs ahead of the partitions after it.
 
 4. Slice Engine
 ===============
