@@ -165,7 +165,7 @@ module jk_pe_front #(
   // ===========================================================================
   // Results come back in request order, so a queue of tags pairs each with
   // what it decodes. After a decoder error the requests behind it return
-  // nothing, and their tags are dropped one a cycle.
+  // nothing, and their tags are dropped one per cycle.
   wire tag_present = tag_count_reg != {TAG_COUNT_W{1'b0}};
   wire result_tagged = result_valid && tag_present;
   wire tag_pop = tag_present && (result_valid || decoder_stopped_reg);

@@ -8,28 +8,37 @@
 module jk_pe_front_checker #(
     parameter int TagDepth = 4
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      slice_start,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       slice_start,
     // Requests and results
-    input logic                      s_bin_valid,
-    input logic                      s_bin_ready,
-    input logic [`JK_BIN_KIND_W-1:0] s_bin_kind,
-    input logic [               2:0] s_bin_count,
-    input logic                      m_bin_valid,
-    input logic                      m_bin_error,
-    input logic [               2:0] bins_decoded,
+    input logic                       s_bin_valid,
+    input logic                       s_bin_ready,
+    input logic [ `JK_BIN_KIND_W-1:0] s_bin_kind,
+    input logic [                2:0] s_bin_count,
+    input logic                       m_bin_valid,
+    input logic                       m_bin_error,
+    input logic [                2:0] bins_decoded,
     // Internals
-    input logic [               2:0] tag_count,
-    input logic                      tag_pop,
-    input logic                      decoder_stopped,
-    input logic [               2:0] request_bins,
-    input logic [               2:0] cap_headroom,
-    input logic                      cap_reload,
-    input logic                      ctu_advance,
-    input logic [              13:0] ctus_left,
-    input logic [  `JK_COLUMN_W-1:0] column,
-    input logic [               7:0] columns_last
+    input logic [                2:0] tag_count,
+    input logic                       tag_pop,
+    input logic                       decoder_stopped,
+    input logic [                2:0] request_bins,
+    input logic [                2:0] cap_headroom,
+    input logic                       cap_reload,
+    input logic                       ctu_advance,
+    input logic [               13:0] ctus_left,
+    input logic [   `JK_COLUMN_W-1:0] column,
+    input logic [                7:0] columns_last,
+    // Stop point
+    input logic [`JK_PARTITION_W-1:0] partition,
+    input logic                       stop_registered,
+    input logic                       stop_valid,
+    input logic [      `JK_ROW_W-1:0] stop_row,
+    input logic [   `JK_COLUMN_W-1:0] stop_column,
+    input logic [`JK_PARTITION_W-1:0] stop_rank,
+    input logic [      `JK_ROW_W-1:0] row,
+    input logic                       allowed
 );
 
   default clocking @(posedge clk);
@@ -97,6 +106,49 @@ module jk_pe_front_checker #(
   assert property (started && ctu_advance && !slice_start |-> ctus_left != 14'd0)
   else $error("CTU advanced past the end of the slice");
 
+  // ===========================================================================
+  // Stop point
+  // ===========================================================================
+  // The stop point as the partition saw it one cycle earlier, compared here
+  // with the registered position
+  logic                       stop_valid_late;
+  logic [      `JK_ROW_W-1:0] stop_row_late;
+  logic [   `JK_COLUMN_W-1:0] stop_column_late;
+  logic [`JK_PARTITION_W-1:0] stop_rank_late;
+  always_ff @(posedge clk) begin
+    stop_valid_late  <= rst_n && !slice_start && stop_valid;
+    stop_row_late    <= stop_row;
+    stop_column_late <= stop_column;
+    stop_rank_late   <= stop_rank;
+  end
+
+  logic [`JK_ROW_W-1:0] stop_row_seen;
+  logic [`JK_COLUMN_W-1:0] stop_column_seen;
+  logic [`JK_PARTITION_W-1:0] stop_rank_seen;
+  logic stop_valid_seen;
+  assign stop_valid_seen = stop_registered ? stop_valid_late : stop_valid;
+  assign stop_row_seen = stop_registered ? stop_row_late : stop_row;
+  assign stop_column_seen = stop_registered ? stop_column_late : stop_column;
+  assign stop_rank_seen = stop_registered ? stop_rank_late : stop_rank;
+
+  logic before_stop;
+  assign before_stop = (row < stop_row_seen) ||
+      ((row == stop_row_seen) && ((column < stop_column_seen) ||
+      ((column == stop_column_seen) && (partition < stop_rank_seen))));
+
+  assert_stop_compare :
+  assert property (started |-> allowed == (!stop_valid_seen || before_stop))
+  else
+    $error(
+        "stop point (%0d, %0d, %0d) at (%0d, %0d) gives allowed %0b",
+        stop_row_seen,
+        stop_column_seen,
+        stop_rank_seen,
+        row,
+        column,
+        allowed
+    );
+
 endmodule
 
 bind jk_pe_front jk_pe_front_checker checker_instance (
@@ -119,5 +171,13 @@ bind jk_pe_front jk_pe_front_checker checker_instance (
     .ctu_advance    (ctu_advance),
     .ctus_left      (ctus_left_reg),
     .column         (column_reg),
-    .columns_last   (columns_last_reg)
+    .columns_last   (columns_last_reg),
+    .partition      (PARTITION),
+    .stop_registered(STOP_REGISTERED != 0),
+    .stop_valid     (stop_valid),
+    .stop_row       (stop_row),
+    .stop_column    (stop_column),
+    .stop_rank      (stop_rank),
+    .row            (row_reg),
+    .allowed        (allowed)
 );
