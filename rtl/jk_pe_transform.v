@@ -67,7 +67,6 @@ module jk_pe_transform (
   localparam [`JK_PARTITION_W-1:0] PARTITION = 3'd2;
 
   // Token slots
-  localparam SLOT_COUNT = 4;
   localparam SLOT_W = 2;
   localparam [2:0] SLOTS = 3'd4;
   localparam PAYLOAD_W = 22;
@@ -88,31 +87,9 @@ module jk_pe_transform (
   localparam [2:0] TAG_SUFFIX_X = 3'd2;
   localparam [2:0] TAG_SUFFIX_Y = 3'd3;
   localparam TAG_W = 7;
-  localparam TAG_DEPTH = 4;
 
   // States
-  localparam [4:0] STATE_IDLE = 5'd0;
-  localparam [4:0] STATE_INIT = 5'd1;
-  localparam [4:0] STATE_CU = 5'd2;
-  localparam [4:0] STATE_ROOT_WAIT = 5'd3;
-  localparam [4:0] STATE_NODE = 5'd4;
-  localparam [4:0] STATE_SPLIT_WAIT = 5'd5;
-  localparam [4:0] STATE_CBF_LUMA = 5'd6;
-  localparam [4:0] STATE_CBF_LUMA_WAIT = 5'd7;
-  localparam [4:0] STATE_CBF_CB = 5'd8;
-  localparam [4:0] STATE_CBF_CR = 5'd9;
-  localparam [4:0] STATE_CBF_CR_WAIT = 5'd10;
-  localparam [4:0] STATE_PREFIX_X = 5'd11;
-  localparam [4:0] STATE_PREFIX_X_WAIT = 5'd12;
-  localparam [4:0] STATE_PREFIX_Y = 5'd13;
-  localparam [4:0] STATE_PREFIX_Y_WAIT = 5'd14;
-  localparam [4:0] STATE_SUFFIX_X = 5'd15;
-  localparam [4:0] STATE_SUFFIX_Y = 5'd16;
-  localparam [4:0] STATE_TERMINATE = 5'd17;
-  localparam [4:0] STATE_CTU_END = 5'd18;
-  localparam [4:0] STATE_CAP = 5'd19;
-  localparam [4:0] STATE_DONE = 5'd20;
-  localparam [4:0] STATE_HALT = 5'd21;
+  `include "jk_pe_transform_states.vh"
 
   // ===========================================================================
   // Helpers
@@ -130,91 +107,46 @@ module jk_pe_transform (
     end
   endfunction
 
-  // Coordinate of a prefix before its suffix
-  function [4:0] prefix_base;
-    input [2:0] prefix;
-    begin
-      prefix_base = (prefix < 3'd2) ? {2'b00, prefix} : (5'd1 << (prefix - 3'd1));
-    end
-  endfunction
-
-  // Largest node size code whose grid the z index is aligned to
-  function [1:0] z_alignment;
-    input [5:0] z;
-    begin
-      if (z[5:0] == 6'd0) z_alignment = 2'd3;
-      else if (z[3:0] == 4'd0) z_alignment = 2'd2;
-      else if (z[1:0] == 2'd0) z_alignment = 2'd1;
-      else z_alignment = 2'd0;
-    end
-  endfunction
-
   // ===========================================================================
   // Registers
   // ===========================================================================
   reg  [                    4:0] state_reg;
   reg  [                    4:0] state_next;
 
-  // Slice
-  reg  [                   13:0] ctus_last_reg;
-  reg  [                    7:0] columns_last_reg;
-  reg  [                    3:0] row_step_reg;
-  reg  [      `JK_BIN_CAP_W-1:0] bin_cap_reg;
-
-  // CTU position and bin cap
-  reg  [                   13:0] ctu_count_reg;
-  reg  [          `JK_ROW_W-1:0] row_reg;
-  reg  [       `JK_COLUMN_W-1:0] column_reg;
-  reg  [      `JK_BIN_CAP_W-1:0] cap_left_reg;
-  reg  [                    2:0] cap_spent_reg;
-
-  // Current CU
-  reg  [                    2:0] cu_x_reg;
-  reg  [                    2:0] cu_y_reg;
-  reg  [                    1:0] cu_size_reg;
-  reg                            cu_last_reg;
-
-  // Transform node and last position
-  reg  [                    7:0] node_z_reg;
-  reg  [                    7:0] node_z_next;
-  reg  [                    1:0] node_size_reg;
-  reg  [                    1:0] node_size_next;
-  reg  [                    1:0] component_reg;
-  reg  [                    1:0] component_next;
-  reg  [                    2:0] prefix_bin_reg;
-  reg  [                    2:0] prefix_bin_next;
-  reg  [                    2:0] prefix_x_reg;
-  reg  [                    2:0] prefix_x_next;
-  reg  [                    2:0] prefix_y_reg;
-  reg  [                    2:0] prefix_y_next;
   reg                            cbf_cb_reg;
-  reg                            cbf_cr_reg;
-  reg                            cbf_cr_next;
-  reg  [             SLOT_W-1:0] tu_slot_reg;
 
-  // Requests in flight
-  reg  [                    2:0] inflight_reg;
-  reg                            decoder_stopped_reg;
+  // Current CU and transform node
+  wire [                    1:0] cu_size;
+  wire                           cu_last;
+  wire [                    7:0] node_z;
+  reg  [                    7:0] node_z_next;
+  wire [                    1:0] node_size;
+  reg  [                    1:0] node_size_next;
+  wire [                    1:0] component;
+  reg  [                    1:0] component_next;
+  wire [                    2:0] prefix_bin;
+  reg  [                    2:0] prefix_bin_next;
+  wire [                    2:0] prefix_x;
+  reg  [                    2:0] prefix_x_next;
+  wire [                    2:0] prefix_y;
+  reg  [                    2:0] prefix_y_next;
+  wire                           cbf_cr;
+  reg                            cbf_cr_next;
+  wire [             SLOT_W-1:0] tu_slot;
+  wire [                    1:0] cu_first_size;
+  wire                           tree_end;
+  wire                           node_depth_zero;
+  wire [                    7:0] node_next_z;
+  wire [                    1:0] node_next_size;
+  wire [                    2:0] prefix_limit;
+  wire [          PAYLOAD_W-1:0] tu_payload;
 
   // Token slots
-  reg  [         SLOT_COUNT-1:0] slot_end_reg;
-  reg  [         SLOT_COUNT-1:0] slot_complete_reg;
-  reg  [          PAYLOAD_W-1:0] slot_payload_reg    [0:SLOT_COUNT-1];
-  reg  [             SLOT_W-1:0] slot_head_reg;
-  reg  [             SLOT_W-1:0] slot_tail_reg;
-  reg  [                    2:0] slot_count_reg;
-
-  // Reports
-  reg                            ctu_done_valid_reg;
-  reg  [          `JK_ROW_W-1:0] ctu_done_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] ctu_done_column_reg;
-  reg                            error_valid_reg;
-  reg  [       `JK_STATUS_W-1:0] error_status_reg;
-  reg  [          `JK_ROW_W-1:0] error_row_reg;
-  reg  [       `JK_COLUMN_W-1:0] error_column_reg;
+  wire [             SLOT_W-1:0] slot_tail;
+  wire [                    2:0] slot_count;
 
   // ===========================================================================
-  // Arithmetic decoder
+  // Front end
   // ===========================================================================
   reg                            request_valid;
   reg  [     `JK_BIN_KIND_W-1:0] request_kind;
@@ -226,20 +158,80 @@ module jk_pe_transform (
   wire [                    2:0] result_count;
   wire                           result_error;
   wire [       `JK_STATUS_W-1:0] result_status;
+  wire                           allowed;
+  wire                           last_ctu;
+  wire [                    2:0] cap_headroom;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Tokens carry no position, and the partition ends with its tokens
+  wire [          `JK_ROW_W-1:0] row;
+  wire [       `JK_COLUMN_W-1:0] column;
+  wire                           reports_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           tag_push_ready;
+  wire                           tag_valid;
+  wire                           decoder_stopped_reg;
+  wire [              TAG_W-1:0] tag_data;
 
-  jk_ad decoder (
+  // Result tags, one per accepted request
+  reg                            tag_wait;
+  reg  [                    2:0] tag_kind;
+  reg                            tag_complete;
+
+  reg                            ctu_finish;
+  wire                           raise;
+  wire [       `JK_STATUS_W-1:0] raise_status;
+
+  jk_pe_front #(
+      .PARTITION      (PARTITION),
+      .TAG_W          (TAG_W),
+      .STOP_REGISTERED(0)
+  ) front (
       .clk               (clk),
       .rst_n             (rst_n),
+      .slice_start       (slice_start),
+      .slice_first_row   (slice_first_row),
+      .slice_row_step    (slice_row_step),
+      .slice_ctus        (slice_ctus),
+      .frame_columns     (frame_columns),
+      .bin_cap           (bin_cap),
+      .stop_valid        (stop_valid),
+      .stop_row          (stop_row),
+      .stop_column       (stop_column),
+      .stop_rank         (stop_rank),
+      .allowed           (allowed),
+      .ctu_advance       (ctu_finish),
+      .cap_reload        (ctu_finish),
+      .row               (row),
+      .column            (column),
+      .last_ctu          (last_ctu),
+      .cap_headroom      (cap_headroom),
       .s_bin_valid       (request_valid),
       .s_bin_ready       (request_ready),
       .s_bin_kind        (request_kind),
       .s_bin_context     (request_context),
       .s_bin_count       (request_count),
+      .s_bin_tag         ({tag_wait, tag_kind, tag_complete, tu_slot}),
+      .tag_room          (tag_push_ready),
       .m_bin_valid       (result_valid),
       .m_bin_values      (result_values),
       .m_bin_count       (result_count),
       .m_bin_error       (result_error),
       .m_bin_status      (result_status),
+      .m_bin_tag         (tag_data),
+      .in_flight         (tag_valid),
+      .decoder_stopped   (decoder_stopped_reg),
+      .report_ctu        (ctu_finish),
+      .raise             (raise),
+      .raise_status      (raise_status),
+      .ctu_done_valid    (ctu_done_valid),
+      .ctu_done_row      (ctu_done_row),
+      .ctu_done_column   (ctu_done_column),
+      .error_valid       (error_valid),
+      .error_status      (error_status),
+      .error_row         (error_row),
+      .error_column      (error_column),
+      .reports_quiet     (reports_quiet),
+      .bins_decoded      (bins_decoded),
       .bank_read_enable  (bank_read_enable),
       .bank_read_address (bank_read_address),
       .bank_read_data    (bank_read_data),
@@ -256,62 +248,20 @@ module jk_pe_transform (
       .bits_consume      (bits_consume)
   );
 
-  wire             request_fire = request_valid && request_ready;
-
-  // ===========================================================================
-  // Result tags, one per accepted request
-  // ===========================================================================
-  // Results come back in request order after at least two cycles, so a small
-  // FIFO of tags pairs each result with what it decodes.
-  reg              tag_wait;
-  reg  [      2:0] tag_kind;
-  reg              tag_complete;
-  wire             tag_push_ready;
-  wire             tag_valid;
-  wire [TAG_W-1:0] tag_data;
-  wire             tag_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      2:0] tag_count;  // occupancy is tracked by inflight_reg
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  jk_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(TAG_DEPTH)
-  ) tags (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(request_fire),
-      .s_ready(tag_push_ready),
-      .s_data ({tag_wait, tag_kind, tag_complete, tu_slot_reg}),
-      .m_valid(tag_valid),
-      .m_ready(tag_pop),
-      .m_data (tag_data),
-      .count  (tag_count)
-  );
-
-  wire              result_wait = tag_data[6];
-  wire [       2:0] result_kind = tag_data[5:3];
-  wire              result_complete = tag_data[2];
+  wire result_wait = tag_data[6];
+  wire [2:0] result_kind = tag_data[5:3];
+  wire result_complete = tag_data[2];
   wire [SLOT_W-1:0] result_slot = tag_data[1:0];
 
-  // After a decoder error the requests behind it return nothing
-  assign tag_pop = tag_valid && (result_valid || decoder_stopped_reg);
-
-  wire       result_good = result_valid && !result_error && !decoder_stopped_reg;
-  wire       result_bad = result_valid && result_error && !decoder_stopped_reg;
-  wire       result_bin = result_values[0];
+  wire result_good = result_valid && !result_error && !decoder_stopped_reg;
+  wire result_bad = result_valid && result_error && !decoder_stopped_reg;
+  wire result_bin = result_values[0];
   wire [3:0] result_mask = (4'd1 << result_count) - 4'd1;
   wire [4:0] result_field = {1'b0, result_values & result_mask};
-
-  assign bins_decoded = (result_valid && !result_error) ? result_count : 3'd0;
 
   // ===========================================================================
   // Stop point and liveness
   // ===========================================================================
-  wire before_stop = (row_reg < stop_row) ||
-      ((row_reg == stop_row) && ((column_reg < stop_column) ||
-      ((column_reg == stop_column) && (PARTITION < stop_rank))));
-  wire allowed = !stop_valid || before_stop;
   wire working = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE) &&
       (state_reg != STATE_HALT);
   wire halt_now = working && (!allowed || result_bad);
@@ -320,20 +270,7 @@ module jk_pe_transform (
   // Results the FSM waits for
   wire wait_result = result_good && tag_valid && result_wait;
 
-  // ===========================================================================
-  // Geometry of the current CU and node
-  // ===========================================================================
-  wire [1:0] cu_first_size = (cu_size_reg == 2'd3) ? 2'd3 : cu_size_reg + 2'd1;
-  wire [8:0] node_z_after = {1'b0, node_z_reg} + (9'd1 << {node_size_reg, 1'b0});
-  wire [8:0] cu_area = 9'd4 << {cu_size_reg, 1'b0};
-  wire tree_end = node_z_after == cu_area;
-  wire [1:0] node_alignment = z_alignment(node_z_after[5:0]);
-  wire [1:0] node_size_after = (node_alignment < cu_first_size) ? node_alignment : cu_first_size;
-  wire node_depth_zero = {1'b0, node_size_reg} == {1'b0, cu_size_reg} + 3'd1;
-
   // CU descriptor fields at the input
-  wire [2:0] in_cu_x = s_cu_data[`JK_CU_DESC_X_MSB:`JK_CU_DESC_X_LSB];
-  wire [2:0] in_cu_y = s_cu_data[`JK_CU_DESC_Y_MSB:`JK_CU_DESC_Y_LSB];
   wire [1:0] in_cu_size = s_cu_data[`JK_CU_DESC_SIZE_MSB:`JK_CU_DESC_SIZE_LSB];
   wire in_cu_skip = s_cu_data[`JK_CU_DESC_SKIP];
   wire in_cu_intra = s_cu_data[`JK_CU_DESC_INTRA];
@@ -341,19 +278,11 @@ module jk_pe_transform (
   wire [1:0] in_cu_first_size = (in_cu_size == 2'd3) ? 2'd3 : in_cu_size + 2'd1;
 
   // CTU progress
-  wire last_ctu = ctu_count_reg == ctus_last_reg;
-  wire [4:0] cu_done_state = !cu_last_reg ? STATE_CU :
+  wire [4:0] cu_done_state = !cu_last ? STATE_CU :
       (last_ctu && !bits_length_zero) ? STATE_TERMINATE : STATE_CTU_END;
 
-  // Bin cap headroom, saturated at seven. The bins of the last request are
-  // taken off the count one cycle late to keep the wide subtract off the
-  // request path.
-  wire cap_high = cap_left_reg[`JK_BIN_CAP_W-1:4] != 0;
-  wire [3:0] cap_low = cap_left_reg[3:0] - {1'b0, cap_spent_reg};
-  wire [2:0] cap_headroom = (cap_high || cap_low[3]) ? 3'd7 : cap_low[2:0];
-
   // Token slots
-  wire slot_free = slot_count_reg != SLOTS;
+  wire slot_free = slot_count != SLOTS;
 
   // A skip CU needs no bin; with the cap spent a coded one goes to BINCAP
   wire cu_pop_ok = (request_ready && tag_push_ready) || (cap_headroom == 3'd0);
@@ -363,16 +292,21 @@ module jk_pe_transform (
   // ===========================================================================
   // A waiting state first takes the result of its bin; the state it resolves
   // to then issues its request in the same cycle.
-  reg [4:0] eff_state;
-  reg [7:0] eff_node_z;
-  reg [1:0] eff_node_size;
-  reg [1:0] eff_component;
-  reg [2:0] eff_prefix_bin;
-  reg [2:0] eff_prefix_x;
-  reg [2:0] eff_prefix_y;
-  reg eff_cbf_cr;
+  wire [4:0] eff_state;
+  wire [7:0] eff_node_z;
+  wire [1:0] eff_node_size;
+  wire [1:0] eff_component;
+  wire [2:0] eff_prefix_bin;
+  wire [2:0] eff_prefix_x;
+  wire [2:0] eff_prefix_y;
+  wire eff_cbf_cr;
+  wire tu_write_resolved;
   reg tu_write;
-  reg tu_finished;
+  wire tu_finished;
+  wire [4:0] after_state;
+  wire [7:0] after_node_z;
+  wire [1:0] after_node_size;
+  wire [1:0] after_component;
   reg [1:0] eff_tu_size;
 
   reg [2:0] request_bins;
@@ -383,141 +317,47 @@ module jk_pe_transform (
   reg allocate;
   reg allocate_end;
   reg raise_cap;
-  reg ctu_finish;
   reg cap_stop;
 
-  // Last position of the TU in progress
-  wire [1:0] tu_size = (component_reg == `JK_COMPONENT_LUMA) ? node_size_reg : cu_size_reg;
-  wire [3:0] tu_luma_x = {cu_x_reg, 1'b0} + {node_z_reg[6], node_z_reg[4], node_z_reg[2],
-      node_z_reg[0]};
-  wire [3:0] tu_luma_y = {cu_y_reg, 1'b0} + {node_z_reg[7], node_z_reg[5], node_z_reg[3],
-      node_z_reg[1]};
-  wire [3:0] tu_x = (component_reg == `JK_COMPONENT_LUMA) ? tu_luma_x : {1'b0, cu_x_reg};
-  wire [3:0] tu_y = (component_reg == `JK_COMPONENT_LUMA) ? tu_luma_y : {1'b0, cu_y_reg};
-  wire [2:0] prefix_limit = {1'b0, tu_size} + 3'd2;
-  wire [PAYLOAD_W-1:0] tu_payload = {
-    component_reg, tu_size, tu_x, tu_y, prefix_base(eff_prefix_x), prefix_base(eff_prefix_y)
-  };
-
-  // Transform node after the current one
-  wire [4:0] node_next_state = tree_end ? STATE_CBF_CB : STATE_NODE;
-  wire [7:0] node_next_z = tree_end ? node_z_reg : node_z_after[7:0];
-  wire [1:0] node_next_size = tree_end ? node_size_reg : node_size_after;
-
-  // Element after a finished TU
-  reg [4:0] after_state;
-  reg [7:0] after_node_z;
-  reg [1:0] after_node_size;
-  reg [1:0] after_component;
-  always @(*) begin
-    after_node_z    = node_z_reg;
-    after_node_size = node_size_reg;
-    after_component = component_reg;
-    if (component_reg == `JK_COMPONENT_LUMA) begin
-      after_state     = node_next_state;
-      after_node_z    = node_next_z;
-      after_node_size = node_next_size;
-    end else if ((component_reg == `JK_COMPONENT_CB) && cbf_cr_reg) begin
-      after_state     = STATE_PREFIX_X;
-      after_component = `JK_COMPONENT_CR;
-    end else begin
-      after_state = cu_done_state;
-    end
-  end
+  // Waiting state resolved by its result
+  jk_pe_transform_resolve resolve (
+      .state          (state_reg),
+      .wait_result    (wait_result),
+      .result_bin     (result_bin),
+      .cu_first_size  (cu_first_size),
+      .cu_done_state  (cu_done_state),
+      .tree_end       (tree_end),
+      .node_z         (node_z),
+      .node_size      (node_size),
+      .node_next_z    (node_next_z),
+      .node_next_size (node_next_size),
+      .component      (component),
+      .prefix_bin     (prefix_bin),
+      .prefix_limit   (prefix_limit),
+      .prefix_x       (prefix_x),
+      .prefix_y       (prefix_y),
+      .cbf_cb         (cbf_cb_reg),
+      .cbf_cr         (cbf_cr),
+      .eff_state      (eff_state),
+      .eff_node_z     (eff_node_z),
+      .eff_node_size  (eff_node_size),
+      .eff_component  (eff_component),
+      .eff_prefix_bin (eff_prefix_bin),
+      .eff_prefix_x   (eff_prefix_x),
+      .eff_prefix_y   (eff_prefix_y),
+      .eff_cbf_cr     (eff_cbf_cr),
+      .tu_write       (tu_write_resolved),
+      .tu_finished    (tu_finished),
+      .after_state    (after_state),
+      .after_node_z   (after_node_z),
+      .after_node_size(after_node_size),
+      .after_component(after_component)
+  );
 
   always @(*) begin
-    // Resolve a waiting state
-    eff_state      = state_reg;
-    eff_node_z     = node_z_reg;
-    eff_node_size  = node_size_reg;
-    eff_component  = component_reg;
-    eff_prefix_bin = prefix_bin_reg;
-    eff_prefix_x   = prefix_x_reg;
-    eff_prefix_y   = prefix_y_reg;
-    eff_cbf_cr     = cbf_cr_reg;
-    tu_write       = 1'b0;
-    tu_finished    = 1'b0;
-    if (wait_result) begin
-      case (state_reg)
-        STATE_ROOT_WAIT: begin
-          if (result_bin) begin
-            eff_state     = STATE_NODE;
-            eff_node_z    = 8'd0;
-            eff_node_size = cu_first_size;
-          end else begin
-            eff_state = cu_done_state;
-          end
-        end
-        STATE_SPLIT_WAIT: begin
-          if (result_bin) begin
-            eff_state     = STATE_NODE;
-            eff_node_size = node_size_reg - 2'd1;
-          end else begin
-            eff_state = STATE_CBF_LUMA;
-          end
-        end
-        STATE_CBF_LUMA_WAIT: begin
-          if (result_bin) begin
-            eff_state      = STATE_PREFIX_X;
-            eff_component  = `JK_COMPONENT_LUMA;
-            eff_prefix_bin = 3'd0;
-          end else begin
-            eff_state     = node_next_state;
-            eff_node_z    = node_next_z;
-            eff_node_size = node_next_size;
-          end
-        end
-        STATE_CBF_CR_WAIT: begin
-          eff_cbf_cr     = result_bin;
-          eff_prefix_bin = 3'd0;
-          if (cbf_cb_reg) begin
-            eff_state     = STATE_PREFIX_X;
-            eff_component = `JK_COMPONENT_CB;
-          end else if (result_bin) begin
-            eff_state     = STATE_PREFIX_X;
-            eff_component = `JK_COMPONENT_CR;
-          end else begin
-            eff_state = cu_done_state;
-          end
-        end
-        STATE_PREFIX_X_WAIT: begin
-          if (result_bin && (prefix_bin_reg + 3'd1 < prefix_limit)) begin
-            eff_state      = STATE_PREFIX_X;
-            eff_prefix_bin = prefix_bin_reg + 3'd1;
-          end else begin
-            eff_state      = STATE_PREFIX_Y;
-            eff_prefix_bin = 3'd0;
-            eff_prefix_x   = prefix_bin_reg + {2'b00, result_bin};
-          end
-        end
-        STATE_PREFIX_Y_WAIT: begin
-          if (result_bin && (prefix_bin_reg + 3'd1 < prefix_limit)) begin
-            eff_state      = STATE_PREFIX_Y;
-            eff_prefix_bin = prefix_bin_reg + 3'd1;
-          end else begin
-            eff_prefix_y   = prefix_bin_reg + {2'b00, result_bin};
-            eff_prefix_bin = 3'd0;
-            tu_write       = 1'b1;
-            if (prefix_x_reg >= 3'd2) begin
-              eff_state = STATE_SUFFIX_X;
-            end else if (eff_prefix_y >= 3'd2) begin
-              eff_state = STATE_SUFFIX_Y;
-            end else begin
-              tu_finished   = 1'b1;
-              eff_state     = after_state;
-              eff_node_z    = after_node_z;
-              eff_node_size = after_node_size;
-              eff_component = after_component;
-            end
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-
     // Request of the resolved state
-    eff_tu_size     = (eff_component == `JK_COMPONENT_LUMA) ? eff_node_size : cu_size_reg;
+    tu_write        = tu_write_resolved;
+    eff_tu_size     = (eff_component == `JK_COMPONENT_LUMA) ? eff_node_size : cu_size;
     request_wanted  = 1'b0;
     request_kind    = `JK_BIN_CONTEXT;
     request_context = 7'd0;
@@ -643,7 +483,7 @@ module jk_pe_transform (
         issue_state    = STATE_CTU_END;
       end
       STATE_CTU_END: begin
-        if (((inflight_reg == 3'd0) || decoder_stopped_reg) && slot_free) begin
+        if ((!tag_valid || decoder_stopped_reg) && slot_free) begin
           allocate     = 1'b1;
           allocate_end = 1'b1;
           ctu_finish   = 1'b1;
@@ -651,7 +491,7 @@ module jk_pe_transform (
         end
       end
       STATE_CAP: begin
-        if (inflight_reg == 3'd0) begin
+        if (!tag_valid) begin
           raise_cap   = 1'b1;
           issue_state = STATE_HALT;
         end
@@ -725,78 +565,46 @@ module jk_pe_transform (
     end
   end
 
-  always @(posedge clk) begin
-    if (slice_start) begin
-      ctus_last_reg    <= slice_ctus - 14'd1;
-      columns_last_reg <= frame_columns - 8'd1;
-      row_step_reg     <= slice_row_step;
-      bin_cap_reg      <= bin_cap;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctu_count_reg <= 14'd0;
-      row_reg       <= {`JK_ROW_W{1'b0}};
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      cap_left_reg  <= {`JK_BIN_CAP_W{1'b0}};
-      cap_spent_reg <= 3'd0;
-    end else if (slice_start) begin
-      ctu_count_reg <= 14'd0;
-      row_reg       <= slice_first_row;
-      column_reg    <= {`JK_COLUMN_W{1'b0}};
-      cap_left_reg  <= bin_cap;
-      cap_spent_reg <= 3'd0;
-    end else if (ctu_finish) begin
-      // No request is in flight here, so nothing is left in cap_spent_reg
-      ctu_count_reg <= ctu_count_reg + 14'd1;
-      cap_left_reg  <= bin_cap_reg;
-      cap_spent_reg <= 3'd0;
-      if ({1'b0, column_reg} == columns_last_reg) begin
-        column_reg <= {`JK_COLUMN_W{1'b0}};
-        row_reg    <= row_reg + {3'd0, row_step_reg};
-      end else begin
-        column_reg <= column_reg + 7'd1;
-      end
-    end else begin
-      cap_left_reg  <= cap_left_reg - {{(`JK_BIN_CAP_W - 3) {1'b0}}, cap_spent_reg};
-      cap_spent_reg <= request_fire ? request_bins : 3'd0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cu_x_reg       <= 3'd0;
-      cu_y_reg       <= 3'd0;
-      cu_size_reg    <= 2'd0;
-      cu_last_reg    <= 1'b0;
-      node_z_reg     <= 8'd0;
-      node_size_reg  <= 2'd0;
-      component_reg  <= `JK_COMPONENT_LUMA;
-      prefix_bin_reg <= 3'd0;
-      prefix_x_reg   <= 3'd0;
-      prefix_y_reg   <= 3'd0;
-      cbf_cr_reg     <= 1'b0;
-      tu_slot_reg    <= {SLOT_W{1'b0}};
-    end else begin
-      if (cu_take) begin
-        cu_x_reg    <= in_cu_x;
-        cu_y_reg    <= in_cu_y;
-        cu_size_reg <= in_cu_size;
-        cu_last_reg <= in_cu_last;
-      end
-      node_z_reg     <= node_z_next;
-      node_size_reg  <= node_size_next;
-      component_reg  <= component_next;
-      prefix_bin_reg <= prefix_bin_next;
-      prefix_x_reg   <= prefix_x_next;
-      prefix_y_reg   <= prefix_y_next;
-      cbf_cr_reg     <= cbf_cr_next;
-      if (allocate && !allocate_end) begin
-        tu_slot_reg <= slot_tail_reg;
-      end
-    end
-  end
+  // ===========================================================================
+  // Current CU and transform node
+  // ===========================================================================
+  jk_pe_transform_node node (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cu_take        (cu_take),
+      .cu_x_in        (s_cu_data[`JK_CU_DESC_X_MSB:`JK_CU_DESC_X_LSB]),
+      .cu_y_in        (s_cu_data[`JK_CU_DESC_Y_MSB:`JK_CU_DESC_Y_LSB]),
+      .cu_size_in     (in_cu_size),
+      .cu_last_in     (in_cu_last),
+      .node_z_next    (node_z_next),
+      .node_size_next (node_size_next),
+      .component_next (component_next),
+      .prefix_bin_next(prefix_bin_next),
+      .prefix_x_next  (prefix_x_next),
+      .prefix_y_next  (prefix_y_next),
+      .cbf_cr_next    (cbf_cr_next),
+      .tu_slot_load   (allocate && !allocate_end),
+      .slot_tail      (slot_tail),
+      .payload_x      (eff_prefix_x),
+      .payload_y      (eff_prefix_y),
+      .cu_size        (cu_size),
+      .cu_last        (cu_last),
+      .cu_first_size  (cu_first_size),
+      .node_z         (node_z),
+      .node_size      (node_size),
+      .component      (component),
+      .prefix_bin     (prefix_bin),
+      .prefix_x       (prefix_x),
+      .prefix_y       (prefix_y),
+      .cbf_cr         (cbf_cr),
+      .tu_slot        (tu_slot),
+      .tree_end       (tree_end),
+      .node_depth_zero(node_depth_zero),
+      .node_next_z    (node_next_z),
+      .node_next_size (node_next_size),
+      .prefix_limit   (prefix_limit),
+      .tu_payload     (tu_payload)
+  );
 
   // cbf_cb returns ahead of cbf_cr, which is the one the FSM waits for
   always @(posedge clk) begin
@@ -808,127 +616,41 @@ module jk_pe_transform (
   end
 
   // ===========================================================================
-  // Requests in flight
-  // ===========================================================================
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      inflight_reg        <= 3'd0;
-      decoder_stopped_reg <= 1'b0;
-    end else begin
-      inflight_reg <= inflight_reg + {2'd0, request_fire} - {2'd0, result_valid && tag_valid};
-      if (result_valid && result_error) begin
-        decoder_stopped_reg <= 1'b1;
-      end
-    end
-  end
-
-  // ===========================================================================
   // Token slots
   // ===========================================================================
-  // Slots are taken in syntax order and filled in place, since a TU's last
-  // position is complete only when its suffix bins return.
-  wire                  token_pop = m_token_valid && m_token_ready;
-  wire                  halted = state_reg == STATE_HALT;
-  wire [SLOT_COUNT-1:0] slot_live;
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOT_COUNT; slot = slot + 1) begin : g_live
-      wire [SLOT_W-1:0] distance = slot[SLOT_W-1:0] - slot_head_reg;
-      assign slot_live[slot] = {1'b0, distance} < slot_count_reg;
-    end
-  endgenerate
+  wire halted = state_reg == STATE_HALT;
+  wire result_fill = result_good && tag_valid;
 
-  // A halted partition keeps only the finished tokens ahead of the first
-  // unfinished one; the rest belong to the abandoned CTU.
-  wire slot_trim = halted && ((slot_live & ~slot_complete_reg) != {SLOT_COUNT{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      slot_head_reg  <= {SLOT_W{1'b0}};
-      slot_tail_reg  <= {SLOT_W{1'b0}};
-      slot_count_reg <= 3'd0;
-    end else begin
-      slot_head_reg <= slot_head_reg + {{(SLOT_W - 1) {1'b0}}, token_pop};
-      slot_tail_reg  <= slot_tail_reg + {{(SLOT_W - 1) {1'b0}}, allocate} -
-          {{(SLOT_W - 1) {1'b0}}, slot_trim};
-      slot_count_reg <= slot_count_reg + {2'd0, allocate} - {2'd0, token_pop} - {2'd0, slot_trim};
-    end
-  end
-
-  integer index;
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      slot_complete_reg <= {SLOT_COUNT{1'b0}};
-      slot_end_reg      <= {SLOT_COUNT{1'b0}};
-      for (index = 0; index < SLOT_COUNT; index = index + 1) begin
-        slot_payload_reg[index] <= {PAYLOAD_W{1'b0}};
-      end
-    end else begin
-      for (index = 0; index < SLOT_COUNT; index = index + 1) begin
-        if (allocate && (slot_tail_reg == index[SLOT_W-1:0])) begin
-          slot_complete_reg[index] <= allocate_end;
-          slot_end_reg[index]      <= allocate_end;
-        end
-        if (tu_write && (tu_slot_reg == index[SLOT_W-1:0])) begin
-          slot_payload_reg[index] <= tu_payload;
-          if (tu_finished) begin
-            slot_complete_reg[index] <= 1'b1;
-          end
-        end
-        if (result_good && tag_valid && (result_slot == index[SLOT_W-1:0])) begin
-          if (result_kind == TAG_SUFFIX_X) begin
-            slot_payload_reg[index][9:5] <= slot_payload_reg[index][9:5] | result_field;
-          end
-          if (result_kind == TAG_SUFFIX_Y) begin
-            slot_payload_reg[index][4:0] <= slot_payload_reg[index][4:0] | result_field;
-          end
-          if (result_complete) begin
-            slot_complete_reg[index] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign m_token_valid = (slot_count_reg != 3'd0) && slot_complete_reg[slot_head_reg];
-  assign m_token_data = slot_end_reg[slot_head_reg] ? {`JK_TOKEN_CTU_END, 64'd0} : {
-    `JK_TOKEN_TU, `JK_RECORD_TU, slot_payload_reg[slot_head_reg], 38'd0
-  };
+  jk_pe_transform_slots slots (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slice_start  (slice_start),
+      .halted       (halted),
+      .allocate     (allocate),
+      .allocate_end (allocate_end),
+      .slot_tail    (slot_tail),
+      .slot_count   (slot_count),
+      .tu_write     (tu_write),
+      .tu_slot      (tu_slot),
+      .tu_payload   (tu_payload),
+      .tu_finished  (tu_finished),
+      .fill_valid   (result_fill),
+      .fill_slot    (result_slot),
+      .fill_x       (result_kind == TAG_SUFFIX_X),
+      .fill_y       (result_kind == TAG_SUFFIX_Y),
+      .fill_complete(result_complete),
+      .fill_field   (result_field),
+      .m_token_valid(m_token_valid),
+      .m_token_ready(m_token_ready),
+      .m_token_data (m_token_data)
+  );
 
   // ===========================================================================
   // Reports
   // ===========================================================================
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctu_done_valid_reg <= 1'b0;
-      error_valid_reg    <= 1'b0;
-    end else begin
-      ctu_done_valid_reg <= ctu_finish;
-      error_valid_reg    <= (working && allowed && result_bad) || raise_cap;
-    end
-  end
+  assign raise = (working && allowed && result_bad) || raise_cap;
+  assign raise_status = result_bad ? result_status : `JK_STATUS_BINCAP;
 
-  always @(posedge clk) begin
-    if (ctu_finish) begin
-      ctu_done_row_reg    <= row_reg;
-      ctu_done_column_reg <= column_reg;
-    end
-    if ((working && allowed && result_bad) || raise_cap) begin
-      error_status_reg <= result_bad ? result_status : `JK_STATUS_BINCAP;
-      error_row_reg    <= row_reg;
-      error_column_reg <= column_reg;
-    end
-  end
-
-  assign ctu_done_valid = ctu_done_valid_reg;
-  assign ctu_done_row = ctu_done_row_reg;
-  assign ctu_done_column = ctu_done_column_reg;
-  assign error_valid = error_valid_reg;
-  assign error_status = error_status_reg;
-  assign error_row = error_row_reg;
-  assign error_column = error_column_reg;
-
-  assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count_reg == 3'd0) &&
-      !tag_valid && ((inflight_reg == 3'd0) || decoder_stopped_reg);
+  assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count == 3'd0) && !tag_valid;
 
 endmodule

@@ -29,8 +29,6 @@ module jk_pe_transform_checker (
     input wire                           allowed,
     input wire                           tag_valid,
     input wire                           tag_push_ready,
-    input wire [                    2:0] inflight_reg,
-    input wire                           decoder_stopped_reg,
     input wire [                    2:0] slot_count_reg,
     input wire                           allocate,
     input wire                           ctu_finish,
@@ -86,9 +84,6 @@ module jk_pe_transform_checker (
 
   a_result_tagged :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> tag_valid);
-
-  a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || decoder_stopped_reg) inflight_reg <= 3'd2);
 
   // Bins of the current CTU, counted apart from the design's own count
   reg [20:0] ctu_bins_reg;
@@ -165,33 +160,31 @@ module jk_pe_transform_checker (
 endmodule
 
 bind jk_pe_transform jk_pe_transform_checker checker_instance (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .slice_start        (slice_start),
-    .slice_ctus         (slice_ctus),
-    .bin_cap            (bin_cap),
-    .s_cu_valid         (s_cu_valid),
-    .s_cu_ready         (s_cu_ready),
-    .s_cu_data          (s_cu_data),
-    .m_token_valid      (m_token_valid),
-    .m_token_ready      (m_token_ready),
-    .m_token_data       (m_token_data),
-    .request_valid      (request_valid),
-    .request_ready      (request_ready),
-    .request_kind       (request_kind),
-    .request_context    (request_context),
-    .request_count      (request_count),
-    .result_valid       (result_valid),
-    .issue_ok           (issue_ok),
-    .allowed            (allowed),
-    .tag_valid          (tag_valid),
-    .tag_push_ready     (tag_push_ready),
-    .inflight_reg       (inflight_reg),
-    .decoder_stopped_reg(decoder_stopped_reg),
-    .slot_count_reg     (slot_count_reg),
-    .allocate           (allocate),
-    .ctu_finish         (ctu_finish),
-    .request_bins       (request_bins),
-    .error_valid        (error_valid),
-    .ctu_done_valid     (ctu_done_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slice_start    (slice_start),
+    .slice_ctus     (slice_ctus),
+    .bin_cap        (bin_cap),
+    .s_cu_valid     (s_cu_valid),
+    .s_cu_ready     (s_cu_ready),
+    .s_cu_data      (s_cu_data),
+    .m_token_valid  (m_token_valid),
+    .m_token_ready  (m_token_ready),
+    .m_token_data   (m_token_data),
+    .request_valid  (request_valid),
+    .request_ready  (request_ready),
+    .request_kind   (request_kind),
+    .request_context(request_context),
+    .request_count  (request_count),
+    .result_valid   (result_valid),
+    .issue_ok       (issue_ok),
+    .allowed        (allowed),
+    .tag_valid      (tag_valid),
+    .tag_push_ready (tag_push_ready),
+    .slot_count_reg (slot_count),
+    .allocate       (allocate),
+    .ctu_finish     (ctu_finish),
+    .request_bins   (request_bins),
+    .error_valid    (error_valid),
+    .ctu_done_valid (ctu_done_valid)
 );

@@ -7,6 +7,7 @@ rtl/jk_ram_1r1w.v
 rtl/jk_rf_128x64.v
 rtl/jk_fifo.v
 rtl/jk_ad.v
+rtl/jk_pe_front.v
 rtl/jk_ctx.v
 rtl/jk_ctx_stage.v
 rtl/jk_bsfe_stream.v
@@ -14,7 +15,12 @@ rtl/jk_bsfe.v
 rtl/jk_pe_modes.v
 rtl/jk_pe_prediction.v
 rtl/jk_pe_tree.v
+rtl/jk_pe_transform_slots.v
+rtl/jk_pe_transform_node.v
+rtl/jk_pe_transform_resolve.v
 rtl/jk_pe_transform.v
+rtl/jk_pe_significance_scan.v
+rtl/jk_pe_significance_template.v
 rtl/jk_pe_significance.v
 rtl/jk_pe_tu.v
 rtl/jk_pe_lvl_request.v
@@ -27,6 +33,7 @@ rtl/jk_se_neighbor.v
 rtl/jk_se.v
 dv/checkers/jk_fifo_checker.sv
 dv/checkers/jk_ad_checker.sv
+dv/checkers/jk_pe_front_checker.sv
 dv/checkers/jk_ctx_checker.sv
 dv/checkers/jk_ctx_stage_checker.sv
 dv/checkers/jk_bsfe_checker.sv
