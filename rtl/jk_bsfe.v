@@ -119,6 +119,7 @@ module jk_bsfe #(
   reg [ 16:0] entry_address_low_reg    [0:STREAMS-1];
   reg [ 32:0] entry_end_reg            [0:STREAMS-1];
   reg [ 39:6] entry_line_reg           [0:STREAMS-1];
+  reg [ 27:0] entry_beats_reg          [0:STREAMS-1];
   reg [  4:0] entry_nonempty_reg;
   reg [  4:0] entry_placement_bad_reg;
   reg         header_done_reg;
@@ -358,7 +359,7 @@ module jk_bsfe #(
   // ===========================================================================
   // Check pipeline
   // ===========================================================================
-  // Offset + L and the substream address, low halves first
+  // Offset + L, the substream address and the beats to read, low halves first
   integer sum_index;
   always @(posedge clk) begin
     if (state_reg == STATE_SUM) begin
@@ -386,6 +387,8 @@ module jk_bsfe #(
               {17'd0, entry_address_low_reg[sum_index][16]},
           entry_address_low_reg[sum_index][15:0]
         };
+        entry_beats_reg[sum_index] <= {1'b0, entry_reg[sum_index][63:37]} +
+            {27'd0, |entry_reg[sum_index][36:32]};
       end
     end
     if (state_reg == STATE_COMPARE) begin
@@ -411,6 +414,7 @@ module jk_bsfe #(
           .clear               (abort || start),
           .start_line          (entry_line_reg[stream]),
           .start_length        (entry_reg[stream][63:32]),
+          .start_beats         (entry_beats_reg[stream]),
           .start_channel       (channel_reg),
           .reads_idle          (stream_idle[stream]),
           .m_read_valid        (m_stream_read_valid[stream]),

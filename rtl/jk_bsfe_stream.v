@@ -13,6 +13,7 @@ module jk_bsfe_stream (
     input  wire         clear,
     input  wire [ 39:6] start_line,
     input  wire [ 31:0] start_length,
+    input  wire [ 27:0] start_beats,
     input  wire [  3:0] start_channel,
     output wire         reads_idle,
     // Read requests
@@ -76,18 +77,20 @@ module jk_bsfe_stream (
   reg bytes_left_none_reg;
   reg bytes_left_small_reg;
 
-  // Three words from the read position on, and the bits of word 0 consumed
-  reg [31:0] word0_reg;
-  reg [31:0] word1_reg;
-  reg [31:0] word2_reg;
-  reg [2:0] word_window_reg;
-  reg [2:0] word_read_reg;
+  // A ring of three words with a one-hot head at the read position, and the
+  // bits of the head word consumed
+  reg [31:0] slot_data_reg[0:2];
+  reg [2:0] slot_window_reg;
+  reg [2:0] slot_read_reg;
+  reg [2:0] head_reg;
   reg [1:0] words_reg;
   reg [4:0] offset_reg;
 
-  // 8 x L - C as a carry-select pair
+  // 8 x L - C as a low part and a high part, whose borrow from the low
+  // part is taken a cycle late
   reg [5:0] left_low_reg;
   reg [29:0] left_high_reg;
+  reg left_borrow_reg;
 
   // Outputs
   reg [31:0] window_reg;
@@ -108,10 +111,6 @@ module jk_bsfe_stream (
   wire request_accept = request_valid_reg && m_read_ready;
   wire [1:0] request_slots = request_two ? 2'd2 : 2'd1;
   wire [1:0] accepted_beats = request_beats_reg ? 2'd2 : 2'd1;
-
-  // Beats to read cover the substream, ceil(L / 32)
-  wire [BEAT_COUNT_W-1:0] length_beats = {1'b0, start_length[31:5]} +
-      {{BEAT_COUNT_W - 1{1'b0}}, |start_length[4:0]};
 
   // ===========================================================================
   // Words from the buffer
@@ -147,67 +146,110 @@ module jk_bsfe_stream (
   // ===========================================================================
   // Words with this cycle's append
   // ===========================================================================
+  // Words leave by moving the head, so that the late carry of the consume
+  // reaches two registers rather than every word bit
   wire append_at0 = append && (words_reg == 2'd0);
   wire append_at1 = append && (words_reg == 2'd1);
   wire append_at2 = append && (words_reg == 2'd2);
 
-  wire [31:0] word0 = append_at0 ? new_word : word0_reg;
-  wire [31:0] word1 = append_at1 ? new_word : word1_reg;
-  wire [31:0] word2 = append_at2 ? new_word : word2_reg;
+  wire [2:0] head_second = {head_reg[1:0], head_reg[2]};
+  wire [2:0] head_third = {head_reg[0], head_reg[2:1]};
+  wire [2:0] tail = append_at0 ? head_reg : append_at1 ? head_second : head_third;
+
+  reg [31:0] ring0;
+  reg [31:0] ring1;
+  reg [31:0] ring2;
+  reg [2:0] ring_window;
+  reg [2:0] ring_read;
+  integer slot;
+  always @(*) begin
+    ring0 = 32'd0;
+    ring1 = 32'd0;
+    ring2 = 32'd0;
+    ring_window = 3'd0;
+    ring_read = 3'd0;
+    for (slot = 0; slot < 3; slot = slot + 1) begin
+      ring0 = ring0 | ({32{head_reg[slot]}} & slot_data_reg[slot]);
+      ring1 = ring1 | ({32{head_second[slot]}} & slot_data_reg[slot]);
+      ring2 = ring2 | ({32{head_third[slot]}} & slot_data_reg[slot]);
+      ring_window = ring_window | ({3{slot_window_reg[slot]}} &
+                                   {head_third[slot], head_second[slot], head_reg[slot]});
+      ring_read = ring_read | ({3{slot_read_reg[slot]}} &
+                               {head_third[slot], head_second[slot], head_reg[slot]});
+    end
+  end
+
+  wire [31:0] word0 = append_at0 ? new_word : ring0;
+  wire [31:0] word1 = append_at1 ? new_word : ring1;
+  wire [31:0] word2 = append_at2 ? new_word : ring2;
   wire [2:0] word_window = {
-    append_at2 ? new_window : word_window_reg[2],
-    append_at1 ? new_window : word_window_reg[1],
-    append_at0 ? new_window : word_window_reg[0]
+    append_at2 ? new_window : ring_window[2],
+    append_at1 ? new_window : ring_window[1],
+    append_at0 ? new_window : ring_window[0]
   };
   wire [2:0] word_read = {
-    append_at2 ? new_read : word_read_reg[2],
-    append_at1 ? new_read : word_read_reg[1],
-    append_at0 ? new_read : word_read_reg[0]
+    append_at2 ? new_read : ring_read[2],
+    append_at1 ? new_read : ring_read[1],
+    append_at0 ? new_read : ring_read[0]
   };
 
-  // The substream from the read position, aligned by the registered offset;
-  // the window after any consume of up to 32 bits lies in its top 64 bits
+  // The substream from the read position, aligned by the registered offset,
+  // with the poison flag of each word spread over its bits. The window after
+  // any consume of up to 32 bits lies in the top 64 bits of each.
   wire [95:0] words = {word0, word1, word2};
+  wire [95:0] words_window = {{32{word_window[0]}}, {32{word_window[1]}}, {32{word_window[2]}}};
+  wire [95:0] words_read = {{32{word_read[0]}}, {32{word_read[1]}}, {32{word_read[2]}}};
   wire [63:0] aligned = words[7'd95-{2'd0, offset_reg}-:64];
+  wire [63:0] aligned_window = words_window[7'd95-{2'd0, offset_reg}-:64];
+  wire [63:0] aligned_read = words_read[7'd95-{2'd0, offset_reg}-:64];
+
+  // Bit k of the aligned bits lies at or past 8 x L when k >= 8 x L - C, and
+  // the top bit of the mask stands for k = 0
+  wire [63:0] end_mask = {64{1'b1}} >> left_low_reg;
 
   // ===========================================================================
   // Window after this cycle's consume
   // ===========================================================================
-  // The late consume count selects the window straight from the aligned
-  // bits, and only the word registers wait for the offset sum.
-  wire [31:0] window_next = aligned[6'd63-bits_consume-:32];
+  // The late consume count only selects from bits that are ready at the
+  // start of the cycle. A consume of 32 takes the low half whole, so that
+  // every select stays inside its vector.
+  wire [4:0] consume_low = bits_consume[4:0];
+  wire consume_all = bits_consume[5];
+  wire [5:0] select_top = 6'd63 - {1'b0, consume_low};
 
+  wire [31:0] window_next = consume_all ? aligned[31:0] : aligned[select_top-:32];
+  wire [31:0] window_poison_next = consume_all ? aligned_window[31:0] :
+      aligned_window[select_top-:32];
+  wire [31:0] read_poison_next = consume_all ? aligned_read[31:0] : aligned_read[select_top-:32];
+  wire [31:0] end_next = consume_all ? end_mask[31:0] : end_mask[select_top-:32];
+
+  // Offset and words after the consume
   wire [5:0] position = {1'b0, offset_reg} + bits_consume;
   wire advance = position[5];
   wire [4:0] offset_next = position[4:0];
   wire [1:0] words_appended = words_reg + {1'b0, append};
   wire [1:0] words_next = words_appended - {1'b0, advance};
-  wire [1:0] pair_window = advance ? word_window[2:1] : word_window[1:0];
-  wire [1:0] pair_read = advance ? word_read[2:1] : word_read[1:0];
 
-  wire [31:0] from_first = 32'hFFFF_FFFF << offset_next;
-  wire [5:0] first_bits = 6'd32 - {1'b0, offset_next};
-  wire [5:0] valid_next = words_next[1] ? 6'd32 : words_next[0] ? first_bits : 6'd0;
+  // Bits held from the read position on, at most 32 offered
+  wire [6:0] bits_held = {words_appended, 5'd0} - {2'd0, offset_reg};
+  wire [6:0] bits_left = bits_held - {1'b0, bits_consume};
+  wire [5:0] valid_next = (bits_left[6:5] != 2'b00) ? 6'd32 : bits_left[5:0];
 
-  // Bits at or past 8 x L, from the remaining count 8 x L - C
+  // Bits at or past 8 x L, from the remaining count 8 x L - C. A consume of
+  // at most 32 bits never reaches the end from a count of 64 or more.
   wire [6:0] left_difference = {1'b0, left_low_reg} - {1'b0, bits_consume};
   wire left_borrow = left_difference[6];
-  wire [29:0] left_high_decremented = left_high_reg - 30'd1;
-  wire left_high_zero = (left_high_reg == 30'd0);
-  wire left_high_one = (left_high_reg == 30'd1);
-  wire left_high_negative = left_high_reg[29];
+  wire [29:0] left_high = left_high_reg - {29'd0, left_borrow_reg};
+  wire left_high_zero = (left_high == 30'd0);
+  wire left_high_one = (left_high == 30'd1);
+  wire left_high_negative = left_high[29];
   wire left_next_zero_high = left_borrow ? left_high_one : left_high_zero;
-  wire left_next_negative = left_borrow ? (left_high_zero || left_high_negative) :
-      left_high_negative;
-  wire [31:0] past_threshold = left_difference[5] ? 32'd0 : (32'hFFFF_FFFF >> left_difference[4:0]);
-  wire [31:0] past_end_next = left_next_negative ? 32'hFFFF_FFFF :
-      left_next_zero_high ? past_threshold : 32'd0;
+  wire [31:0] past_end_next = left_high_negative ? 32'hFFFF_FFFF :
+      left_high_zero ? end_next : 32'd0;
   wire at_end_next = left_next_zero_high && (left_difference[5:3] == 3'd0);
 
-  wire [31:0] poison_window_next = ((pair_window[0] ? from_first : 32'd0) |
-                                    (pair_window[1] ? ~from_first : 32'd0)) & ~past_end_next;
-  wire [31:0] poison_read_next = ((pair_read[0] ? from_first : 32'd0) |
-                                  (pair_read[1] ? ~from_first : 32'd0)) & ~past_end_next;
+  wire [31:0] poison_window_next = window_poison_next & ~past_end_next;
+  wire [31:0] poison_read_next = read_poison_next & ~past_end_next;
 
   // ===========================================================================
   // Control and issue state
@@ -232,7 +274,7 @@ module jk_bsfe_stream (
       issue_line_reg       <= start_line;
       issue_half_reg       <= 1'b0;
       issue_primed_reg     <= 1'b0;
-      issue_beats_left_reg <= length_beats;
+      issue_beats_left_reg <= start_beats;
       slots_used_reg       <= 2'd0;
     end else if (clear) begin
       active_reg           <= 1'b0;
@@ -355,10 +397,10 @@ module jk_bsfe_stream (
     if (!rst_n) begin
       words_reg         <= 2'd0;
       offset_reg        <= 5'd0;
-      word_window_reg   <= 3'd0;
-      word_read_reg     <= 3'd0;
+      head_reg          <= 3'b001;
       left_low_reg      <= 6'd0;
       left_high_reg     <= 30'd0;
+      left_borrow_reg   <= 1'b0;
       valid_reg         <= 6'd0;
       past_end_reg      <= 32'd0;
       poison_window_reg <= 32'd0;
@@ -367,10 +409,10 @@ module jk_bsfe_stream (
     end else if (start || clear) begin
       words_reg         <= 2'd0;
       offset_reg        <= 5'd0;
-      word_window_reg   <= 3'd0;
-      word_read_reg     <= 3'd0;
+      head_reg          <= 3'b001;
       left_low_reg      <= start ? {start_length[2:0], 3'b000} : 6'd0;
       left_high_reg     <= start ? {1'b0, start_length[31:3]} : 30'd0;
+      left_borrow_reg   <= 1'b0;
       valid_reg         <= 6'd0;
       past_end_reg      <= 32'd0;
       poison_window_reg <= 32'd0;
@@ -379,10 +421,10 @@ module jk_bsfe_stream (
     end else if (active_reg) begin
       words_reg         <= words_next;
       offset_reg        <= offset_next;
-      word_window_reg   <= advance ? {1'b0, word_window[2:1]} : word_window;
-      word_read_reg     <= advance ? {1'b0, word_read[2:1]} : word_read;
+      head_reg          <= advance ? head_second : head_reg;
       left_low_reg      <= left_difference[5:0];
-      left_high_reg     <= left_borrow ? left_high_decremented : left_high_reg;
+      left_high_reg     <= left_high;
+      left_borrow_reg   <= left_borrow;
       valid_reg         <= valid_next;
       past_end_reg      <= past_end_next;
       poison_window_reg <= poison_window_next;
@@ -393,10 +435,29 @@ module jk_bsfe_stream (
 
   always @(posedge clk) begin
     if (active_reg) begin
-      word0_reg  <= advance ? word1 : word0;
-      word1_reg  <= advance ? word2 : word1;
-      word2_reg  <= word2;
       window_reg <= window_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_window_reg <= 3'd0;
+      slot_read_reg   <= 3'd0;
+    end else if (start || clear) begin
+      slot_window_reg <= 3'd0;
+      slot_read_reg   <= 3'd0;
+    end else if (append) begin
+      slot_window_reg <= (slot_window_reg & ~tail) | ({3{new_window}} & tail);
+      slot_read_reg   <= (slot_read_reg & ~tail) | ({3{new_read}} & tail);
+    end
+  end
+
+  integer slot_index;
+  always @(posedge clk) begin
+    for (slot_index = 0; slot_index < 3; slot_index = slot_index + 1) begin
+      if (append && tail[slot_index]) begin
+        slot_data_reg[slot_index] <= new_word;
+      end
     end
   end
 
