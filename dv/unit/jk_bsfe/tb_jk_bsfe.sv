@@ -334,6 +334,8 @@ module tb_jk_bsfe;
   longint consumed  [Streams];
   longint taken     [Streams];
   longint done_cycle[Streams];
+  longint busy_cycles[Streams];
+  longint empty_cycles[Streams];
   logic   consuming;
 
   function automatic int expected_kind(int p, longint position);
@@ -396,6 +398,10 @@ module tb_jk_bsfe;
           if (random_below(16) == 0 && mode != ModeThroughput) count = 0;
         end
         if (consumed[p] < limit && consumed[p] + count >= limit) done_cycle[p] = cycle;
+        if (consumed[p] < limit) begin
+          busy_cycles[p]++;
+          if (valid == 0) empty_cycles[p]++;
+        end
       end
       bits_consume[6*p+:6] <= 6'(count);
       taken[p] = count;
@@ -425,9 +431,11 @@ module tb_jk_bsfe;
     rows          <= 7'(case_rows);
     start         <= 1'b1;
     for (int p = 0; p < Streams; p++) begin
-      consumed[p]   = 0;
-      taken[p]      = 0;
-      done_cycle[p] = 0;
+      consumed[p]     = 0;
+      taken[p]        = 0;
+      done_cycle[p]   = 0;
+      busy_cycles[p]  = 0;
+      empty_cycles[p] = 0;
     end
     @(negedge clk);
     start <= 1'b0;
@@ -496,6 +504,8 @@ module tb_jk_bsfe;
               "tb_jk_bsfe: stream %0d: %0d bits in %0d cycles, %0d.%02d bits per cycle at %0d-cycle latency",
               p, limit, done_cycle[p] - header_cycle, limit / (done_cycle[p] - header_cycle),
               (100 * limit / (done_cycle[p] - header_cycle)) % 100, LatencyFixed);
+          $display("tb_jk_bsfe: stream %0d: window empty in %0d of %0d busy cycles", p,
+                   empty_cycles[p], busy_cycles[p]);
         end
       end
     end
