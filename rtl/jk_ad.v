@@ -260,14 +260,30 @@ module jk_ad (
   // ===========================================================================
   // Context bin
   // ===========================================================================
-  // Each use sums the product P = (R >> 3) * (q >> 1) itself, so that P
-  // never waits for a carry-propagate add of its own. rLPS is (P + 32) >> 3,
-  // and X - rLPS is (8X - P - 25) >> 3, whose sign is the LPS compare.
-  wire [10:0] product = {5'd0, range_reg[8:3]} * {6'd0, q_half};
+  // Each use sums the partial products of P = (R >> 3) * (q >> 1) itself,
+  // in one carry-save tree with its own constant, so that P never waits for
+  // a carry-propagate add of its own. rLPS is (P + 32) >> 3, and X - rLPS is
+  // (8X - P - 25) >> 3, whose sign is the LPS compare. Each -P term is taken
+  // as the complement of its partial product plus one, and the five ones go
+  // into the constant.
+  wire [10:0] partial0 = q_half[0] ? {5'd0, range_reg[8:3]} : 11'd0;
+  wire [10:0] partial1 = q_half[1] ? {4'd0, range_reg[8:3], 1'b0} : 11'd0;
+  wire [10:0] partial2 = q_half[2] ? {3'd0, range_reg[8:3], 2'b00} : 11'd0;
+  wire [10:0] partial3 = q_half[3] ? {2'd0, range_reg[8:3], 3'b000} : 11'd0;
+  wire [10:0] partial4 = q_half[4] ? {1'd0, range_reg[8:3], 4'b0000} : 11'd0;
+  wire [12:0] minus0 = ~{2'd0, partial0};
+  wire [12:0] minus1 = ~{2'd0, partial1};
+  wire [12:0] minus2 = ~{2'd0, partial2};
+  wire [12:0] minus3 = ~{2'd0, partial3};
+  wire [12:0] minus4 = ~{2'd0, partial4};
+  wire [12:0] offset_base = {1'b0, offset_full, 3'b000} - 13'd20;
+  wire [12:0] range_base = {1'b0, range_reg, 3'b000} - 13'd20;
+
   /* verilator lint_off UNUSEDSIGNAL */  // the low bits only carry into the floor
-  wire [11:0] rlps_sum = {1'b0, product} + 12'd32;
-  wire [12:0] offset_excess = {1'b0, offset_full, 3'b000} - {2'd0, product} - 13'd25;
-  wire [12:0] range_excess = {1'b0, range_reg, 3'b000} - {2'd0, product} - 13'd25;
+  wire [11:0] rlps_sum = {1'b0, partial0} + {1'b0, partial1} + {1'b0, partial2} +
+      {1'b0, partial3} + {1'b0, partial4} + 12'd32;
+  wire [12:0] offset_excess = offset_base + minus0 + minus1 + minus2 + minus3 + minus4;
+  wire [12:0] range_excess = range_base + minus0 + minus1 + minus2 + minus3 + minus4;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] rlps = rlps_sum[10:3];
   wire lps = offset_excess[12];
@@ -300,19 +316,29 @@ module jk_ad (
   wire [14:0] estimate0_down = estimate0 - decay0;
   wire [14:0] estimate1_down = estimate1 - decay1;
 
-  // Their means from the high bits and the carries out of bit 8, so that a
-  // mean takes one carry-propagate add after the shifts
+  // Their means from the high bits and the carries out of bit 8. The high
+  // sums are formed beside the carries, which then only select one of them.
   /* verilator lint_off UNUSEDSIGNAL */  // only the carry of the low bits is used
   wire [9:0] low0_up = {1'b0, estimate0[8:0]} + {1'b0, growth0[8:0]};
   wire [9:0] low1_up = {1'b0, estimate1[8:0]} + {1'b0, growth1[8:0]};
   /* verilator lint_on UNUSEDSIGNAL */
   wire borrow0 = estimate0[8:0] < decay0[8:0];
   wire borrow1 = estimate1[8:0] < decay1[8:0];
+
+  wire [6:0] high_up = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
+      {1'b0, growth0[14:9]} + {1'b0, growth1[14:9]};
+  wire [6:0] high_down = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
+      ~{1'b0, decay0[14:9]} + ~{1'b0, decay1[14:9]};
+  wire [6:0] high_up_one = high_up + 7'd1;
+  wire [6:0] high_up_two = high_up + 7'd2;
+  wire [6:0] high_down_one = high_down + 7'd1;
+  wire [6:0] high_down_two = high_down + 7'd2;
+
   /* verilator lint_off UNUSEDSIGNAL */  // q >> 1 drops the low bit of the mean
-  wire [6:0] mean_up = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
-      {1'b0, growth0[14:9]} + {1'b0, growth1[14:9]} + {6'd0, low0_up[9]} + {6'd0, low1_up[9]};
-  wire [6:0] mean_down = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
-      ~{1'b0, decay0[14:9]} + ~{1'b0, decay1[14:9]} + {6'd0, !borrow0} + {6'd0, !borrow1};
+  wire [6:0] mean_up = (low0_up[9] && low1_up[9]) ? high_up_two :
+      (low0_up[9] || low1_up[9]) ? high_up_one : high_up;
+  wire [6:0] mean_down = (!borrow0 && !borrow1) ? high_down_two :
+      (!borrow0 || !borrow1) ? high_down_one : high_down;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A renormalization read that fails belongs to this bin
@@ -434,18 +460,22 @@ module jk_ad (
     end
   end
 
+  // The bits taken follow from the window checks alone. Whether the request
+  // decodes now or only lets its pending shift go ahead, the shift is taken
+  // once it is in the window, and a bypass adds its bins once they are in
+  // too. This keeps the count off the decode and result logic.
+  wire consume_live = decode_live && !bits_length_zero;
+  wire bypass_present = {1'b0, bits_valid} >= {3'b000, bypass_shift};
+  wire init_present = bits_valid >= {2'b00, INIT_BITS[3:0]};
+
   reg [5:0] consume;
   always @(*) begin
     consume = 6'd0;
-    if (pending_only) begin
-      consume = {3'b000, shift_reg};
-    end else if (decode_ok) begin
-      if (decode_context) begin
-        consume = {3'b000, shift_reg};
-      end else if (decode_bypass) begin
-        consume = bits_present ? {2'b00, bypass_shift} : {3'b000, shift_reg};
-      end else if (decode_init) begin
-        consume = bits_present ? 6'd9 : 6'd0;
+    if (consume_live) begin
+      if (decode_init) begin
+        consume = init_present ? {1'b0, INIT_BITS} : 6'd0;
+      end else if (shift_present) begin
+        consume = (decode_bypass && bypass_present) ? {2'b00, bypass_shift} : {3'b000, shift_reg};
       end
     end
   end
