@@ -24,7 +24,7 @@ module jk_ad (
     // Context bank
     output wire        bank_read_enable,
     output wire [ 6:0] bank_read_address,
-    /* verilator lint_off UNUSEDSIGNAL */  // 3 x (q >> 1) and the spare bits are not read
+    /* verilator lint_off UNUSEDSIGNAL */  // the bits above q >> 1 are not read
     input  wire [63:0] bank_read_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire        bank_write_enable,
@@ -581,8 +581,6 @@ module jk_ad (
     write_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB] = rate1_reg;
     write_data[`JK_STATE_MPS] = mps_last;
     write_data[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB] = q_half_last;
-    write_data[`JK_STATE_QTRIPLE_MSB:`JK_STATE_QTRIPLE_LSB] =
-        {2'b00, q_half_last} + {1'b0, q_half_last, 1'b0};
   end
 
   always @(posedge clk) begin

@@ -6,7 +6,7 @@
 `ifndef JK_AD_STATE_VH
 `define JK_AD_STATE_VH
 
-// Estimates, shifts, and the MPS, q >> 1 and 3 x (q >> 1) of the estimates
+// Estimates, shifts, and the MPS and q >> 1 of the estimates
 `define JK_STATE_P0_LSB        0
 `define JK_STATE_P0_MSB        14
 `define JK_STATE_P1_LSB        15
@@ -18,6 +18,9 @@
 `define JK_STATE_MPS           38
 `define JK_STATE_QHALF_LSB     39
 `define JK_STATE_QHALF_MSB     43
+
+// 3 x (q >> 1), which the context loader still writes and nothing reads. The
+// decoder leaves it zero.
 `define JK_STATE_QTRIPLE_LSB   44
 `define JK_STATE_QTRIPLE_MSB   50
 `define JK_STATE_USED_W        51
