@@ -142,8 +142,12 @@ commit and at the start of its current row.
 
 Partition 0 produces the properties of each CTU's bottom 8x8 row. They are
 staged until the CTU commits and then passed through jk_gang to the engine of
-the next row. The first engine of a gang writes what it receives from the
-gang's last engine into its line buffer, a jk_ram_1r1w of
+the next row. jk_gang holds a four-entry queue in front of every engine, so
+that neither the properties nor the ready cross the engine array in one
+cycle. A property reaches the next engine one cycle after it leaves, and a
+row end sent without a property travels in the same queue behind the
+properties before it. The first engine of a gang writes what it receives
+from the gang's last engine into its line buffer, a jk_ram_1r1w of
 ceil(MAX_WIDTH / 64) words of eight 8-bit entries. Every other engine takes
 its top neighbors from a small FIFO fed by the engine before it. A gang of
 one engine feeds its own line buffer. Partition 0 may start CTU (r, x) when

@@ -1,6 +1,6 @@
 // =============================================================================
 // jk_gang.v
-// Neighbor-property crossbar between the engines of each gang
+// Registered neighbor-property crossbar between gang engines
 // =============================================================================
 
 `include "jk_defs.vh"
@@ -33,6 +33,14 @@ module jk_gang #(
 );
 
   localparam ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+
+  // One queue entry: a word flag, the row end, the column and the record
+  localparam ENTRY_W = 2 + `JK_COLUMN_W + `JK_RECORD_W;
+  localparam ENTRY_WORD = ENTRY_W - 1;
+  localparam ENTRY_ROW_END = ENTRY_W - 2;
+  localparam QUEUE_DEPTH = 4;
+  localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam [QUEUE_COUNT_W-1:0] ROOM_LIMIT = 1;
 
   integer                      e;
 
@@ -80,19 +88,63 @@ module jk_gang #(
   end
 
   // ---------------------------------------------------------------------------
-  // Crossbar
+  // Queue in front of each engine
   // ---------------------------------------------------------------------------
+  // Words and lone row ends pass through one queue per receiving engine, so
+  // that neither the properties nor the ready cross the engine array in one
+  // cycle. The ready seen by a sender comes from the queue's registered count
+  // alone. A lone row end takes no handshake and is queued behind the words
+  // it follows. It only comes after every released word has been taken, so
+  // at most two words and that row end are ever held.
+  wire [NUM_ENGINES*QUEUE_COUNT_W-1:0] queue_count;
+  wire [              NUM_ENGINES-1:0] queue_room;
+
   genvar h;
   generate
     for (h = 0; h < NUM_ENGINES; h = h + 1) begin : gen_route
-      assign m_neighbor_valid[h] = s_neighbor_valid[source_reg[h]];
-      assign m_neighbor_data[h*`JK_RECORD_W+:`JK_RECORD_W] =
-          s_neighbor_data[source_reg[h]*`JK_RECORD_W+:`JK_RECORD_W];
-      assign m_neighbor_column[h*`JK_COLUMN_W+:`JK_COLUMN_W] =
-          s_neighbor_column[source_reg[h]*`JK_COLUMN_W+:`JK_COLUMN_W];
-      assign m_neighbor_row_end[h] = s_neighbor_row_end[source_reg[h]];
+      wire [ENGINE_INDEX_W-1:0] source = source_reg[h];
+      wire word_in = s_neighbor_valid[source] && queue_room[h];
+      wire row_end_alone = s_neighbor_row_end[source] && !s_neighbor_valid[source];
+      wire [ENTRY_W-1:0] entry_in = {
+        s_neighbor_valid[source],
+        s_neighbor_row_end[source],
+        s_neighbor_column[source*`JK_COLUMN_W+:`JK_COLUMN_W],
+        s_neighbor_data[source*`JK_RECORD_W+:`JK_RECORD_W]
+      };
+
+      // A queue whose sender changes is emptied
+      wire route_change = (next_source[h] != source_reg[h]);
+
+      wire head_valid;
+      wire [ENTRY_W-1:0] head;
+      wire head_word = head[ENTRY_WORD];
+
+      // The queue's own ready is never low when a word or a row end is let in
+      /* verilator lint_off PINCONNECTEMPTY */
+      jk_fifo #(
+          .WIDTH(ENTRY_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) queue (
+          .clk    (clk),
+          .rst_n  (rst_n && !route_change),
+          .s_valid(word_in || row_end_alone),
+          .s_ready(),
+          .s_data (entry_in),
+          .m_valid(head_valid),
+          .m_ready(!head_word || m_neighbor_ready[h]),
+          .m_data (head),
+          .count  (queue_count[h*QUEUE_COUNT_W+:QUEUE_COUNT_W])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign queue_room[h] = (queue_count[h*QUEUE_COUNT_W+:QUEUE_COUNT_W] <= ROOM_LIMIT);
+
+      assign m_neighbor_valid[h] = head_valid && head_word;
+      assign m_neighbor_data[h*`JK_RECORD_W+:`JK_RECORD_W] = head[`JK_RECORD_W-1:0];
+      assign m_neighbor_column[h*`JK_COLUMN_W+:`JK_COLUMN_W] = head[`JK_RECORD_W+:`JK_COLUMN_W];
+      assign m_neighbor_row_end[h] = head_valid && head[ENTRY_ROW_END];
       assign m_neighbor_to_line_buffer[h] = first_reg[h];
-      assign s_neighbor_ready[h] = m_neighbor_ready[destination_reg[h]];
+      assign s_neighbor_ready[h] = queue_room[destination_reg[h]];
     end
   endgenerate
 

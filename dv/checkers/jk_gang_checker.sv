@@ -1,6 +1,6 @@
 // =============================================================================
 // jk_gang_checker.sv
-// Assertions on neighbor routes and their handshakes
+// Assertions on neighbor routes and their queues
 // =============================================================================
 
 module jk_gang_checker #(
@@ -13,17 +13,16 @@ module jk_gang_checker #(
     input wire [ NUM_ENGINES*2-1:0] engine_gang_size_log2,
     input wire [   NUM_ENGINES-1:0] s_neighbor_valid,
     input wire [   NUM_ENGINES-1:0] s_neighbor_ready,
-    input wire [NUM_ENGINES*64-1:0] s_neighbor_data,
+    input wire [   NUM_ENGINES-1:0] s_neighbor_row_end,
     input wire [   NUM_ENGINES-1:0] m_neighbor_valid,
     input wire [   NUM_ENGINES-1:0] m_neighbor_ready,
     input wire [NUM_ENGINES*64-1:0] m_neighbor_data,
     input wire [ NUM_ENGINES*7-1:0] m_neighbor_column,
-    input wire [   NUM_ENGINES-1:0] m_neighbor_to_line_buffer
+    input wire [   NUM_ENGINES-1:0] m_neighbor_to_line_buffer,
+    input wire [ NUM_ENGINES*3-1:0] queue_count
 );
 
-  // The routes follow the owner table one cycle later. Data is compared with
-  // === because an idle sender's FIFO output is unknown in a four-state
-  // simulator, and a route must pass it on unchanged all the same.
+  // The routes follow the owner table one cycle later
   `define JK_GANG_SETTLED(e) \
   (engine_owned[e] && $past(engine_owned[e]) && \
    $past(engine_gang_base[e*3+:3]) == engine_gang_base[e*3+:3] && \
@@ -37,16 +36,21 @@ module jk_gang_checker #(
       // Neighbors in the ring of the gang
       wire [2:0] previous = (e == base) ? base + size[2:0] - 3'd1 : e - 1;
       wire [2:0] next = (e + 1 == base + size) ? base : e + 1;
+      wire [2:0] count = queue_count[e*3+:3];
+      wire [2:0] next_count = queue_count[next*3+:3];
 
+      // A sender's ready comes from its receiver's queue alone
       assert property (@(posedge clk) disable iff (!rst_n)
       `JK_GANG_SETTLED(e)
-      |-> m_neighbor_valid[e] == s_neighbor_valid[previous] &&
-          m_neighbor_data[e*64+:64] === s_neighbor_data[previous*64+:64])
-      else $error("engine %0d does not receive from engine %0d", e, previous);
+      |-> s_neighbor_ready[e] == (next_count <= 3'd1))
+      else $error("engine %0d sees a ready that is not its receiver's queue room", e);
+
+      // A lone row end needs no handshake, so it must always find room
       assert property (@(posedge clk) disable iff (!rst_n)
       `JK_GANG_SETTLED(e)
-      |-> s_neighbor_ready[e] == m_neighbor_ready[next])
-      else $error("engine %0d does not see the ready of engine %0d", e, next);
+      && s_neighbor_row_end[previous] && !s_neighbor_valid[previous] |-> count < 3'd4)
+      else $error("lone row end from engine %0d finds the queue of engine %0d full", previous, e);
+
       assert property (@(posedge clk) disable iff (!rst_n)
       `JK_GANG_SETTLED(e)
       |-> m_neighbor_to_line_buffer[e] == (e == base))
@@ -79,10 +83,11 @@ bind jk_gang jk_gang_checker #(
     .engine_gang_size_log2    (engine_gang_size_log2),
     .s_neighbor_valid         (s_neighbor_valid),
     .s_neighbor_ready         (s_neighbor_ready),
-    .s_neighbor_data          (s_neighbor_data),
+    .s_neighbor_row_end       (s_neighbor_row_end),
     .m_neighbor_valid         (m_neighbor_valid),
     .m_neighbor_ready         (m_neighbor_ready),
     .m_neighbor_data          (m_neighbor_data),
     .m_neighbor_column        (m_neighbor_column),
-    .m_neighbor_to_line_buffer(m_neighbor_to_line_buffer)
+    .m_neighbor_to_line_buffer(m_neighbor_to_line_buffer),
+    .queue_count              (queue_count)
 );

@@ -6,7 +6,9 @@
 module tb_jk_gang;
 
   localparam NE = 8;
-  localparam longint CYCLE_LIMIT = 20000;
+  localparam longint CYCLE_LIMIT = 200000;
+  localparam int TRAFFIC_CYCLES = 400;
+  localparam int DRAIN_CYCLES = 64;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -68,6 +70,13 @@ module tb_jk_gang;
     return (e + 1 < gang_base[e] + gang_size[e]) ? e + 1 : gang_base[e];
   endfunction
 
+  function automatic int expected_source(int d);
+    for (int e = 0; e < NE; e++) begin
+      if (expected_destination(e) == d) return e;
+    end
+    return -1;
+  endfunction
+
   task automatic set_gangs(int sizes[$], bit owned[$]);
     int e;
     e = 0;
@@ -92,63 +101,221 @@ module tb_jk_gang;
     end
   endtask
 
-  // Sends from each engine alone and checks where it arrives
-  task automatic check_routes(string name);
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+  // Every word a sender hands over and every lone row end it raises is
+  // queued here, and each receiver must show them in order
+  typedef struct {
+    bit        word;
+    bit        row_end;
+    bit [6:0]  column;
+    bit [63:0] data;
+  } item_t;
+
+  item_t  sent                   [NE][$];
+  bit     scoring = 1'b0;
+  longint words_delivered = 0;
+  longint row_ends_delivered = 0;
+
+  // Arrivals are sampled at the rising edge, before the registers move
+  always @(posedge clk) begin
+    item_t got;
+    item_t want;
+    int source;
+    if (rst_n && scoring) begin
+      for (int e = 0; e < NE; e++) begin
+        if (s_neighbor_valid[e] && s_neighbor_ready[e]) begin
+          got.word    = 1'b1;
+          got.row_end = s_neighbor_row_end[e];
+          got.column  = s_neighbor_column[e*7+:7];
+          got.data    = s_neighbor_data[e*64+:64];
+          sent[e].push_back(got);
+        end else if (!s_neighbor_valid[e] && s_neighbor_row_end[e]) begin
+          got.word    = 1'b0;
+          got.row_end = 1'b1;
+          got.column  = '0;
+          got.data    = '0;
+          sent[e].push_back(got);
+        end
+      end
+      for (int d = 0; d < NE; d++) begin
+        source = expected_source(d);
+        if ((m_neighbor_valid[d] && m_neighbor_ready[d]) ||
+            (!m_neighbor_valid[d] && m_neighbor_row_end[d])) begin
+          checks++;
+          if (sent[source].size() == 0) begin
+            $error("engine %0d received from engine %0d with nothing sent", d, source);
+            errors++;
+          end else begin
+            want = sent[source].pop_front();
+            if (want.word != m_neighbor_valid[d] || want.row_end != m_neighbor_row_end[d] ||
+                (want.word && (want.column != m_neighbor_column[d*7+:7] ||
+                               want.data != m_neighbor_data[d*64+:64]))) begin
+              $error(
+                  "engine %0d from %0d: word %0d row end %0d column %0d data %h, sent %0d %0d %0d %h",
+                  d, source, m_neighbor_valid[d], m_neighbor_row_end[d], m_neighbor_column[d*7+:7],
+                  m_neighbor_data[d*64+:64], want.word, want.row_end, want.column, want.data);
+              errors++;
+            end
+            if (want.word) words_delivered++;
+            else row_ends_delivered++;
+          end
+        end
+      end
+    end
+  end
+
+  // A word offered to a stalled receiver stays until it is taken
+  reg [NE-1:0] held_valid = '0;
+  reg [NE*64-1:0] held_data;
+  always @(posedge clk) begin
+    if (rst_n && scoring) begin
+      for (int d = 0; d < NE; d++) begin
+        if (held_valid[d] && (!m_neighbor_valid[d] || m_neighbor_data[d*64+:64] != held_data[d*64+:64]))
+        begin
+          $error("engine %0d: offered word dropped or changed before ready", d);
+          errors++;
+        end
+      end
+    end
+    held_valid <= m_neighbor_valid & ~m_neighbor_ready;
+    held_data  <= m_neighbor_data;
+  end
+
+  // ===========================================================================
+  // Senders and receivers
+  // ===========================================================================
+  // A sender holds a word until it is taken, and raises a lone row end only
+  // while its ready is high, as the slice engine does once every released
+  // word has been taken
+  int send_percent;
+  int ready_percent;
+  bit driving = 1'b0;
+  bit sending = 1'b0;
+
+  always @(negedge clk) begin
+    for (int e = 0; e < NE; e++) begin
+      if (!driving || (s_neighbor_valid[e] && !s_neighbor_ready[e])) continue;
+      if (sending && $urandom_range(0, 99) < send_percent) begin
+        s_neighbor_valid[e] = 1'b1;
+        s_neighbor_data[e*64+:64] = {$urandom, $urandom};
+        s_neighbor_column[e*7+:7] = 7'($urandom);
+        s_neighbor_row_end[e] = ($urandom_range(0, 7) == 0);
+      end else begin
+        s_neighbor_valid[e] = 1'b0;
+        s_neighbor_data[e*64+:64] = {$urandom, $urandom};
+        s_neighbor_row_end[e] = sending && s_neighbor_ready[e] && !s_neighbor_row_end[e] &&
+            ($urandom_range(0, 15) == 0);
+      end
+    end
+    for (int d = 0; d < NE; d++) begin
+      m_neighbor_ready[d] = ($urandom_range(0, 99) < ready_percent);
+    end
+  end
+
+  // ===========================================================================
+  // Checks of one gang setting
+  // ===========================================================================
+  task automatic check_ready_registered(string name);
+    logic [NE-1:0] ready_low;
+    logic [NE-1:0] ready_high;
+    @(negedge clk);
+    #2;
+    m_neighbor_ready = '0;
+    #1;
+    ready_low = s_neighbor_ready;
+    m_neighbor_ready = '1;
+    #1;
+    ready_high = s_neighbor_ready;
+    checks++;
+    if (ready_low !== ready_high) begin
+      $error("%s: a sender's ready follows the receiver's ready in the same cycle", name);
+      errors++;
+    end
+  endtask
+
+  // One word from an idle sender reaches its receiver in the next cycle
+  task automatic check_latency(string name);
     bit [63:0] pattern;
     int destination;
-    repeat (2) @(negedge clk);
     for (int source = 0; source < NE; source++) begin
+      @(negedge clk);
       pattern = {$urandom, $urandom};
-      s_neighbor_valid = 0;
-      s_neighbor_row_end = 0;
-      s_neighbor_valid[source] = 1;
-      s_neighbor_data[source*64+:64] = pattern;
-      s_neighbor_column[source*7+:7] = source * 9 + 1;
-      s_neighbor_row_end[source] = source[0];
-      // Every engine takes at once, so each send completes in its cycle
-      m_neighbor_ready = {NE{1'b1}};
-      #1;
       destination = expected_destination(source);
+      s_neighbor_valid = '0;
+      s_neighbor_row_end = '0;
+      s_neighbor_valid[source] = 1'b1;
+      s_neighbor_data[source*64+:64] = pattern;
+      s_neighbor_column[source*7+:7] = 7'(source * 9 + 1);
+      #1;
+      checks++;
+      if (!s_neighbor_ready[source]) begin
+        $error("%s: idle engine %0d is not ready", name, source);
+        errors++;
+      end
+      @(negedge clk);
+      s_neighbor_valid = '0;
+      #1;
       for (int d = 0; d < NE; d++) begin
         checks++;
         if (m_neighbor_valid[d] != (d == destination)) begin
-          $error("%s: engine %0d sent, engine %0d valid %0d", name, source, d, m_neighbor_valid[d]);
+          $error("%s: engine %0d sent, engine %0d valid %0d a cycle later", name, source, d,
+                 m_neighbor_valid[d]);
           errors++;
         end
         if (d == destination && (m_neighbor_data[d*64+:64] != pattern ||
-            m_neighbor_column[d*7+:7] != source * 9 + 1 || m_neighbor_row_end[d] != source[0])) begin
+                                 m_neighbor_column[d*7+:7] != 7'(source * 9 + 1))) begin
           $error("%s: engine %0d to %0d carries the wrong properties", name, source, d);
-          errors++;
-        end
-        if (d != destination && m_neighbor_row_end[d]) begin
-          $error("%s: row end of engine %0d reached engine %0d", name, source, d);
           errors++;
         end
       end
       for (int e = 0; e < NE; e++) begin
+        checks++;
         if (m_neighbor_to_line_buffer[e] != (!gang_owned[e] || gang_base[e] == e)) begin
           $error("%s: line buffer flag of engine %0d is %0d", name, e,
                  m_neighbor_to_line_buffer[e]);
           errors++;
         end
       end
-      @(negedge clk);
     end
-    s_neighbor_valid   = 0;
-    s_neighbor_row_end = 0;
-    // Ready goes back from each destination to its source
-    for (int k = 0; k < 16; k++) begin
-      m_neighbor_ready = $urandom;
-      #1;
-      for (int e = 0; e < NE; e++) begin
-        checks++;
-        if (s_neighbor_ready[e] != m_neighbor_ready[expected_destination(e)]) begin
-          $error("%s: engine %0d sees the ready of the wrong engine", name, e);
-          errors++;
-        end
+    @(negedge clk);
+  endtask
+
+  // Random traffic at a given load and backpressure, then a full drain
+  task automatic run_traffic(string name, int send, int ready);
+    send_percent  = send;
+    ready_percent = ready;
+    sending       = 1'b1;
+    repeat (TRAFFIC_CYCLES) @(negedge clk);
+    sending       = 1'b0;
+    ready_percent = 100;
+    repeat (DRAIN_CYCLES) @(negedge clk);
+    for (int e = 0; e < NE; e++) begin
+      checks++;
+      if (sent[e].size() != 0) begin
+        $error("%s: %0d items of engine %0d never arrived", name, sent[e].size(), e);
+        errors++;
+        sent[e].delete();
       end
-      @(negedge clk);
     end
+  endtask
+
+  task automatic check_gangs(string name);
+    ready_percent = 100;
+    sending = 1'b0;
+    repeat (3) @(negedge clk);
+    check_latency(name);
+    check_ready_registered(name);
+    scoring = 1'b1;
+    driving = 1'b1;
+    run_traffic({name, ", full rate"}, 100, 100);
+    run_traffic({name, ", random"}, 60, 60);
+    run_traffic({name, ", backpressure"}, 90, 15);
+    driving = 1'b0;
+    scoring = 1'b0;
+    s_neighbor_valid = '0;
+    s_neighbor_row_end = '0;
     $display("%s routes checked", name);
   endtask
 
@@ -161,26 +328,29 @@ module tb_jk_gang;
     s_neighbor_column = 0;
     s_neighbor_row_end = 0;
     m_neighbor_ready = 0;
+    send_percent = 0;
+    ready_percent = 100;
     repeat (3) @(negedge clk);
     rst_n = 1;
 
     set_gangs('{1, 1, 1, 1, 1, 1, 1, 1}, '{1, 1, 1, 1, 1, 1, 1, 1});
-    check_routes("gangs of one");
+    check_gangs("gangs of one");
     set_gangs('{2, 2, 2, 2}, '{1, 1, 1, 1});
-    check_routes("gangs of two");
+    check_gangs("gangs of two");
     set_gangs('{4, 4}, '{1, 1});
-    check_routes("gangs of four");
+    check_gangs("gangs of four");
     set_gangs('{8}, '{1});
-    check_routes("gang of eight");
+    check_gangs("gang of eight");
     set_gangs('{2, 1, 1, 4}, '{1, 1, 1, 1});
-    check_routes("mixed gangs");
+    check_gangs("mixed gangs");
     set_gangs('{1, 1, 2, 4}, '{1, 0, 1, 0});
-    check_routes("mixed gangs with free engines");
+    check_gangs("mixed gangs with free engines");
     set_gangs('{4, 2, 2}, '{0, 1, 1});
-    check_routes("free block ahead of gangs of two");
+    check_gangs("free block ahead of gangs of two");
 
-    $display("%0d route checks", checks);
-    if (errors == 0) $display("TEST PASSED");
+    $display("%0d route checks, %0d words and %0d lone row ends delivered", checks,
+             words_delivered, row_ends_delivered);
+    if (errors == 0 && words_delivered > 0 && row_ends_delivered > 0) $display("TEST PASSED");
     $finish;
   end
 
