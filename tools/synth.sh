@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
 # synth.sh
-# Synthesizes one unit with gatesyn at the ASAP7 slow corner
+# Synthesizes a unit or the top with gatesyn at the ASAP7 slow corner
 # =============================================================================
 #
 # usage: synth.sh UNIT SOURCE_LIST OUTDIR [NAME=VALUE..]
@@ -118,7 +118,29 @@ if ! [[ $estimate =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
   exit 1
 fi
 
+# Worst paths, one line for each pair of start and end registers, with bit
+# indices and pin names dropped
+paths=$(awk '
+  function register(name) {
+    sub(/,$/, "", name)
+    sub(/\/[A-Za-z0-9_]+$/, "", name)
+    sub(/\$_.*$/, "", name)
+    gsub(/\[[0-9]+\]$/, "", name)
+    return name
+  }
+  $1 == "Endpoint" { finish = register($2); slack = $4; next }
+  $1 == "Startpoint" && finish != "" {
+    key = register($2) " -> " finish
+    if (!(key in seen) && shown < 12) { seen[key] = 1; shown++; print "path", slack, key }
+    finish = ""
+  }' "$out/paths.txt" 2>/dev/null || true)
+if [ -z "$paths" ]; then
+  echo "synth.sh: no paths in $out/paths.txt" >&2
+  exit 1
+fi
+
 grep -E '^(cells|registers|area) ' "$out/results.txt" || true
 awk '$1 == "macro" { print "macros", $2, $3 }' "$out/macros.txt"
+echo "$paths"
 echo "estimate $estimate"
 echo "WNS $worst"

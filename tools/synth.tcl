@@ -1,6 +1,6 @@
 # =============================================================================
 # synth.tcl
-# gatesyn script for one unit at the slow corner
+# gatesyn script for a unit or the top at the slow corner
 # =============================================================================
 #
 # words: UNIT SOURCE_LIST SDC OUTDIR [NAME=VALUE..]
@@ -70,7 +70,7 @@ synthesize
 
 report_results > $out_dir/results.txt
 report_worst_slack -max -digits 1 > $out_dir/worst_slack.txt
-report_checks -path_count 20 > $out_dir/paths.txt
+report_checks -path_count 200 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 write_netlist $out_dir/netlist.v
 

@@ -10,7 +10,7 @@ SIM_RUNNER := tools/run_test.sh
 # Design rule check of each build by the synthesis tool
 ELAB := $(PYTHON) tools/elab.py
 
-# One unit at the ASAP7 slow corner
+# One unit, or the top, at the ASAP7 slow corner
 SYNTH_UNIT := tools/synth.sh
 
 .PHONY: tool-versions
