@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, tests, elaboration and mutant runs
+# Lint, tests, elaboration, mutant runs and synthesis
 # =============================================================================
 
 SHELL         := /bin/bash
@@ -92,7 +92,7 @@ mutants:
 # -----------------------------------------------------------------------------
 # Outside CI
 # -----------------------------------------------------------------------------
-.PHONY: synth-unit regs clean
+.PHONY: synth-unit synth regs clean
 
 # Parameters come from the unit's line in rtl/units.list unless PARAMS is given
 synth-unit:
@@ -102,6 +102,13 @@ synth-unit:
 	  parameters=$$($(strip_comments) $(UNIT_LIST) | awk '$$1 == "$(UNIT)" { $$1 = ""; print }'); \
 	fi; \
 	$(SYNTH_UNIT) $(UNIT) $(RTL_LIST) $(BUILD)/synth/$(UNIT) $$parameters
+
+# The default build of rtl/builds.list, flat, with its macros
+synth:
+	@read -r top parameters < <($(strip_comments) $(BUILD_LIST) | \
+	  awk '$$1 == "default" { $$1 = ""; print }') || true; \
+	if [ -z "$$top" ]; then echo "synth: no default build in $(BUILD_LIST)"; exit 1; fi; \
+	$(SYNTH_UNIT) $$top $(RTL_LIST) $(BUILD)/synth/$$top $$parameters
 
 regs:
 	$(PYTHON) sw/gen_regs.py
