@@ -33,6 +33,7 @@ module jk_gang #(
 );
 
   localparam ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+  localparam [NUM_ENGINES-1:0] ENGINE_ONE = 1;
 
   // One queue entry: a word flag, the row end, the column and the record
   localparam ENTRY_W = 2 + `JK_COLUMN_W + `JK_RECORD_W;
@@ -49,9 +50,9 @@ module jk_gang #(
   // ---------------------------------------------------------------------------
   // A free engine is routed as a gang of one. The owner table is written at
   // admission and the gang starts several cycles later, so the one-cycle delay
-  // of the routes is never seen by a live gang.
-  reg     [ENGINE_INDEX_W-1:0] source_reg      [0:NUM_ENGINES-1];
-  reg     [ENGINE_INDEX_W-1:0] destination_reg [0:NUM_ENGINES-1];
+  // of the routes is never seen by a live gang. Each route is held one-hot.
+  reg     [   NUM_ENGINES-1:0] source_reg      [0:NUM_ENGINES-1];
+  reg     [   NUM_ENGINES-1:0] destination_reg [0:NUM_ENGINES-1];
   reg     [   NUM_ENGINES-1:0] first_reg;
 
   reg     [  `JK_ENGINE_W-1:0] base;
@@ -76,12 +77,12 @@ module jk_gang #(
   always @(posedge clk) begin
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
       if (!rst_n) begin
-        source_reg[e]      <= e[ENGINE_INDEX_W-1:0];
-        destination_reg[e] <= e[ENGINE_INDEX_W-1:0];
+        source_reg[e]      <= ENGINE_ONE << e;
+        destination_reg[e] <= ENGINE_ONE << e;
         first_reg[e]       <= 1'b1;
       end else begin
-        source_reg[e]      <= next_source[e];
-        destination_reg[e] <= next_destination[e];
+        source_reg[e]      <= ENGINE_ONE << next_source[e];
+        destination_reg[e] <= ENGINE_ONE << next_destination[e];
         first_reg[e]       <= next_first[e];
       end
     end
@@ -102,18 +103,30 @@ module jk_gang #(
   genvar h;
   generate
     for (h = 0; h < NUM_ENGINES; h = h + 1) begin : gen_route
-      wire [ENGINE_INDEX_W-1:0] source = source_reg[h];
-      wire word_in = s_neighbor_valid[source] && queue_room[h];
-      wire row_end_alone = s_neighbor_row_end[source] && !s_neighbor_valid[source];
-      wire [ENTRY_W-1:0] entry_in = {
-        s_neighbor_valid[source],
-        s_neighbor_row_end[source],
-        s_neighbor_column[source*`JK_COLUMN_W+:`JK_COLUMN_W],
-        s_neighbor_data[source*`JK_RECORD_W+:`JK_RECORD_W]
-      };
+      wire    [ NUM_ENGINES-1:0] source = source_reg[h];
+      wire                       valid_in = |(s_neighbor_valid & source);
+      wire                       row_end_in = |(s_neighbor_row_end & source);
+      wire                       word_in = valid_in && queue_room[h];
+      wire                       row_end_alone = row_end_in && !valid_in;
+
+      reg     [`JK_COLUMN_W-1:0] column_in;
+      reg     [`JK_RECORD_W-1:0] data_in;
+      integer                    sender;
+      always @(*) begin
+        column_in = {`JK_COLUMN_W{1'b0}};
+        data_in   = {`JK_RECORD_W{1'b0}};
+        for (sender = 0; sender < NUM_ENGINES; sender = sender + 1) begin
+          column_in = column_in |
+              ({`JK_COLUMN_W{source[sender]}} & s_neighbor_column[sender*`JK_COLUMN_W+:`JK_COLUMN_W]);
+          data_in = data_in |
+              ({`JK_RECORD_W{source[sender]}} & s_neighbor_data[sender*`JK_RECORD_W+:`JK_RECORD_W]);
+        end
+      end
+
+      wire [ENTRY_W-1:0] entry_in = {valid_in, row_end_in, column_in, data_in};
 
       // A queue whose sender changes is emptied
-      wire route_change = (next_source[h] != source_reg[h]);
+      wire route_change = ((ENGINE_ONE << next_source[h]) != source_reg[h]);
 
       wire head_valid;
       wire [ENTRY_W-1:0] head;
@@ -144,7 +157,7 @@ module jk_gang #(
       assign m_neighbor_column[h*`JK_COLUMN_W+:`JK_COLUMN_W] = head[`JK_RECORD_W+:`JK_COLUMN_W];
       assign m_neighbor_row_end[h] = head_valid && head[ENTRY_ROW_END];
       assign m_neighbor_to_line_buffer[h] = first_reg[h];
-      assign s_neighbor_ready[h] = queue_room[destination_reg[h]];
+      assign s_neighbor_ready[h] = |(queue_room & destination_reg[h]);
     end
   endgenerate
 
