@@ -210,18 +210,22 @@ module jk_bsfe_stream (
   // ===========================================================================
   // Window after this cycle's consume
   // ===========================================================================
-  // The late consume count only selects from bits that are ready at the
-  // start of the cycle. A consume of 32 takes the low half whole, so that
-  // every select stays inside its vector.
+  // The late consume count only shifts bits that are ready at the start of
+  // the cycle. A consume of 32 takes the low half whole, and a shift never
+  // reads past its vector.
   wire [4:0] consume_low = bits_consume[4:0];
   wire consume_all = bits_consume[5];
-  wire [5:0] select_top = 6'd63 - {1'b0, consume_low};
+  /* verilator lint_off UNUSEDSIGNAL */  // the window is the high half of each shift
+  wire [63:0] aligned_shifted = aligned << consume_low;
+  wire [63:0] window_shifted = aligned_window << consume_low;
+  wire [63:0] read_shifted = aligned_read << consume_low;
+  wire [63:0] end_shifted = end_mask << consume_low;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [31:0] window_next = consume_all ? aligned[31:0] : aligned[select_top-:32];
-  wire [31:0] window_poison_next = consume_all ? aligned_window[31:0] :
-      aligned_window[select_top-:32];
-  wire [31:0] read_poison_next = consume_all ? aligned_read[31:0] : aligned_read[select_top-:32];
-  wire [31:0] end_next = consume_all ? end_mask[31:0] : end_mask[select_top-:32];
+  wire [31:0] window_next = consume_all ? aligned[31:0] : aligned_shifted[63:32];
+  wire [31:0] window_poison_next = consume_all ? aligned_window[31:0] : window_shifted[63:32];
+  wire [31:0] read_poison_next = consume_all ? aligned_read[31:0] : read_shifted[63:32];
+  wire [31:0] end_next = consume_all ? end_mask[31:0] : end_shifted[63:32];
 
   // Offset and words after the consume
   wire [5:0] position = {1'b0, offset_reg} + bits_consume;
