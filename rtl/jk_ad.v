@@ -311,20 +311,32 @@ module jk_ad (
        bank_read_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB]);
   wire [14:0] growth0 = ~decay0 & (ESTIMATE_ONES >> rate0);
   wire [14:0] growth1 = ~decay1 & (ESTIMATE_ONES >> rate1);
-  wire [14:0] estimate0_up = estimate0 + growth0;
-  wire [14:0] estimate1_up = estimate1 + growth1;
-  wire [14:0] estimate0_down = estimate0 - decay0;
-  wire [14:0] estimate1_down = estimate1 - decay1;
+
+  // Each estimate is summed in a low part of nine bits and a high part that
+  // is formed for both carries, so that no carry ripples through all 15 bits
+  wire [9:0] low0_up = {1'b0, estimate0[8:0]} + {1'b0, growth0[8:0]};
+  wire [9:0] low1_up = {1'b0, estimate1[8:0]} + {1'b0, growth1[8:0]};
+  wire [9:0] low0_down = {1'b0, estimate0[8:0]} - {1'b0, decay0[8:0]};
+  wire [9:0] low1_down = {1'b0, estimate1[8:0]} - {1'b0, decay1[8:0]};
+  wire borrow0 = low0_down[9];
+  wire borrow1 = low1_down[9];
+
+  wire [5:0] high0_up = estimate0[14:9] + growth0[14:9];
+  wire [5:0] high1_up = estimate1[14:9] + growth1[14:9];
+  wire [5:0] high0_down = estimate0[14:9] - decay0[14:9];
+  wire [5:0] high1_down = estimate1[14:9] - decay1[14:9];
+  wire [5:0] high0_up_carry = high0_up + 6'd1;
+  wire [5:0] high1_up_carry = high1_up + 6'd1;
+  wire [5:0] high0_down_borrow = high0_down - 6'd1;
+  wire [5:0] high1_down_borrow = high1_down - 6'd1;
+
+  wire [14:0] estimate0_up = {low0_up[9] ? high0_up_carry : high0_up, low0_up[8:0]};
+  wire [14:0] estimate1_up = {low1_up[9] ? high1_up_carry : high1_up, low1_up[8:0]};
+  wire [14:0] estimate0_down = {borrow0 ? high0_down_borrow : high0_down, low0_down[8:0]};
+  wire [14:0] estimate1_down = {borrow1 ? high1_down_borrow : high1_down, low1_down[8:0]};
 
   // Their means from the high bits and the carries out of bit 8. The high
   // sums are formed beside the carries, which then only select one of them.
-  /* verilator lint_off UNUSEDSIGNAL */  // only the carry of the low bits is used
-  wire [9:0] low0_up = {1'b0, estimate0[8:0]} + {1'b0, growth0[8:0]};
-  wire [9:0] low1_up = {1'b0, estimate1[8:0]} + {1'b0, growth1[8:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire borrow0 = estimate0[8:0] < decay0[8:0];
-  wire borrow1 = estimate1[8:0] < decay1[8:0];
-
   wire [6:0] high_up = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
       {1'b0, growth0[14:9]} + {1'b0, growth1[14:9]};
   wire [6:0] high_down = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
