@@ -86,9 +86,11 @@ module jk_ad (
 
   // Arithmetic state, offset before its pending subtraction or shift
   reg  [ 8:0] range_reg;
+  reg  [ 8:0] range_bypass_reg;
   reg  [ 8:0] offset_reg;
   reg  [ 8:0] subtrahend_reg;
   reg  [ 2:0] shift_reg;
+  reg  [ 6:0] shift_select_reg;
   reg         stop_reg;
 
   // Both next estimates and means (without bit 0) of the last context bin,
@@ -144,16 +146,25 @@ module jk_ad (
   wire bits_ready = bits_present || window_at_end;
 
   // Flags of the request's own reads, after the pending shift
-  wire [4:0] own_start = decode_init ? 5'd0 : {2'b00, shift_reg};
+  wire [6:0] own_select = decode_init ? 7'b0000001 : shift_select_reg;
   reg [8:0] past_end_own;
   reg [8:0] poison_window_own;
   reg [8:0] poison_read_own;
   integer position;
+  integer start;
   always @(*) begin
+    past_end_own      = 9'd0;
+    poison_window_own = 9'd0;
+    poison_read_own   = 9'd0;
     for (position = 0; position < 9; position = position + 1) begin
-      past_end_own[position]      = bits_past_end[5'd31-own_start-position[4:0]];
-      poison_window_own[position] = bits_poison_window[5'd31-own_start-position[4:0]];
-      poison_read_own[position]   = bits_poison_read[5'd31-own_start-position[4:0]];
+      for (start = 0; start < 7; start = start + 1) begin
+        past_end_own[position] = past_end_own[position] ||
+            (own_select[start] && bits_past_end[31-start-position]);
+        poison_window_own[position] = poison_window_own[position] ||
+            (own_select[start] && bits_poison_window[31-start-position]);
+        poison_read_own[position] = poison_read_own[position] ||
+            (own_select[start] && bits_poison_read[31-start-position]);
+      end
     end
   end
 
@@ -215,18 +226,25 @@ module jk_ad (
   // At most one of the two is pending.
   wire [8:0] offset_current = offset_reg - subtrahend_reg;
 
-  // The shifted offset has no bits above the range, so the top ones drop
-  reg  [8:0] offset_full;
+  // The shifted offset has no bits above the range, so the top ones drop.
+  // The shift selects through its one-hot copy, because the binary one
+  // cannot reach every multiplexer here in time.
+  wire [8:0] offset_shifted[0:6];
+  assign offset_shifted[0] = offset_current;
+  assign offset_shifted[1] = {offset_reg[7:0], bits_window[31]};
+  assign offset_shifted[2] = {offset_reg[6:0], bits_window[31:30]};
+  assign offset_shifted[3] = {offset_reg[5:0], bits_window[31:29]};
+  assign offset_shifted[4] = {offset_reg[4:0], bits_window[31:28]};
+  assign offset_shifted[5] = {offset_reg[3:0], bits_window[31:27]};
+  assign offset_shifted[6] = {offset_reg[2:0], bits_window[31:26]};
+
+  reg [8:0] offset_full;
+  integer full_shift;
   always @(*) begin
-    case (shift_reg)
-      3'd0:    offset_full = offset_current;
-      3'd1:    offset_full = {offset_reg[7:0], bits_window[31]};
-      3'd2:    offset_full = {offset_reg[6:0], bits_window[31:30]};
-      3'd3:    offset_full = {offset_reg[5:0], bits_window[31:29]};
-      3'd4:    offset_full = {offset_reg[4:0], bits_window[31:28]};
-      3'd5:    offset_full = {offset_reg[3:0], bits_window[31:27]};
-      default: offset_full = {offset_reg[2:0], bits_window[31:26]};
-    endcase
+    offset_full = 9'd0;
+    for (full_shift = 0; full_shift < 7; full_shift = full_shift + 1) begin
+      offset_full = offset_full | ({9{shift_select_reg[full_shift]}} & offset_shifted[full_shift]);
+    end
   end
 
   wire [8:0] offset_init = bits_window[31:23];
@@ -293,6 +311,7 @@ module jk_ad (
   // Renormalization shifts
   wire [9:0] lps_index = {range_reg[7:3], q_half};
   wire [2:0] shift_lps = LPS_SHIFT_TABLE[3*lps_index+:3];
+  wire [6:0] shift_lps_select = 7'b0000001 << shift_lps;
   wire [8:0] range_lps = {1'b0, rlps} << shift_lps;
   wire shift_mps = !range_mps[8];
   wire [8:0] range_mps_normal = shift_mps ? {range_mps[7:0], 1'b0} : range_mps;
@@ -367,17 +386,23 @@ module jk_ad (
   // themselves, so that it waits for no sum of the two.
   wire [3:0] bypass_shift = {1'b0, shift_reg} + {1'b0, decode_count_reg};
   wire [17:0] window_offset = {offset_reg[7:0], bits_window[31:22]};
+  wire [12:0] offset_window[0:6];
+  assign offset_window[0] = {offset_current, bits_window[31:28]};
+  assign offset_window[1] = window_offset[17:5];
+  assign offset_window[2] = window_offset[16:4];
+  assign offset_window[3] = window_offset[15:3];
+  assign offset_window[4] = window_offset[14:2];
+  assign offset_window[5] = window_offset[13:1];
+  assign offset_window[6] = window_offset[12:0];
+
   reg [12:0] offset_pending;
+  integer pending_shift;
   always @(*) begin
-    case (shift_reg)
-      3'd0:    offset_pending = {offset_current, bits_window[31:28]};
-      3'd1:    offset_pending = window_offset[17:5];
-      3'd2:    offset_pending = window_offset[16:4];
-      3'd3:    offset_pending = window_offset[15:3];
-      3'd4:    offset_pending = window_offset[14:2];
-      3'd5:    offset_pending = window_offset[13:1];
-      default: offset_pending = window_offset[12:0];
-    endcase
+    offset_pending = 13'd0;
+    for (pending_shift = 0; pending_shift < 7; pending_shift = pending_shift + 1) begin
+      offset_pending = offset_pending |
+          ({13{shift_select_reg[pending_shift]}} & offset_window[pending_shift]);
+    end
   end
 
   // V' is below 16 x R, so it has 13 bits
@@ -398,7 +423,7 @@ module jk_ad (
   generate
     for (multiple = 1; multiple < 16; multiple = multiple + 1) begin : g_bypass
       localparam [4:0] FACTOR = multiple;
-      wire [12:0] multiple_of_range = {4'd0, range_reg} * {8'd0, FACTOR};
+      wire [12:0] multiple_of_range = {4'd0, range_bypass_reg} * {8'd0, FACTOR};
       assign bypass_at_least[multiple] = offset_bypass >= multiple_of_range;
       assign bypass_multiple[multiple] = multiple_of_range[8:0];
     end
@@ -428,7 +453,7 @@ module jk_ad (
   // ===========================================================================
   // Terminate bin and initialization
   // ===========================================================================
-  wire [8:0] range_terminate = range_reg - 9'd2;
+  wire [8:0] range_terminate = range_bypass_reg - 9'd2;
   wire       bin_terminate = offset_current >= range_terminate;
   wire       terminate_error = !(bin_terminate && bits_at_end);
 
@@ -533,36 +558,55 @@ module jk_ad (
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      range_reg      <= RANGE_INIT;
-      offset_reg     <= 9'd0;
-      subtrahend_reg <= 9'd0;
-      shift_reg      <= 3'd0;
-      stop_reg       <= 1'b0;
+      range_reg        <= RANGE_INIT;
+      offset_reg       <= 9'd0;
+      subtrahend_reg   <= 9'd0;
+      shift_reg        <= 3'd0;
+      shift_select_reg <= 7'b0000001;
+      stop_reg         <= 1'b0;
     end else begin
       if (pending_only) begin
-        offset_reg     <= offset_full;
-        subtrahend_reg <= 9'd0;
-        shift_reg      <= 3'd0;
+        offset_reg       <= offset_full;
+        subtrahend_reg   <= 9'd0;
+        shift_reg        <= 3'd0;
+        shift_select_reg <= 7'b0000001;
       end else if (decode_ok) begin
         if (decode_context) begin
-          range_reg      <= lps ? range_lps : range_mps_normal;
-          offset_reg     <= lps ? offset_full : offset_mps;
-          subtrahend_reg <= 9'd0;
-          shift_reg      <= lps ? shift_lps : {2'b00, shift_mps};
+          range_reg        <= lps ? range_lps : range_mps_normal;
+          offset_reg       <= lps ? offset_full : offset_mps;
+          subtrahend_reg   <= 9'd0;
+          shift_reg        <= lps ? shift_lps : {2'b00, shift_mps};
+          shift_select_reg <= lps ? shift_lps_select : {5'd0, shift_mps, !shift_mps};
         end else if (decode_bypass) begin
-          offset_reg     <= offset_bypass[8:0];
-          subtrahend_reg <= bypass_subtrahend;
-          shift_reg      <= 3'd0;
+          offset_reg       <= offset_bypass[8:0];
+          subtrahend_reg   <= bypass_subtrahend;
+          shift_reg        <= 3'd0;
+          shift_select_reg <= 7'b0000001;
         end else if (decode_init && !init_bad && !init_syntax) begin
-          range_reg      <= RANGE_INIT;
-          offset_reg     <= offset_init;
-          subtrahend_reg <= 9'd0;
-          shift_reg      <= 3'd0;
+          range_reg        <= RANGE_INIT;
+          offset_reg       <= offset_init;
+          subtrahend_reg   <= 9'd0;
+          shift_reg        <= 3'd0;
+          shift_select_reg <= 7'b0000001;
         end
       end
       if (decode_fire) begin
         stop_reg <= result_error;
       end
+    end
+  end
+
+  // The bypass and terminate compares read their own copy of the range, so
+  // that the context loop's range drives fewer gates. The copy is held apart
+  // by its reset value, because synthesis joins registers that are equal from
+  // reset on. No bypass or terminate bin decodes before the first INIT.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      range_bypass_reg <= 9'd0;
+    end else if (decode_ok && decode_context) begin
+      range_bypass_reg <= lps ? range_lps : range_mps_normal;
+    end else if (decode_ok && decode_init && !init_bad && !init_syntax) begin
+      range_bypass_reg <= RANGE_INIT;
     end
   end
 

@@ -26,6 +26,8 @@ module jk_ad_checker (
     input wire [8:0] offset_value,
     input wire [8:0] subtrahend_value,
     input wire [2:0] shift_value,
+    input wire [6:0] shift_select_value,
+    input wire [8:0] range_bypass_value,
     input wire       stopped,
     input wire       decode_valid,
     input wire [1:0] decode_kind,
@@ -118,6 +120,32 @@ module jk_ad_checker (
   assert property (shift_value <= 3'd6)
   else $error("jk_ad: pending shift %0d", shift_value);
 
+  // The range copy of the bypass and terminate compares differs from the
+  // range only until the first INIT after reset
+  reg init_seen_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_seen_reg <= 1'b0;
+    end else if (decode_fire && decode_kind == `JK_BIN_INIT) begin
+      init_seen_reg <= 1'b1;
+    end
+  end
+
+  range_copy :
+  assert property (init_seen_reg |-> range_bypass_value == range_value)
+  else $error("jk_ad: range copy %0d with range %0d", range_bypass_value, range_value);
+
+  init_before_bypass :
+  assert property (decode_fire && !bits_length_zero && (decode_kind == `JK_BIN_BYPASS ||
+                                                         decode_kind == `JK_BIN_TERMINATE)
+                   |-> init_seen_reg)
+  else $error("jk_ad: bypass or terminate bin decoded before the first INIT");
+
+  // The one-hot copy of the pending shift follows it
+  shift_select_copy :
+  assert property (shift_select_value == (7'b0000001 << shift_value))
+  else $error("jk_ad: shift select %b with pending shift %0d", shift_select_value, shift_value);
+
   // A bypass step leaves a subtraction pending, a context bin a shift
   one_pending :
   assert property (subtrahend_value != 9'd0 |-> shift_value == 3'd0)
@@ -139,28 +167,30 @@ module jk_ad_checker (
 endmodule
 
 bind jk_ad jk_ad_checker u_jk_ad_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_bin_valid      (s_bin_valid),
-    .s_bin_ready      (s_bin_ready),
-    .s_bin_kind       (s_bin_kind),
-    .s_bin_context    (s_bin_context),
-    .s_bin_count      (s_bin_count),
-    .m_bin_valid      (m_bin_valid),
-    .m_bin_error      (m_bin_error),
-    .m_bin_status     (m_bin_status),
-    .m_bin_count      (m_bin_count),
-    .bank_write_enable(bank_write_enable),
-    .bits_valid       (bits_valid),
-    .bits_length_zero (bits_length_zero),
-    .bits_consume     (bits_consume),
-    .range_value      (range_reg),
-    .offset_value     (offset_current),
-    .subtrahend_value (subtrahend_reg),
-    .shift_value      (shift_reg),
-    .stopped          (stop_reg),
-    .decode_valid     (decode_valid_reg),
-    .decode_kind      ({decode_terminate | decode_init, decode_bypass | decode_init}),
-    .decode_fire      (decode_fire),
-    .decode_drop      (decode_drop)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_bin_valid       (s_bin_valid),
+    .s_bin_ready       (s_bin_ready),
+    .s_bin_kind        (s_bin_kind),
+    .s_bin_context     (s_bin_context),
+    .s_bin_count       (s_bin_count),
+    .m_bin_valid       (m_bin_valid),
+    .m_bin_error       (m_bin_error),
+    .m_bin_status      (m_bin_status),
+    .m_bin_count       (m_bin_count),
+    .bank_write_enable (bank_write_enable),
+    .bits_valid        (bits_valid),
+    .bits_length_zero  (bits_length_zero),
+    .bits_consume      (bits_consume),
+    .range_value       (range_reg),
+    .offset_value      (offset_current),
+    .subtrahend_value  (subtrahend_reg),
+    .shift_value       (shift_reg),
+    .shift_select_value(shift_select_reg),
+    .range_bypass_value(range_bypass_reg),
+    .stopped           (stop_reg),
+    .decode_valid      (decode_valid_reg),
+    .decode_kind       ({decode_terminate | decode_init, decode_bypass | decode_init}),
+    .decode_fire       (decode_fire),
+    .decode_drop       (decode_drop)
 );
