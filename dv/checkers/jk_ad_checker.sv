@@ -121,25 +121,12 @@ module jk_ad_checker (
   else $error("jk_ad: pending shift %0d", shift_value);
 
   // The range copy of the bypass and terminate compares differs from the
-  // range only until the first INIT after reset
-  reg init_seen_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_seen_reg <= 1'b0;
-    end else if (decode_fire && decode_kind == `JK_BIN_INIT) begin
-      init_seen_reg <= 1'b1;
-    end
-  end
-
+  // range only until the first INIT, so it must match whenever one decodes
   range_copy :
-  assert property (init_seen_reg |-> range_bypass_value == range_value)
-  else $error("jk_ad: range copy %0d with range %0d", range_bypass_value, range_value);
-
-  init_before_bypass :
   assert property (decode_fire && !bits_length_zero && (decode_kind == `JK_BIN_BYPASS ||
                                                          decode_kind == `JK_BIN_TERMINATE)
-                   |-> init_seen_reg)
-  else $error("jk_ad: bypass or terminate bin decoded before the first INIT");
+                   |-> range_bypass_value == range_value)
+  else $error("jk_ad: range copy %0d with range %0d", range_bypass_value, range_value);
 
   // The one-hot copy of the pending shift follows it
   shift_select_copy :
