@@ -24,7 +24,7 @@ module jk_ad (
     // Context bank
     output wire        bank_read_enable,
     output wire [ 6:0] bank_read_address,
-    /* verilator lint_off UNUSEDSIGNAL */  // 3 x (q >> 1) and the spare bits are not read
+    /* verilator lint_off UNUSEDSIGNAL */  // the bits above q >> 1 are not read
     input  wire [63:0] bank_read_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire        bank_write_enable,
@@ -86,9 +86,11 @@ module jk_ad (
 
   // Arithmetic state, offset before its pending subtraction or shift
   reg  [ 8:0] range_reg;
+  reg  [ 8:0] range_bypass_reg;
   reg  [ 8:0] offset_reg;
   reg  [ 8:0] subtrahend_reg;
   reg  [ 2:0] shift_reg;
+  reg  [ 6:0] shift_select_reg;
   reg         stop_reg;
 
   // Both next estimates and means (without bit 0) of the last context bin,
@@ -144,16 +146,25 @@ module jk_ad (
   wire bits_ready = bits_present || window_at_end;
 
   // Flags of the request's own reads, after the pending shift
-  wire [4:0] own_start = decode_init ? 5'd0 : {2'b00, shift_reg};
+  wire [6:0] own_select = decode_init ? 7'b0000001 : shift_select_reg;
   reg [8:0] past_end_own;
   reg [8:0] poison_window_own;
   reg [8:0] poison_read_own;
   integer position;
+  integer start;
   always @(*) begin
+    past_end_own      = 9'd0;
+    poison_window_own = 9'd0;
+    poison_read_own   = 9'd0;
     for (position = 0; position < 9; position = position + 1) begin
-      past_end_own[position]      = bits_past_end[5'd31-own_start-position[4:0]];
-      poison_window_own[position] = bits_poison_window[5'd31-own_start-position[4:0]];
-      poison_read_own[position]   = bits_poison_read[5'd31-own_start-position[4:0]];
+      for (start = 0; start < 7; start = start + 1) begin
+        past_end_own[position] = past_end_own[position] ||
+            (own_select[start] && bits_past_end[31-start-position]);
+        poison_window_own[position] = poison_window_own[position] ||
+            (own_select[start] && bits_poison_window[31-start-position]);
+        poison_read_own[position] = poison_read_own[position] ||
+            (own_select[start] && bits_poison_read[31-start-position]);
+      end
     end
   end
 
@@ -215,18 +226,25 @@ module jk_ad (
   // At most one of the two is pending.
   wire [8:0] offset_current = offset_reg - subtrahend_reg;
 
-  // The shifted offset has no bits above the range, so the top ones drop
-  reg  [8:0] offset_full;
+  // The shifted offset has no bits above the range, so the top ones drop.
+  // The shift selects through its one-hot copy, because the binary one
+  // cannot reach every multiplexer here in time.
+  wire [8:0] offset_shifted[0:6];
+  assign offset_shifted[0] = offset_current;
+  assign offset_shifted[1] = {offset_reg[7:0], bits_window[31]};
+  assign offset_shifted[2] = {offset_reg[6:0], bits_window[31:30]};
+  assign offset_shifted[3] = {offset_reg[5:0], bits_window[31:29]};
+  assign offset_shifted[4] = {offset_reg[4:0], bits_window[31:28]};
+  assign offset_shifted[5] = {offset_reg[3:0], bits_window[31:27]};
+  assign offset_shifted[6] = {offset_reg[2:0], bits_window[31:26]};
+
+  reg [8:0] offset_full;
+  integer full_shift;
   always @(*) begin
-    case (shift_reg)
-      3'd0:    offset_full = offset_current;
-      3'd1:    offset_full = {offset_reg[7:0], bits_window[31]};
-      3'd2:    offset_full = {offset_reg[6:0], bits_window[31:30]};
-      3'd3:    offset_full = {offset_reg[5:0], bits_window[31:29]};
-      3'd4:    offset_full = {offset_reg[4:0], bits_window[31:28]};
-      3'd5:    offset_full = {offset_reg[3:0], bits_window[31:27]};
-      default: offset_full = {offset_reg[2:0], bits_window[31:26]};
-    endcase
+    offset_full = 9'd0;
+    for (full_shift = 0; full_shift < 7; full_shift = full_shift + 1) begin
+      offset_full = offset_full | ({9{shift_select_reg[full_shift]}} & offset_shifted[full_shift]);
+    end
   end
 
   wire [8:0] offset_init = bits_window[31:23];
@@ -260,14 +278,30 @@ module jk_ad (
   // ===========================================================================
   // Context bin
   // ===========================================================================
-  // Each use sums the product P = (R >> 3) * (q >> 1) itself, so that P
-  // never waits for a carry-propagate add of its own. rLPS is (P + 32) >> 3,
-  // and X - rLPS is (8X - P - 25) >> 3, whose sign is the LPS compare.
-  wire [10:0] product = {5'd0, range_reg[8:3]} * {6'd0, q_half};
+  // Each use sums the partial products of P = (R >> 3) * (q >> 1) itself,
+  // in one carry-save tree with its own constant, so that P never waits for
+  // a carry-propagate add of its own. rLPS is (P + 32) >> 3, and X - rLPS is
+  // (8X - P - 25) >> 3, whose sign is the LPS compare. Each -P term is taken
+  // as the complement of its partial product plus one, and the five ones go
+  // into the constant.
+  wire [10:0] partial0 = q_half[0] ? {5'd0, range_reg[8:3]} : 11'd0;
+  wire [10:0] partial1 = q_half[1] ? {4'd0, range_reg[8:3], 1'b0} : 11'd0;
+  wire [10:0] partial2 = q_half[2] ? {3'd0, range_reg[8:3], 2'b00} : 11'd0;
+  wire [10:0] partial3 = q_half[3] ? {2'd0, range_reg[8:3], 3'b000} : 11'd0;
+  wire [10:0] partial4 = q_half[4] ? {1'd0, range_reg[8:3], 4'b0000} : 11'd0;
+  wire [12:0] minus0 = ~{2'd0, partial0};
+  wire [12:0] minus1 = ~{2'd0, partial1};
+  wire [12:0] minus2 = ~{2'd0, partial2};
+  wire [12:0] minus3 = ~{2'd0, partial3};
+  wire [12:0] minus4 = ~{2'd0, partial4};
+  wire [12:0] offset_base = {1'b0, offset_full, 3'b000} - 13'd20;
+  wire [12:0] range_base = {1'b0, range_reg, 3'b000} - 13'd20;
+
   /* verilator lint_off UNUSEDSIGNAL */  // the low bits only carry into the floor
-  wire [11:0] rlps_sum = {1'b0, product} + 12'd32;
-  wire [12:0] offset_excess = {1'b0, offset_full, 3'b000} - {2'd0, product} - 13'd25;
-  wire [12:0] range_excess = {1'b0, range_reg, 3'b000} - {2'd0, product} - 13'd25;
+  wire [11:0] rlps_sum = {1'b0, partial0} + {1'b0, partial1} + {1'b0, partial2} +
+      {1'b0, partial3} + {1'b0, partial4} + 12'd32;
+  wire [12:0] offset_excess = offset_base + minus0 + minus1 + minus2 + minus3 + minus4;
+  wire [12:0] range_excess = range_base + minus0 + minus1 + minus2 + minus3 + minus4;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] rlps = rlps_sum[10:3];
   wire lps = offset_excess[12];
@@ -277,6 +311,7 @@ module jk_ad (
   // Renormalization shifts
   wire [9:0] lps_index = {range_reg[7:3], q_half};
   wire [2:0] shift_lps = LPS_SHIFT_TABLE[3*lps_index+:3];
+  wire [6:0] shift_lps_select = 7'b0000001 << shift_lps;
   wire [8:0] range_lps = {1'b0, rlps} << shift_lps;
   wire shift_mps = !range_mps[8];
   wire [8:0] range_mps_normal = shift_mps ? {range_mps[7:0], 1'b0} : range_mps;
@@ -295,24 +330,46 @@ module jk_ad (
        bank_read_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB]);
   wire [14:0] growth0 = ~decay0 & (ESTIMATE_ONES >> rate0);
   wire [14:0] growth1 = ~decay1 & (ESTIMATE_ONES >> rate1);
-  wire [14:0] estimate0_up = estimate0 + growth0;
-  wire [14:0] estimate1_up = estimate1 + growth1;
-  wire [14:0] estimate0_down = estimate0 - decay0;
-  wire [14:0] estimate1_down = estimate1 - decay1;
 
-  // Their means from the high bits and the carries out of bit 8, so that a
-  // mean takes one carry-propagate add after the shifts
-  /* verilator lint_off UNUSEDSIGNAL */  // only the carry of the low bits is used
+  // Each estimate is summed in a low part of nine bits and a high part that
+  // is formed for both carries, so that no carry ripples through all 15 bits
   wire [9:0] low0_up = {1'b0, estimate0[8:0]} + {1'b0, growth0[8:0]};
   wire [9:0] low1_up = {1'b0, estimate1[8:0]} + {1'b0, growth1[8:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire borrow0 = estimate0[8:0] < decay0[8:0];
-  wire borrow1 = estimate1[8:0] < decay1[8:0];
+  wire [9:0] low0_down = {1'b0, estimate0[8:0]} - {1'b0, decay0[8:0]};
+  wire [9:0] low1_down = {1'b0, estimate1[8:0]} - {1'b0, decay1[8:0]};
+  wire borrow0 = low0_down[9];
+  wire borrow1 = low1_down[9];
+
+  wire [5:0] high0_up = estimate0[14:9] + growth0[14:9];
+  wire [5:0] high1_up = estimate1[14:9] + growth1[14:9];
+  wire [5:0] high0_down = estimate0[14:9] - decay0[14:9];
+  wire [5:0] high1_down = estimate1[14:9] - decay1[14:9];
+  wire [5:0] high0_up_carry = high0_up + 6'd1;
+  wire [5:0] high1_up_carry = high1_up + 6'd1;
+  wire [5:0] high0_down_borrow = high0_down - 6'd1;
+  wire [5:0] high1_down_borrow = high1_down - 6'd1;
+
+  wire [14:0] estimate0_up = {low0_up[9] ? high0_up_carry : high0_up, low0_up[8:0]};
+  wire [14:0] estimate1_up = {low1_up[9] ? high1_up_carry : high1_up, low1_up[8:0]};
+  wire [14:0] estimate0_down = {borrow0 ? high0_down_borrow : high0_down, low0_down[8:0]};
+  wire [14:0] estimate1_down = {borrow1 ? high1_down_borrow : high1_down, low1_down[8:0]};
+
+  // Their means from the high bits and the carries out of bit 8. The high
+  // sums are formed beside the carries, which then only select one of them.
+  wire [6:0] high_up = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
+      {1'b0, growth0[14:9]} + {1'b0, growth1[14:9]};
+  wire [6:0] high_down = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
+      ~{1'b0, decay0[14:9]} + ~{1'b0, decay1[14:9]};
+  wire [6:0] high_up_one = high_up + 7'd1;
+  wire [6:0] high_up_two = high_up + 7'd2;
+  wire [6:0] high_down_one = high_down + 7'd1;
+  wire [6:0] high_down_two = high_down + 7'd2;
+
   /* verilator lint_off UNUSEDSIGNAL */  // q >> 1 drops the low bit of the mean
-  wire [6:0] mean_up = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
-      {1'b0, growth0[14:9]} + {1'b0, growth1[14:9]} + {6'd0, low0_up[9]} + {6'd0, low1_up[9]};
-  wire [6:0] mean_down = {1'b0, estimate0[14:9]} + {1'b0, estimate1[14:9]} +
-      ~{1'b0, decay0[14:9]} + ~{1'b0, decay1[14:9]} + {6'd0, !borrow0} + {6'd0, !borrow1};
+  wire [6:0] mean_up = (low0_up[9] && low1_up[9]) ? high_up_two :
+      (low0_up[9] || low1_up[9]) ? high_up_one : high_up;
+  wire [6:0] mean_down = (!borrow0 && !borrow1) ? high_down_two :
+      (!borrow0 || !borrow1) ? high_down_one : high_down;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A renormalization read that fails belongs to this bin
@@ -329,17 +386,23 @@ module jk_ad (
   // themselves, so that it waits for no sum of the two.
   wire [3:0] bypass_shift = {1'b0, shift_reg} + {1'b0, decode_count_reg};
   wire [17:0] window_offset = {offset_reg[7:0], bits_window[31:22]};
+  wire [12:0] offset_window[0:6];
+  assign offset_window[0] = {offset_current, bits_window[31:28]};
+  assign offset_window[1] = window_offset[17:5];
+  assign offset_window[2] = window_offset[16:4];
+  assign offset_window[3] = window_offset[15:3];
+  assign offset_window[4] = window_offset[14:2];
+  assign offset_window[5] = window_offset[13:1];
+  assign offset_window[6] = window_offset[12:0];
+
   reg [12:0] offset_pending;
+  integer pending_shift;
   always @(*) begin
-    case (shift_reg)
-      3'd0:    offset_pending = {offset_current, bits_window[31:28]};
-      3'd1:    offset_pending = window_offset[17:5];
-      3'd2:    offset_pending = window_offset[16:4];
-      3'd3:    offset_pending = window_offset[15:3];
-      3'd4:    offset_pending = window_offset[14:2];
-      3'd5:    offset_pending = window_offset[13:1];
-      default: offset_pending = window_offset[12:0];
-    endcase
+    offset_pending = 13'd0;
+    for (pending_shift = 0; pending_shift < 7; pending_shift = pending_shift + 1) begin
+      offset_pending = offset_pending |
+          ({13{shift_select_reg[pending_shift]}} & offset_window[pending_shift]);
+    end
   end
 
   // V' is below 16 x R, so it has 13 bits
@@ -360,7 +423,7 @@ module jk_ad (
   generate
     for (multiple = 1; multiple < 16; multiple = multiple + 1) begin : g_bypass
       localparam [4:0] FACTOR = multiple;
-      wire [12:0] multiple_of_range = {4'd0, range_reg} * {8'd0, FACTOR};
+      wire [12:0] multiple_of_range = {4'd0, range_bypass_reg} * {8'd0, FACTOR};
       assign bypass_at_least[multiple] = offset_bypass >= multiple_of_range;
       assign bypass_multiple[multiple] = multiple_of_range[8:0];
     end
@@ -390,7 +453,7 @@ module jk_ad (
   // ===========================================================================
   // Terminate bin and initialization
   // ===========================================================================
-  wire [8:0] range_terminate = range_reg - 9'd2;
+  wire [8:0] range_terminate = range_bypass_reg - 9'd2;
   wire       bin_terminate = offset_current >= range_terminate;
   wire       terminate_error = !(bin_terminate && bits_at_end);
 
@@ -434,18 +497,22 @@ module jk_ad (
     end
   end
 
+  // The bits taken follow from the window checks alone. Whether the request
+  // decodes now or only lets its pending shift go ahead, the shift is taken
+  // once it is in the window, and a bypass adds its bins once they are in
+  // too. This keeps the count off the decode and result logic.
+  wire consume_live = decode_live && !bits_length_zero;
+  wire bypass_present = {1'b0, bits_valid} >= {3'b000, bypass_shift};
+  wire init_present = bits_valid >= {2'b00, INIT_BITS[3:0]};
+
   reg [5:0] consume;
   always @(*) begin
     consume = 6'd0;
-    if (pending_only) begin
-      consume = {3'b000, shift_reg};
-    end else if (decode_ok) begin
-      if (decode_context) begin
-        consume = {3'b000, shift_reg};
-      end else if (decode_bypass) begin
-        consume = bits_present ? {2'b00, bypass_shift} : {3'b000, shift_reg};
-      end else if (decode_init) begin
-        consume = bits_present ? 6'd9 : 6'd0;
+    if (consume_live) begin
+      if (decode_init) begin
+        consume = init_present ? {1'b0, INIT_BITS} : 6'd0;
+      end else if (shift_present) begin
+        consume = (decode_bypass && bypass_present) ? {2'b00, bypass_shift} : {3'b000, shift_reg};
       end
     end
   end
@@ -491,36 +558,55 @@ module jk_ad (
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      range_reg      <= RANGE_INIT;
-      offset_reg     <= 9'd0;
-      subtrahend_reg <= 9'd0;
-      shift_reg      <= 3'd0;
-      stop_reg       <= 1'b0;
+      range_reg        <= RANGE_INIT;
+      offset_reg       <= 9'd0;
+      subtrahend_reg   <= 9'd0;
+      shift_reg        <= 3'd0;
+      shift_select_reg <= 7'b0000001;
+      stop_reg         <= 1'b0;
     end else begin
       if (pending_only) begin
-        offset_reg     <= offset_full;
-        subtrahend_reg <= 9'd0;
-        shift_reg      <= 3'd0;
+        offset_reg       <= offset_full;
+        subtrahend_reg   <= 9'd0;
+        shift_reg        <= 3'd0;
+        shift_select_reg <= 7'b0000001;
       end else if (decode_ok) begin
         if (decode_context) begin
-          range_reg      <= lps ? range_lps : range_mps_normal;
-          offset_reg     <= lps ? offset_full : offset_mps;
-          subtrahend_reg <= 9'd0;
-          shift_reg      <= lps ? shift_lps : {2'b00, shift_mps};
+          range_reg        <= lps ? range_lps : range_mps_normal;
+          offset_reg       <= lps ? offset_full : offset_mps;
+          subtrahend_reg   <= 9'd0;
+          shift_reg        <= lps ? shift_lps : {2'b00, shift_mps};
+          shift_select_reg <= lps ? shift_lps_select : {5'd0, shift_mps, !shift_mps};
         end else if (decode_bypass) begin
-          offset_reg     <= offset_bypass[8:0];
-          subtrahend_reg <= bypass_subtrahend;
-          shift_reg      <= 3'd0;
+          offset_reg       <= offset_bypass[8:0];
+          subtrahend_reg   <= bypass_subtrahend;
+          shift_reg        <= 3'd0;
+          shift_select_reg <= 7'b0000001;
         end else if (decode_init && !init_bad && !init_syntax) begin
-          range_reg      <= RANGE_INIT;
-          offset_reg     <= offset_init;
-          subtrahend_reg <= 9'd0;
-          shift_reg      <= 3'd0;
+          range_reg        <= RANGE_INIT;
+          offset_reg       <= offset_init;
+          subtrahend_reg   <= 9'd0;
+          shift_reg        <= 3'd0;
+          shift_select_reg <= 7'b0000001;
         end
       end
       if (decode_fire) begin
         stop_reg <= result_error;
       end
+    end
+  end
+
+  // The bypass and terminate compares read their own copy of the range, so
+  // that the context loop's range drives fewer gates. The copy is held apart
+  // by its reset value, because synthesis joins registers that are equal from
+  // reset on. No bypass or terminate bin decodes before the first INIT.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      range_bypass_reg <= 9'd0;
+    end else if (decode_ok && decode_context) begin
+      range_bypass_reg <= lps ? range_lps : range_mps_normal;
+    end else if (decode_ok && decode_init && !init_bad && !init_syntax) begin
+      range_bypass_reg <= RANGE_INIT;
     end
   end
 
@@ -551,8 +637,6 @@ module jk_ad (
     write_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB] = rate1_reg;
     write_data[`JK_STATE_MPS] = mps_last;
     write_data[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB] = q_half_last;
-    write_data[`JK_STATE_QTRIPLE_MSB:`JK_STATE_QTRIPLE_LSB] =
-        {2'b00, q_half_last} + {1'b0, q_half_last, 1'b0};
   end
 
   always @(posedge clk) begin
