@@ -19,6 +19,7 @@ rtl/jk_pe_tree.v
 rtl/jk_bsfe_stream.v
 rtl/jk_bsfe.v
 rtl/jk_pe_lvl_request.v
+rtl/jk_pe_lvl_run.v
 rtl/jk_pe_lvl_decode.v
 rtl/jk_pe_lvl_emit.v
 rtl/jk_pe_lvl.v

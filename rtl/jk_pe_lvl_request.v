@@ -6,7 +6,7 @@
 `include "jk_defs.vh"
 
 module jk_pe_lvl_request #(
-    parameter TAG_W = 12
+    parameter TAG_W = 7
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -19,9 +19,10 @@ module jk_pe_lvl_request #(
     input  wire [              6:0] candidate_context,
     input  wire [              2:0] candidate_count,
     input  wire                     candidate_uncapped,
-    input  wire [        TAG_W-2:0] candidate_tag,
+    input  wire [        TAG_W-1:0] candidate_tag,
     input  wire                     candidate_block,
     output wire                     commit,
+    output wire [              2:0] commit_grant,
     output wire                     cap_cut,
     output wire                     hold_valid,
     // Tags of outstanding requests, oldest first
@@ -136,7 +137,7 @@ module jk_pe_lvl_request #(
 
   always @(posedge clk) begin
     if (commit) begin
-      tag_stage_reg <= {cap_cut, candidate_tag};
+      tag_stage_reg <= candidate_tag;
     end
   end
 
@@ -176,6 +177,7 @@ module jk_pe_lvl_request #(
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  assign commit_grant = grant;
   assign hold_valid = hold_valid_reg;
   assign outstanding_zero = (outstanding_reg == 3'd0);
   assign tags_empty = (tag_count == 3'd0) && !tag_stage_valid_reg;

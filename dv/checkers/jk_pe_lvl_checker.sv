@@ -56,7 +56,21 @@ module jk_pe_lvl_checker (
     input wire        sign_write_bank,
     input wire        item_valid,
     input wire        item_ready,
-    input wire        emit_enable
+    input wire        emit_enable,
+    // Bypass run
+    input wire [ 2:0] run_phase,
+    input wire        run_handoff,
+    input wire        run_result,
+    input wire        run_commit,
+    input wire [ 2:0] run_grant,
+    input wire [ 2:0] run_offer,
+    input wire [ 9:0] run_issued,
+    input wire [ 9:0] run_parsed,
+    input wire [ 9:0] run_lower,
+    input wire        run_exact,
+    input wire [ 4:0] run_carry,
+    input wire        run_classified,
+    input wire        run_stopped
 );
 
   default clocking @(posedge clk);
@@ -116,6 +130,50 @@ module jk_pe_lvl_checker (
   decision_slot_free :
   assert property (decision_result |-> !hold_valid)
   else $error("jk_pe_lvl: decision result while a request is held");
+
+  // ===========================================================================
+  // Bypass run
+  // ===========================================================================
+  localparam [2:0] RUN_DONE = 3'd0;
+  localparam [2:0] RUN_SIGN = 3'd1;
+
+  // Every requested bin is parsed by the end of the run, so the decoder
+  // never holds a bin the syntax does not consume
+  run_ends_exact :
+  assert property (run_phase == RUN_DONE && !run_stopped |->
+                   run_issued == run_parsed && run_carry == 5'd0)
+  else $error("jk_pe_lvl: run ended with %0d bins requested and %0d parsed",
+              run_issued, run_parsed);
+
+  run_parse_behind :
+  assert property (run_parsed <= run_issued)
+  else $error("jk_pe_lvl: %0d run bins parsed of %0d requested", run_parsed, run_issued);
+
+  run_room :
+  assert property (run_issued - run_parsed <= 10'd12 && run_carry <= 5'd12)
+  else $error("jk_pe_lvl: %0d run bins ahead of the parse", run_issued - run_parsed);
+
+  run_exact_bound :
+  assert property (run_exact && !run_stopped |-> run_issued <= run_lower)
+  else $error("jk_pe_lvl: %0d run bins requested past the exact length %0d",
+              run_issued, run_lower);
+
+  run_grant_offered :
+  assert property (run_commit |-> run_grant != 3'd0 && run_grant <= run_offer)
+  else $error("jk_pe_lvl: %0d run bins committed where %0d were offered", run_grant, run_offer);
+
+  run_result_open :
+  assert property (run_result |-> run_phase != RUN_DONE)
+  else $error("jk_pe_lvl: run bins arrived after the run ended");
+
+  run_handoff_free :
+  assert property (run_handoff |-> run_phase == RUN_DONE && run_carry == 5'd0)
+  else $error("jk_pe_lvl: group handed to a busy run");
+
+  // The greater2 result always arrives ahead of the signs it precedes
+  run_classified_after_signs :
+  assert property (run_phase != RUN_DONE && run_phase != RUN_SIGN && !run_stopped |-> run_classified)
+  else $error("jk_pe_lvl: remaining levels parsed before the group was classified");
 
   // ===========================================================================
   // Bin cap
@@ -263,8 +321,7 @@ bind jk_pe_lvl jk_pe_lvl_checker u_jk_pe_lvl_checker (
     .tag_count(u_decode.u_request.tag_count),
     .outstanding(u_decode.u_request.outstanding_reg),
     .hold_valid(u_decode.u_request.hold_valid_reg),
-    .decision_result  (u_decode.prefix_result || u_decode.escape_result ||
-                       u_decode.greater1_last_result),
+    .decision_result(u_decode.greater1_last_result),
     .commit(u_decode.u_request.commit),
     .commit_capped(!u_decode.candidate_uncapped),
     .commit_grant(u_decode.u_request.grant),
@@ -281,5 +338,18 @@ bind jk_pe_lvl jk_pe_lvl_checker u_jk_pe_lvl_checker (
     .sign_write_bank(u_emit.sign_write_bank),
     .item_valid(item_valid),
     .item_ready(item_ready),
-    .emit_enable(u_emit.enable)
+    .emit_enable(u_emit.enable),
+    .run_phase(u_decode.u_run.phase_reg),
+    .run_handoff(u_decode.u_run.handoff_take),
+    .run_result(u_decode.u_run.result_valid),
+    .run_commit(u_decode.u_run.request_commit),
+    .run_grant(u_decode.u_run.request_grant),
+    .run_offer(u_decode.u_run.request_count),
+    .run_issued(u_decode.u_run.issued_reg),
+    .run_parsed(u_decode.u_run.parsed_reg),
+    .run_lower(u_decode.u_run.lower_reg),
+    .run_exact(u_decode.u_run.exact_reg),
+    .run_carry(u_decode.u_run.carry_count_reg),
+    .run_classified(u_decode.u_run.classified_reg),
+    .run_stopped(u_decode.u_run.stop)
 );

@@ -8,6 +8,7 @@ rtl/jk_ram_1r1w.v
 rtl/jk_fifo.v
 rtl/jk_ad.v
 rtl/jk_pe_lvl_request.v
+rtl/jk_pe_lvl_run.v
 rtl/jk_pe_lvl_decode.v
 rtl/jk_pe_lvl_emit.v
 rtl/jk_pe_lvl.v

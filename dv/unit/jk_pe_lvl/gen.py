@@ -21,8 +21,9 @@ white space:
       tokens (kind, payload)
       per finished CTU: row column record_count records
 
-Flag bit 0 runs without stalls and prints the bins per cycle, and bit 1
-delivers the substream a few bits at a time. A stop_delay
+Flag bit 0 runs without stalls and prints the bins per cycle, bit 1
+delivers the substream a few bits at a time, and bit 2 holds the record
+output back for long stretches. A stop_delay
 of zero drives the stop point from the start; a larger one drives it that
 many cycles after slice_start, and then only the CTUs before the stop point
 are required.
@@ -54,6 +55,7 @@ TOKEN_GROUP = 2
 
 FLAG_THROUGHPUT = 1
 FLAG_STARVE = 2
+FLAG_RECORD_STALL = 4
 
 
 # -----------------------------------------------------------------------------
@@ -242,6 +244,33 @@ def big_level(encoder, group_set, coefficients):
     CtuEncoder._levels(encoder, group_set, coefficients)
 
 
+def level_groups(rng, count, draw):
+    """Groups of a 16x16 TU from group count - 1 down to 0, levels from draw."""
+    groups = []
+    for g in range(count - 1, -1, -1):
+        n = rng.choice([16, 16, 12, rng.randrange(1, 17)])
+        positions = sorted(rng.sample(range(16), n), reverse=True)
+        bits = sum(1 << i for i in positions)
+        levels = [draw(rng) * rng.choice([1, -1]) for _ in positions]
+        groups.append((g, bits, levels))
+    return groups
+
+
+def draw_small(rng):
+    """Unary parts of every length with k at 0 and 1."""
+    return rng.choice([1, 2, 3, 4, 5, 6, 7])
+
+
+def draw_medium(rng):
+    """Levels that raise k step by step, so suffixes of one to four bins."""
+    return rng.choice([1, 2, 3, 5, 8, 13, 20, 27, 40, 55, 66, 80])
+
+
+def draw_escape(rng):
+    """Escapes, some with prefixes of ten ones and more."""
+    return rng.choice([3, 9, 30, 70, 150, 400, 1500, 6000, 20000, 32767])
+
+
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
@@ -311,6 +340,29 @@ def main():
     largest = crafted_case(words, [(1, 0b0100_0000_0000_0011, [3, 2, 32767]),
                                    (0, 0b1111_1111_1111_1111, [1] * 9 + [4] * 7)], big_level)
     cases.append(largest)
+
+    # Bypass runs: unary parts that end inside a group of four bins, suffixes
+    # that straddle two groups, the Rice update, escapes and long runs, with
+    # the record output held back on some
+    for number, (draw, groups) in enumerate(((draw_small, 4), (draw_medium, 4),
+                                             (draw_escape, 3), (draw_medium, 16),
+                                             (draw_escape, 16), (draw_small, 16))):
+        case = crafted_case(words, level_groups(rng, groups, draw), big_level)
+        if number % 2 == 1:
+            case.flags |= FLAG_RECORD_STALL
+        cases.append(case)
+    rising = [(0, 0xFFFF, [1, 2, 3, 4, 6, 7, 12, 13, 24, 25, 48, 49, 97, 200, 1, 2])]
+    cases.append(crafted_case(words, rising, big_level))
+
+    # A level error or a sixteenth escape 1 close to the end of the substream:
+    # the model reports the level first, then the bins past the end
+    overflow = crafted_case(words, [(1, 0b0110_0000_0000_0011, [3, 40000, 2, 5]),
+                                    (0, 0b0000_0000_0000_0001, [1])], big_level)
+    ones = crafted_case(words, [(0, 0b0000_0000_0000_0100, [5])], escape_ones)
+    for crafted in (overflow, ones):
+        for drop in range(1, min(5, crafted.length)):
+            cases.append(SliceCase(crafted.words, crafted.data, crafted.length - drop,
+                                   crafted.ctus, crafted.columns, 0, 1))
 
     # A cap that the terminate bin of the last CTU is the first to pass
     capped = crafted_case(words, [(1, 0b0100_0000_0000_0011, [3, 2, 32767]),

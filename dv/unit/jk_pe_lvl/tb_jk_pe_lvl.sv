@@ -23,6 +23,7 @@ module tb_jk_pe_lvl;
 
   localparam int FlagThroughput = 1;
   localparam int FlagStarve = 2;
+  localparam int FlagRecordStall = 4;
   localparam logic [63:0] Seed = 64'h4C56_4C34_7462_0001;
 
   // ===========================================================================
@@ -413,7 +414,11 @@ module tb_jk_pe_lvl;
           s_token_data  <= {token_kind[token_index], token_payload[token_index]};
         end
       end
-      m_record_ready <= throughput || (random_below(10) < 7);
+      if ((case_flags & FlagRecordStall) != 0) begin
+        m_record_ready <= random_below(16) == 0;
+      end else begin
+        m_record_ready <= throughput || (random_below(10) < 7);
+      end
 
       // Sample
       @(posedge clk);

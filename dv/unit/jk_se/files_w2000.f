@@ -17,6 +17,7 @@ rtl/jk_pe_transform.v
 rtl/jk_pe_significance.v
 rtl/jk_pe_tu.v
 rtl/jk_pe_lvl_request.v
+rtl/jk_pe_lvl_run.v
 rtl/jk_pe_lvl_decode.v
 rtl/jk_pe_lvl_emit.v
 rtl/jk_pe_lvl.v
