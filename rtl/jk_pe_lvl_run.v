@@ -73,7 +73,8 @@ module jk_pe_lvl_run (
   localparam SUFFIX_W = 20;
 
   // Requested bins not yet parsed, in flight or carried
-  localparam [POSITION_W-1:0] ROOM = 10'd12;
+  localparam AHEAD_W = 5;
+  localparam [AHEAD_W-1:0] ROOM = 5'd12;
 
   localparam [2:0] RICE_MAX = 3'd4;
   localparam [4:0] ESCAPE_ONES_LIMIT = 5'd16;
@@ -168,6 +169,7 @@ module jk_pe_lvl_run (
   // Positions in the run: parsed, requested, and the requests allowed
   reg [POSITION_W-1:0] parsed_reg;
   reg [POSITION_W-1:0] issued_reg;
+  reg [AHEAD_W-1:0] ahead_reg;
   reg [POSITION_W-1:0] lower_reg;
   reg exact_reg;
   reg [POSITION_W-1:0] escape_end_reg;
@@ -180,28 +182,27 @@ module jk_pe_lvl_run (
   reg [3:0] stage_index_reg;
   reg [LEVEL_W-1:0] stage_base_reg;
   reg [SUFFIX_W-1:0] stage_suffix_reg;
+  reg level_valid_reg;
+  reg level_bank_reg;
+  reg [3:0] level_index_reg;
+  reg [14:0] level_value_reg;
+  reg level_overflow_reg;
 
   // ===========================================================================
-  // Window of carried and arriving bins
+  // Carried bins
   // ===========================================================================
-  // Both windows are formed ahead of the result's qualification, which
-  // then only selects
+  // The parse reads the carry register, or the arriving bins where it is
+  // empty. Bins that arrive behind carried ones join the carry behind the
+  // bins that remain after the parse, so the parse never takes a shifted
+  // mix of the two.
   wire [3:0] arriving_mask = (4'd1 << result_count) - 4'd1;
   wire [3:0] arriving_aligned = (result_values & arriving_mask) << (3'd4 - result_count);
-  wire [WINDOW_W-1:0] window_arriving = carry_reg |
-      ({arriving_aligned, {WINDOW_W - 4{1'b0}}} >> carry_count_reg);
-  wire [CARRY_W-1:0] available_arriving = carry_count_reg + {2'd0, result_count};
 
-  wire [WINDOW_W-1:0] window = result_valid ? window_arriving : carry_reg;
-  wire [CARRY_W-1:0] available = result_valid ? available_arriving : carry_count_reg;
-
-  // Bins the parse may take this cycle, at most four
-  wire [3:0] step_arriving = {1'b0, carry_count_reg[1:0]} + {1'b0, result_count};
+  wire carry_empty = carry_count_reg == {CARRY_W{1'b0}};
   wire carry_full = carry_count_reg[CARRY_W-1:2] != {CARRY_W - 2{1'b0}};
-  wire [2:0] available_step = carry_full ? 3'd4 :
-      !result_valid ? {1'b0, carry_count_reg[1:0]} :
-      (step_arriving > 4'd4) ? 3'd4 : step_arriving[2:0];
-  wire [3:0] top = window[WINDOW_W-1-:4];
+  wire [2:0] available_step = !carry_empty ? (carry_full ? 3'd4 : carry_count_reg[2:0]) :
+      result_valid ? result_count : 3'd0;
+  wire [3:0] top = carry_empty ? arriving_aligned : carry_reg[WINDOW_W-1-:4];
   wire [2:0] top_ones = leading_ones(top);
 
   // ===========================================================================
@@ -290,6 +291,8 @@ module jk_pe_lvl_run (
       (raise_compare_reg && ({1'b0, suffix_total[3:0]} > raise_bound_reg));
 
   wire [3:0] next_coded = lowest_set(coded_left_reg);
+
+  wire [POSITION_W-1:0] escape_start_end = parsed_reg + 10'd16;
 
   reg [2:0] phase_next;
   reg [4:0] sign_index_next;
@@ -390,7 +393,7 @@ module jk_pe_lvl_run (
           consumed        = unary_ones;
           phase_next      = PHASE_ESCAPE;
           ones_next       = 4'd0;
-          escape_end_next = parsed_reg + {7'd0, unary_ones} + 10'd16;
+          escape_end_next = escape_start_end + {7'd0, unary_ones};
         end else begin
           consumed   = unary_ones;
           unary_next = unary_total[1:0];
@@ -444,8 +447,21 @@ module jk_pe_lvl_run (
     end
   end
 
-  wire [CARRY_W-1:0] carry_count_next = available - {2'd0, consumed};
-  wire [POSITION_W-1:0] parsed_next = parsed_reg + {7'd0, consumed};
+  // Bins carried on, arriving ones joined behind the carried ones before
+  // the parsed bins are shifted out
+  wire [WINDOW_W-1:0] carry_joined = carry_reg |
+      ({arriving_aligned, {WINDOW_W - 4{1'b0}}} >> carry_count_reg);
+  wire [CARRY_W-1:0] carry_count_joined = carry_count_reg + {2'd0, result_count};
+  wire [WINDOW_W-1:0] carry_next = (result_valid ? carry_joined : carry_reg) << consumed;
+  wire [CARRY_W-1:0] carry_count_next = (result_valid ? carry_count_joined : carry_count_reg) -
+      {2'd0, consumed};
+  // Parsed bins add at most four, so only the low four bits take the late
+  // add; the upper bits select a carry-in prepared from registers
+  wire [HIGH_W-1:0] parsed_high_carry = parsed_reg[POSITION_W-1:4] + {{HIGH_W - 1{1'b0}}, 1'b1};
+  wire [4:0] parsed_low = {1'b0, parsed_reg[3:0]} + {2'd0, consumed};
+  wire [POSITION_W-1:0] parsed_next = {
+    parsed_low[4] ? parsed_high_carry : parsed_reg[POSITION_W-1:4], parsed_low[3:0]
+  };
 
   // ===========================================================================
   // Requests allowed
@@ -513,11 +529,18 @@ module jk_pe_lvl_run (
   wire escape_clip = (phase_reg == PHASE_ESCAPE) && !escape_zero &&
       (escape_room_negative || ({escape_total, 1'b0} > escape_room[5:0]));
   wire [POSITION_W-1:0] lower_next = escape_clip ? escape_end_reg : bound_sum;
-  wire exact_next = classified_next && (
-      (phase_next == PHASE_DONE) ||
-      ((phase_next == PHASE_SIGN) && (pending_next == 5'd0)) ||
-      (((phase_next == PHASE_SUFFIX) || (phase_next == PHASE_ESCAPE_SUFFIX)) &&
-       (pending_next == 5'd1)));
+  // The bound is exact once the last coded coefficient has reached its
+  // suffix, taken here from the phase before the parse
+  reg exact_next;
+  always @(*) begin
+    case (phase_reg)
+      PHASE_SIGN: exact_next = classified_next && (pending_next == 5'd0);
+      PHASE_PREFIX: exact_next = unary_zero && (pending_reg == 5'd1);
+      PHASE_ESCAPE: exact_next = escape_zero && !escape_error && (pending_reg == 5'd1);
+      PHASE_SUFFIX, PHASE_ESCAPE_SUFFIX: exact_next = pending_reg == 5'd1;
+      default: exact_next = 1'b1;
+    endcase
+  end
 
   // A suffix long enough to overflow the level ends a request, for the same
   // reason
@@ -526,6 +549,8 @@ module jk_pe_lvl_run (
 
   wire [POSITION_W-1:0] issued_next = issued_reg +
       (request_commit ? {7'd0, request_grant} : {POSITION_W{1'b0}});
+  wire [AHEAD_W-1:0] ahead_next = ahead_reg - {2'd0, consumed} +
+      (request_commit ? {2'd0, request_grant} : {AHEAD_W{1'b0}});
 
   // ===========================================================================
   // Request
@@ -539,9 +564,8 @@ module jk_pe_lvl_run (
   wire [2:0] credit = credit_gap[POSITION_W] ? 3'd0 :
       (credit_gap[POSITION_W-1:2] != {POSITION_W - 2{1'b0}}) ? 3'd4 : {1'b0, credit_gap[1:0]};
 
-  wire [POSITION_W-1:0] ahead = issued_reg - parsed_reg;
-  wire [POSITION_W-1:0] room_wide = ROOM - ahead;
-  wire [2:0] room = (room_wide > 10'd4) ? 3'd4 : room_wide[2:0];
+  wire [AHEAD_W-1:0] room_wide = ROOM - ahead_reg;
+  wire [2:0] room = (room_wide > 5'd4) ? 3'd4 : room_wide[2:0];
   wire [2:0] grant = smaller(credit, room);
 
   // ===========================================================================
@@ -553,6 +577,7 @@ module jk_pe_lvl_run (
       carry_count_reg <= {CARRY_W{1'b0}};
       parsed_reg      <= {POSITION_W{1'b0}};
       issued_reg      <= {POSITION_W{1'b0}};
+      ahead_reg       <= {AHEAD_W{1'b0}};
       lower_reg       <= {POSITION_W{1'b0}};
       exact_reg       <= 1'b1;
       boundary_reg    <= 1'b0;
@@ -563,6 +588,7 @@ module jk_pe_lvl_run (
       carry_count_reg <= {CARRY_W{1'b0}};
       parsed_reg      <= {POSITION_W{1'b0}};
       issued_reg      <= {POSITION_W{1'b0}};
+      ahead_reg       <= {AHEAD_W{1'b0}};
       lower_reg       <= {5'd0, handoff_count} + {5'd0, population(handoff_coded_all)};
       exact_reg       <= (!handoff_has_first || handoff_greater2_known) &&
           (handoff_coded_all == 16'd0);
@@ -574,6 +600,7 @@ module jk_pe_lvl_run (
       carry_count_reg <= carry_count_next;
       parsed_reg      <= parsed_next;
       issued_reg      <= issued_next;
+      ahead_reg       <= ahead_next;
       lower_reg       <= lower_next;
       exact_reg       <= exact_next;
       boundary_reg    <= boundary_next;
@@ -625,7 +652,7 @@ module jk_pe_lvl_run (
     if (!rst_n || slice_start || handoff_take) begin
       carry_reg <= {WINDOW_W{1'b0}};
     end else begin
-      carry_reg <= window << consumed;
+      carry_reg <= carry_next;
     end
   end
 
@@ -659,11 +686,27 @@ module jk_pe_lvl_run (
   end
 
   // ===========================================================================
-  // Level stage
+  // Level stages
   // ===========================================================================
+  // The sum and its range check take a stage of their own, apart from the
+  // write into the coefficient buffer
   wire [LEVEL_W-1:0] stage_level = stage_base_reg +
       {{LEVEL_W - SUFFIX_W{1'b0}}, stage_suffix_reg};
-  wire stage_overflow = stage_level[LEVEL_W-1:15] != {LEVEL_W - 15{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      level_valid_reg <= 1'b0;
+    end else begin
+      level_valid_reg <= stage_valid_reg && !stop;
+    end
+  end
+
+  always @(posedge clk) begin
+    level_bank_reg     <= stage_bank_reg;
+    level_index_reg    <= stage_index_reg;
+    level_value_reg    <= stage_level[14:0];
+    level_overflow_reg <= stage_level[LEVEL_W-1:15] != {LEVEL_W - 15{1'b0}};
+  end
 
   // ===========================================================================
   // Outputs
@@ -674,10 +717,10 @@ module jk_pe_lvl_run (
   assign request_count = grant;
   assign requests_done = exact_reg && (issued_reg == lower_reg);
 
-  assign drained = (carry_count_reg == {CARRY_W{1'b0}}) && !stage_valid_reg;
-  assign stage_busy = stage_valid_reg;
+  assign drained = (carry_count_reg == {CARRY_W{1'b0}}) && !stage_valid_reg && !level_valid_reg;
+  assign stage_busy = stage_valid_reg || level_valid_reg;
   assign escape_syntax = escape_error && !stop;
-  assign level_syntax = stage_valid_reg && stage_overflow && !stop;
+  assign level_syntax = level_valid_reg && level_overflow_reg && !stop;
 
   assign fixed_write_valid = (fixed_pending_reg || fixed_first) && !stop;
   assign fixed_write_bank = bank_reg;
@@ -685,10 +728,10 @@ module jk_pe_lvl_run (
       (fixed_first ? first_bit : 16'd0);
   assign fixed_write_two = fixed_two_reg;
 
-  assign level_write_valid = stage_valid_reg && !stage_overflow && !stop;
-  assign level_write_bank = stage_bank_reg;
-  assign level_write_index = stage_index_reg;
-  assign level_write_value = stage_level[14:0];
+  assign level_write_valid = level_valid_reg && !level_overflow_reg && !stop;
+  assign level_write_bank = level_bank_reg;
+  assign level_write_index = level_index_reg;
+  assign level_write_value = level_value_reg;
 
   assign sign_write_valid = sign_write && !stop;
   assign sign_write_bank = bank_reg;

@@ -66,6 +66,7 @@ module jk_pe_lvl_checker (
     input wire [ 2:0] run_offer,
     input wire [ 9:0] run_issued,
     input wire [ 9:0] run_parsed,
+    input wire [ 4:0] run_ahead,
     input wire [ 9:0] run_lower,
     input wire        run_exact,
     input wire [ 4:0] run_carry,
@@ -152,6 +153,11 @@ module jk_pe_lvl_checker (
   run_room :
   assert property (run_issued - run_parsed <= 10'd12 && run_carry <= 5'd12)
   else $error("jk_pe_lvl: %0d run bins ahead of the parse", run_issued - run_parsed);
+
+  run_ahead_count :
+  assert property (run_phase == RUN_DONE || {5'd0, run_ahead} == run_issued - run_parsed)
+  else $error("jk_pe_lvl: %0d run bins counted ahead, %0d requested and %0d parsed", run_ahead,
+              run_issued, run_parsed);
 
   run_exact_bound :
   assert property (run_exact && !run_stopped |-> run_issued <= run_lower)
@@ -347,6 +353,7 @@ bind jk_pe_lvl jk_pe_lvl_checker u_jk_pe_lvl_checker (
     .run_offer(u_decode.u_run.request_count),
     .run_issued(u_decode.u_run.issued_reg),
     .run_parsed(u_decode.u_run.parsed_reg),
+    .run_ahead(u_decode.u_run.ahead_reg),
     .run_lower(u_decode.u_run.lower_reg),
     .run_exact(u_decode.u_run.exact_reg),
     .run_carry(u_decode.u_run.carry_count_reg),
