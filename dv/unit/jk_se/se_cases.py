@@ -71,6 +71,8 @@ NEIGHBOR_LINE = 2
 # Check flags
 CHECK_RUN_AHEAD = 1
 REPORT_RATE = 2
+REPORT_BUDGET = 4
+REPORT_TREE = 8
 
 FIELDS = ("memory_beats", "window_base", "window_limit", "frame_address", "frame_length",
           "slices_log2", "slice_index", "rows", "bin_cap", "region_bytes", "image_address",
@@ -379,7 +381,13 @@ def main_cases():
     # Throughput on dense streams at the 200-cycle latency
     rate = frame_case(384, 128, 1, 22, with_parameters("fine", qp=14), "rate")
     add(SliceCase("rate_fine", rate), latency_fixed=1, lane_mode=LANE_READY, flags=REPORT_RATE)
-    add(SliceCase("rate_dense", dense), latency_fixed=1, lane_mode=LANE_READY, flags=REPORT_RATE)
+    add(SliceCase("rate_dense", dense), latency_fixed=1, lane_mode=LANE_READY,
+        flags=REPORT_RATE | REPORT_BUDGET | REPORT_TREE)
+
+    # A 2160p60 feed at 250 Mb/s carries about 255 bytes per CTU
+    broadcast = frame_case(512, 128, 1, 25, "broadcast", "broadcast")
+    add(SliceCase("rate_2160p", broadcast), latency_fixed=1, lane_mode=LANE_READY,
+        flags=REPORT_RATE | REPORT_BUDGET)
     return cases
 
 

@@ -34,6 +34,12 @@ module tb_jk_se #(
   localparam int NEIGHBOR_LINE = 2;
   localparam int CHECK_RUN_AHEAD = 1;
   localparam int REPORT_RATE = 2;
+  localparam int REPORT_BUDGET = 4;
+  localparam int REPORT_TREE = 8;
+
+  // Bins per engine-cycle that every busy engine needs for 10 bins per cycle
+  // over sixteen 2160p channels in 4 slices
+  localparam real ENGINE_BUDGET = 1.34;
 
   // ===========================================================================
   // Clock, reset and the engine
@@ -567,6 +573,7 @@ module tb_jk_se #(
   longint part_blocked[5];
   longint run_start = -1;
   longint last_commit = -1;
+  longint tree_held = 0;
 
   always @(posedge clk) begin
     int next_ahead;
@@ -587,6 +594,7 @@ module tb_jk_se #(
           part_bins_total[p] += longint'(dut.part_bins[3*p+:3]);
           if (dut.part_bins[3*p+:3] == 3'd0) begin
             part_idle[p]++;
+            if (p == 0 && ahead >= 4) tree_held++;
             if (dut.bits_valid[6*p+:6] == 6'd0 && !dut.bits_length_zero[p]) part_waiting[p]++;
             if (part_input_empty(p)) part_starved[p]++;
             if (part_output_full(p)) part_blocked[p]++;
@@ -698,6 +706,7 @@ module tb_jk_se #(
     bins_total = 0;
     run_start = -1;
     last_commit = -1;
+    tree_held = 0;
     for (int p = 0; p < 5; p++) begin
       part_bins_total[p] = 0;
       part_active[p] = 0;
@@ -826,6 +835,8 @@ module tb_jk_se #(
     $display("case %s: %0d cycles, %0d bins, %0d records, lead %0d", cs.name, done_at, bins_total,
              lane_count, ahead_max);
     if ((cs.flags & REPORT_RATE) != 0) report_rate();
+    if ((cs.flags & REPORT_BUDGET) != 0) report_budget();
+    if ((cs.flags & REPORT_TREE) != 0) report_tree();
 
     // The engine is reused only once every read addressed to it has returned,
     // the image reads of the gang's first engine included
@@ -883,6 +894,37 @@ module tb_jk_se #(
           "rate %s: partition %0d stalls: %0d cycles without a bin, %0d with no bits, %0d with input empty, %0d with output full",
           cs.name, p, part_idle[p], part_waiting[p], part_starved[p], part_blocked[p]);
     end
+  endtask
+
+  // One line against the budget, which the top-level throughput test turns
+  // into its pass mark; here it is reported only
+  task automatic report_budget();
+    longint run_cycles;
+    real rate;
+    real margin;
+    run_cycles = last_commit - run_start + 1;
+    rate = real'(bins_total) / real'(run_cycles);
+    margin = 100.0 * (rate / ENGINE_BUDGET - 1.0);
+    $display(
+        "budget %s: engine %.3f bins/cycle against the %.2f budget, %s%.1f%%, %0d frame bytes per CTU",
+        cs.name, rate, ENGINE_BUDGET, margin < 0.0 ? "-" : "+", margin < 0.0 ? -margin : margin,
+        cs.ctus == 0 ? 0 : cs.frame_length / cs.ctus);
+  endtask
+
+  // Partition 0's share of the bins, its idle cycles and the cycles its
+  // consumers wait on it
+  task automatic report_tree();
+    longint run_cycles;
+    run_cycles = last_commit - run_start + 1;
+    $display(
+        "tree %s: partition 0 decodes %.1f%% of the bins, %0d of %0d cycles active, %0d without a bin (%0d held at the four-CTU lead, %0d output full, %0d without bits)",
+        cs.name, 100.0 * real'(part_bins_total[0]) / real'(bins_total), part_active[0], run_cycles,
+        part_idle[0], tree_held, part_blocked[0], part_waiting[0]);
+    $display(
+        "tree %s: partitions 1 and 2 wait %0d and %0d cycles with no CU descriptor, %.1f%% and %.1f%% of the run",
+        cs.name, part_starved[1], part_starved[2],
+        100.0 * real'(part_starved[1]) / real'(run_cycles),
+        100.0 * real'(part_starved[2]) / real'(run_cycles));
   endtask
 
 `ifdef JK_SE_WAVES
