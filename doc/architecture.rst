@@ -107,6 +107,70 @@ contexts and is built as even and odd halves, so it takes two per cycle and
 the load stays within 300 cycles of the first request at a 200-cycle read
 latency.
 
+3.4 Level Partition
+-------------------
+
+jk_pe_lvl decodes each coefficient group in two parts. Its group FSM issues
+the greater1 flags one per cycle and, once the last flag has returned, the
+greater2 flag. The group then passes to the run unit, jk_pe_lvl_run, which
+decodes the group's bypass run: the signs, then for every coded coefficient
+the unary part followed by its fixed-length suffix or by the EG(k + 1)
+escape. No context bin falls inside the run, so the run unit asks jk_ad for
+up to four of its bins per cycle and parses a variable number of them.
+
+A bypass bin that is decoded but not consumed would move the decoder past
+the next group's first context bin. The run unit therefore requests only
+bins that the syntax is certain to consume. It keeps a lower bound on the
+length of the run and requests up to four bins per cycle while the bins
+requested stay below it. The bound is the bins parsed so far plus the
+minimum still to come, given below for the element being parsed. Later
+coefficients count 1 + k each, because k never falls within a group. A full
+group of four unary bins can be requested although the unary part may end
+at its first bin, because the bins after the 0 belong to the suffix or to a
+later coefficient, and the bound counts both. Until the greater2 flag
+returns, the first greater1 position counts as uncoded.
+
+.. table:: Minimum bins still to come in a run
+
+   ===============================  ============================================
+   Element being parsed             Minimum bins still to come
+   ===============================  ============================================
+   signs                            signs left, plus 1 per coded coefficient
+   unary part                       1 + k for it and for every later one
+   fixed-length suffix              suffix bins left, plus 1 + k per later one
+   escape prefix, o ones so far     k + o + 2
+   escape suffix                    suffix bins left, plus 1 + min(k + 1, 4)
+                                    per later one
+   ===============================  ============================================
+
+The bound is exact once the last coded coefficient has reached its suffix,
+or at once for a group without coded coefficients. The next group's first
+greater1 request then follows the run's last request.
+
+Results arrive two cycles after their request, so requests are issued
+every cycle while the bound stays four or more bins ahead of them. In one
+cycle the parse takes the available signs, or the rest of a unary part, an
+escape prefix or a suffix, up to four bins. A unary part may thus end inside
+a group of four, and a suffix may straddle two groups. Bins left over are
+carried to the next cycle, and at most 12 bins of the run are requested
+ahead of the parse. The parse reads the carried bins, or the arriving bins
+where none are carried. Arriving bins never meet the parse through a shift
+by the carried count, which keeps the decoder's result registers off the
+long paths. The bound is registered, so a result that is parsed in the
+cycle t it arrives raises the bound in t + 1, and the bins it allows arrive
+in t + 3. The Rice update of a level takes effect before the next
+coefficient's unary part is parsed.
+
+A bypass request that meets a read fault or the end of the substream
+reports the fault for all its bins. The run unit therefore never lets one
+request hold both the bin of a SYNTAX error and a later bin. While an escape
+prefix lasts, the bound leaves out the later coefficients and never reaches
+past the prefix's sixteenth bin. A request also ends at the last bin of an
+escape suffix of 14 bins or more, the shortest that can take a level past
+32767. A decoder error is reported only after the bins carried ahead of it
+have been parsed, so the partition reports the error of its earliest bin
+(Jackstay-CABAC Bitstream Format, section 8.1).
+
 4. Slice Engine
 ===============
 
