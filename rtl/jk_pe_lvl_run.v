@@ -192,9 +192,8 @@ module jk_pe_lvl_run (
   // Carried bins
   // ===========================================================================
   // The parse reads the carry register, or the arriving bins where it is
-  // empty. Bins that arrive behind carried ones join the carry behind the
-  // bins that remain after the parse, so the parse never takes a shifted
-  // mix of the two.
+  // empty. Bins that arrive behind carried ones wait in the carry, so no
+  // shift by the carried count lies between the decoder and the parse.
   wire [3:0] arriving_mask = (4'd1 << result_count) - 4'd1;
   wire [3:0] arriving_aligned = (result_values & arriving_mask) << (3'd4 - result_count);
 
@@ -230,14 +229,13 @@ module jk_pe_lvl_run (
     end
   end
 
-  wire        handoff_first_coded = handoff_has_first && handoff_greater2_known &&
-      handoff_greater2_value;
+  wire handoff_first_coded = handoff_has_first && handoff_greater2_known && handoff_greater2_value;
   wire [15:0] handoff_first_bit = {8'd0, 8'd1 << handoff_first};
   wire [15:0] handoff_coded_all = handoff_coded | (handoff_first_coded ? handoff_first_bit : 16'd0);
-  wire        handoff_take = handoff_valid && (phase_reg == PHASE_DONE);
+  wire handoff_take = handoff_valid && (phase_reg == PHASE_DONE);
 
   // The greater2 flag decides whether the first greater1 position is coded
-  wire        greater2_take = greater2_valid && !classified_reg && (phase_reg != PHASE_DONE);
+  wire greater2_take = greater2_valid && !classified_reg && (phase_reg != PHASE_DONE);
   wire [15:0] first_bit = {8'd0, 8'd1 << first_reg};
 
   // ===========================================================================
@@ -319,27 +317,27 @@ module jk_pe_lvl_run (
   reg raise_compare_next;
 
   always @(*) begin
-    phase_next       = phase_reg;
-    sign_index_next  = sign_index_reg;
-    classified_next  = classified_reg;
-    coded_left_next  = coded_left_reg;
-    pending_next     = pending_reg;
-    current_next     = current_reg;
-    base_next        = base_reg;
-    unary_next       = unary_reg;
-    ones_next        = ones_reg;
-    rice_next        = rice_reg;
-    suffix_left_next = suffix_left_reg;
-    level_base_next  = level_base_reg;
-    suffix_sum_next  = suffix_sum_reg;
-    escape_end_next  = escape_end_reg;
-    boundary_next    = boundary_reg;
-    consumed         = 3'd0;
-    coefficient_done = 1'b0;
-    done_base        = level_base_reg;
-    done_suffix      = {SUFFIX_W{1'b0}};
-    sign_write       = 1'b0;
-    fixed_first      = 1'b0;
+    phase_next         = phase_reg;
+    sign_index_next    = sign_index_reg;
+    classified_next    = classified_reg;
+    coded_left_next    = coded_left_reg;
+    pending_next       = pending_reg;
+    current_next       = current_reg;
+    base_next          = base_reg;
+    unary_next         = unary_reg;
+    ones_next          = ones_reg;
+    rice_next          = rice_reg;
+    suffix_left_next   = suffix_left_reg;
+    level_base_next    = level_base_reg;
+    suffix_sum_next    = suffix_sum_reg;
+    escape_end_next    = escape_end_reg;
+    boundary_next      = boundary_reg;
+    consumed           = 3'd0;
+    coefficient_done   = 1'b0;
+    done_base          = level_base_reg;
+    done_suffix        = {SUFFIX_W{1'b0}};
+    sign_write         = 1'b0;
+    fixed_first        = 1'b0;
     raise_always_next  = raise_always_reg;
     raise_compare_next = raise_compare_reg;
 
@@ -381,13 +379,12 @@ module jk_pe_lvl_run (
               rice_next = 3'd1;
             end
           end else begin
-            phase_next       = PHASE_SUFFIX;
+            phase_next         = PHASE_SUFFIX;
             raise_compare_next = (unary_total == 3'd2) && !raise_bound[4];
-            raise_always_next  = (unary_total == 3'd3) ||
-                ((unary_total == 3'd2) && raise_bound[4]);
-            level_base_next  = unary_base;
-            suffix_left_next = {2'd0, rice_reg};
-            suffix_sum_next  = {SUFFIX_W{1'b0}};
+            raise_always_next  = (unary_total == 3'd3) || ((unary_total == 3'd2) && raise_bound[4]);
+            level_base_next    = unary_base;
+            suffix_left_next   = {2'd0, rice_reg};
+            suffix_sum_next    = {SUFFIX_W{1'b0}};
           end
         end else if (unary_full) begin
           consumed        = unary_ones;
@@ -455,6 +452,7 @@ module jk_pe_lvl_run (
   wire [WINDOW_W-1:0] carry_next = (result_valid ? carry_joined : carry_reg) << consumed;
   wire [CARRY_W-1:0] carry_count_next = (result_valid ? carry_count_joined : carry_count_reg) -
       {2'd0, consumed};
+
   // Parsed bins add at most four, so only the low four bits take the late
   // add; the upper bits select a carry-in prepared from registers
   wire [HIGH_W-1:0] parsed_high_carry = parsed_reg[POSITION_W-1:4] + {{HIGH_W - 1{1'b0}}, 1'b1};
@@ -584,17 +582,16 @@ module jk_pe_lvl_run (
       classified_reg  <= 1'b1;
       pending_reg     <= 5'd0;
     end else if (handoff_take) begin
-      phase_reg       <= PHASE_SIGN;
+      phase_reg <= PHASE_SIGN;
       carry_count_reg <= {CARRY_W{1'b0}};
-      parsed_reg      <= {POSITION_W{1'b0}};
-      issued_reg      <= {POSITION_W{1'b0}};
-      ahead_reg       <= {AHEAD_W{1'b0}};
-      lower_reg       <= {5'd0, handoff_count} + {5'd0, population(handoff_coded_all)};
-      exact_reg       <= (!handoff_has_first || handoff_greater2_known) &&
-          (handoff_coded_all == 16'd0);
-      boundary_reg    <= 1'b0;
-      classified_reg  <= !handoff_has_first || handoff_greater2_known;
-      pending_reg     <= population(handoff_coded_all);
+      parsed_reg <= {POSITION_W{1'b0}};
+      issued_reg <= {POSITION_W{1'b0}};
+      ahead_reg <= {AHEAD_W{1'b0}};
+      lower_reg <= {5'd0, handoff_count} + {5'd0, population(handoff_coded_all)};
+      exact_reg <= (!handoff_has_first || handoff_greater2_known) && (handoff_coded_all == 16'd0);
+      boundary_reg <= 1'b0;
+      classified_reg <= !handoff_has_first || handoff_greater2_known;
+      pending_reg <= population(handoff_coded_all);
     end else begin
       phase_reg       <= phase_next;
       carry_count_reg <= carry_count_next;
@@ -657,14 +654,14 @@ module jk_pe_lvl_run (
   end
 
   always @(posedge clk) begin
-    raise_always_reg  <= raise_always_next;
+    raise_always_reg <= raise_always_next;
     raise_compare_reg <= raise_compare_next;
-    raise_bound_reg   <= raise_bound;
-    level_base_reg  <= level_base_next;
-    suffix_sum_reg  <= suffix_sum_next;
-    stage_bank_reg  <= bank_reg;
+    raise_bound_reg <= raise_bound;
+    level_base_reg <= level_base_next;
+    suffix_sum_reg <= suffix_sum_next;
+    stage_bank_reg <= bank_reg;
     stage_index_reg <= current_reg;
-    stage_base_reg  <= done_base;
+    stage_base_reg <= done_base;
     stage_suffix_reg <= done_suffix;
   end
 
@@ -690,8 +687,7 @@ module jk_pe_lvl_run (
   // ===========================================================================
   // The sum and its range check take a stage of their own, apart from the
   // write into the coefficient buffer
-  wire [LEVEL_W-1:0] stage_level = stage_base_reg +
-      {{LEVEL_W - SUFFIX_W{1'b0}}, stage_suffix_reg};
+  wire [LEVEL_W-1:0] stage_level = stage_base_reg + {{LEVEL_W - SUFFIX_W{1'b0}}, stage_suffix_reg};
 
   always @(posedge clk) begin
     if (!rst_n || slice_start) begin

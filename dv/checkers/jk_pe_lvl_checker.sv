@@ -143,8 +143,8 @@ module jk_pe_lvl_checker (
   run_ends_exact :
   assert property (run_phase == RUN_DONE && !run_stopped |->
                    run_issued == run_parsed && run_carry == 5'd0)
-  else $error("jk_pe_lvl: run ended with %0d bins requested and %0d parsed",
-              run_issued, run_parsed);
+  else
+    $error("jk_pe_lvl: run ended with %0d bins requested and %0d parsed", run_issued, run_parsed);
 
   run_parse_behind :
   assert property (run_parsed <= run_issued)
@@ -156,13 +156,17 @@ module jk_pe_lvl_checker (
 
   run_ahead_count :
   assert property (run_phase == RUN_DONE || {5'd0, run_ahead} == run_issued - run_parsed)
-  else $error("jk_pe_lvl: %0d run bins counted ahead, %0d requested and %0d parsed", run_ahead,
-              run_issued, run_parsed);
+  else
+    $error(
+        "jk_pe_lvl: %0d run bins counted ahead, %0d requested and %0d parsed",
+        run_ahead,
+        run_issued,
+        run_parsed
+    );
 
   run_exact_bound :
   assert property (run_exact && !run_stopped |-> run_issued <= run_lower)
-  else $error("jk_pe_lvl: %0d run bins requested past the exact length %0d",
-              run_issued, run_lower);
+  else $error("jk_pe_lvl: %0d run bins requested past the exact length %0d", run_issued, run_lower);
 
   run_grant_offered :
   assert property (run_commit |-> run_grant != 3'd0 && run_grant <= run_offer)
