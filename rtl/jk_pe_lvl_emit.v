@@ -91,6 +91,9 @@ module jk_pe_lvl_emit (
   wire [            65:0] item_data;
   wire                    item_pop;
   wire [ITEM_COUNT_W-1:0] item_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue's own ready also counts this cycle's pop
+  wire                    item_queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   jk_fifo #(
       .WIDTH(66),
@@ -99,7 +102,7 @@ module jk_pe_lvl_emit (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(s_item_valid),
-      .s_ready(s_item_ready),
+      .s_ready(item_queue_ready),
       .s_data (s_item_data),
       .m_valid(item_valid),
       .m_ready(item_pop),
@@ -250,6 +253,9 @@ module jk_pe_lvl_emit (
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  // An item is taken only while the queue has room before this cycle's pop,
+  // which keeps the record walk off the token path
+  assign s_item_ready = item_count != ITEM_DEPTH[ITEM_COUNT_W-1:0];
   assign bank_free = ~busy_reg;
   assign marker_sent = push_marker;
   assign idle = (item_count == {ITEM_COUNT_W{1'b0}}) && !item_valid && !output_valid_reg;

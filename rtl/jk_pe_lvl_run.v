@@ -191,17 +191,16 @@ module jk_pe_lvl_run (
   // ===========================================================================
   // Carried bins
   // ===========================================================================
-  // The parse reads the carry register, or the arriving bins where it is
-  // empty. Bins that arrive behind carried ones wait in the carry, so no
-  // shift by the carried count lies between the decoder and the parse.
+  // The parse reads only the carry register, and arriving bins join it.
+  // The decoder's result and its qualification then reach no more than the
+  // carry's inputs, since their fanout into the parse would not fit the
+  // cycle.
   wire [3:0] arriving_mask = (4'd1 << result_count) - 4'd1;
   wire [3:0] arriving_aligned = (result_values & arriving_mask) << (3'd4 - result_count);
 
-  wire carry_empty = carry_count_reg == {CARRY_W{1'b0}};
   wire carry_full = carry_count_reg[CARRY_W-1:2] != {CARRY_W - 2{1'b0}};
-  wire [2:0] available_step = !carry_empty ? (carry_full ? 3'd4 : carry_count_reg[2:0]) :
-      result_valid ? result_count : 3'd0;
-  wire [3:0] top = carry_empty ? arriving_aligned : carry_reg[WINDOW_W-1-:4];
+  wire [2:0] available_step = carry_full ? 3'd4 : carry_count_reg[2:0];
+  wire [3:0] top = carry_reg[WINDOW_W-1-:4];
   wire [2:0] top_ones = leading_ones(top);
 
   // ===========================================================================
