@@ -76,12 +76,26 @@ module jk_pe_lvl_request #(
   assign commit  = candidate_valid && issue_free && (grant != 3'd0);
   assign cap_cut = candidate_valid && issue_free && (grant != candidate_count);
 
-  wire [ 3:0] cap_low_difference = {1'b0, cap_low_reg} - {1'b0, (commit && !candidate_uncapped) ?
-                                                                    grant : 3'd0};
-  wire cap_borrow = cap_low_difference[3];
+  // The count left and its small flag are prepared for every take from
+  // registers, so the commit only selects one
+  wire [2:0] cap_taken = (commit && !candidate_uncapped) ? grant : 3'd0;
+  wire cap_high_zero = cap_high_reg == 17'd0;
+  wire cap_high_one = cap_high_reg == 17'd1;
   wire [16:0] cap_high_decremented = cap_high_reg - 17'd1;
-  wire cap_small_next = (cap_borrow ? (cap_high_reg == 17'd1) : (cap_high_reg == 17'd0)) &&
-      !cap_low_difference[2];
+
+  reg [3:0] cap_low_difference;
+  always @(*) begin
+    case (cap_taken)
+      3'd0: cap_low_difference = {1'b0, cap_low_reg};
+      3'd1: cap_low_difference = {1'b0, cap_low_reg} - 4'd1;
+      3'd2: cap_low_difference = {1'b0, cap_low_reg} - 4'd2;
+      3'd3: cap_low_difference = {1'b0, cap_low_reg} - 4'd3;
+      default: cap_low_difference = {1'b0, cap_low_reg} - 4'd4;
+    endcase
+  end
+
+  wire cap_borrow = cap_low_difference[3];
+  wire cap_small_next = (cap_borrow ? cap_high_one : cap_high_zero) && !cap_low_difference[2];
 
   always @(posedge clk) begin
     if (!rst_n) begin

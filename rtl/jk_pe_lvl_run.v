@@ -173,8 +173,9 @@ module jk_pe_lvl_run (
   reg [POSITION_W-1:0] lower_reg;
   reg exact_reg;
   reg [POSITION_W-1:0] escape_end_reg;
+
+  // Escape suffix long enough to take the level past 32767
   reg boundary_reg;
-  reg [POSITION_W-1:0] boundary_end_reg;
 
   // Level stage
   reg stage_valid_reg;
@@ -492,7 +493,8 @@ module jk_pe_lvl_run (
       PHASE_PREFIX: bound_base = parsed_reg + {2'd0, rest_all};
       PHASE_ESCAPE: bound_base = parsed_plus_escape + {2'd0, rest_after};
       PHASE_SUFFIX: bound_base = parsed_plus_left + {2'd0, rest_after};
-      PHASE_ESCAPE_SUFFIX: bound_base = parsed_plus_left + {2'd0, rest_raised};
+      PHASE_ESCAPE_SUFFIX:
+      bound_base = boundary_reg ? parsed_plus_left : parsed_plus_left + {2'd0, rest_raised};
       default: bound_base = parsed_reg;
     endcase
   end
@@ -525,7 +527,22 @@ module jk_pe_lvl_run (
   wire escape_room_negative = escape_room[8] || (escape_room[7:6] != 2'd0);
   wire escape_clip = (phase_reg == PHASE_ESCAPE) && !escape_zero &&
       (escape_room_negative || ({escape_total, 1'b0} > escape_room[5:0]));
-  wire [POSITION_W-1:0] lower_next = escape_clip ? escape_end_reg : bound_sum;
+
+  // A suffix long enough to take the level past 32767 ends a request, for
+  // the same reason, so the later coefficients stay out of the bound until
+  // it is parsed
+  wire escape_long = (phase_reg == PHASE_ESCAPE) && escape_zero &&
+      (escape_length >= OVERFLOW_SUFFIX_MIN);
+  wire [HIGH_W-1:0] escape_high_carry = parsed_plus_escape[POSITION_W-1:4] +
+      {{HIGH_W - 1{1'b0}}, 1'b1};
+  wire [4:0] escape_low = {1'b0, parsed_plus_escape[3:0]} + {escape_ones, 1'b0};
+  wire [POSITION_W-1:0] escape_suffix_end = {
+    escape_low[4] ? escape_high_carry : parsed_plus_escape[POSITION_W-1:4], escape_low[3:0]
+  };
+
+  wire [POSITION_W-1:0] lower_next = escape_clip ? escape_end_reg :
+      escape_long ? escape_suffix_end : bound_sum;
+
   // The bound is exact once the last coded coefficient has reached its
   // suffix, taken here from the phase before the parse
   reg exact_next;
@@ -539,11 +556,6 @@ module jk_pe_lvl_run (
     endcase
   end
 
-  // A suffix long enough to overflow the level ends a request, for the same
-  // reason
-  wire [POSITION_W-1:0] boundary_end_next = (phase_reg == PHASE_ESCAPE) ?
-      parsed_plus_escape + {6'd0, escape_ones, 1'b0} : boundary_end_reg;
-
   wire [POSITION_W-1:0] issued_next = issued_reg +
       (request_commit ? {7'd0, request_grant} : {POSITION_W{1'b0}});
   wire [AHEAD_W-1:0] ahead_next = ahead_reg - {2'd0, consumed} +
@@ -552,12 +564,7 @@ module jk_pe_lvl_run (
   // ===========================================================================
   // Request
   // ===========================================================================
-  // Gaps to the bound and to a suffix end, formed side by side
-  wire [POSITION_W:0] lower_gap = {1'b0, lower_reg} - {1'b0, issued_reg};
-  wire [POSITION_W:0] boundary_gap = {1'b0, boundary_end_reg} - {1'b0, issued_reg};
-  wire boundary_open = boundary_reg && !boundary_gap[POSITION_W] &&
-      (boundary_gap != {POSITION_W + 1{1'b0}});
-  wire [POSITION_W:0] credit_gap = boundary_open ? boundary_gap : lower_gap;
+  wire [POSITION_W:0] credit_gap = {1'b0, lower_reg} - {1'b0, issued_reg};
   wire [2:0] credit = credit_gap[POSITION_W] ? 3'd0 :
       (credit_gap[POSITION_W-1:2] != {POSITION_W - 2{1'b0}}) ? 3'd4 : {1'b0, credit_gap[1:0]};
 
@@ -607,20 +614,19 @@ module jk_pe_lvl_run (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bank_reg         <= 1'b0;
-      count_reg        <= 5'd0;
-      sign_index_reg   <= 5'd0;
-      has_first_reg    <= 1'b0;
-      first_reg        <= 3'd0;
-      coded_left_reg   <= 16'd0;
-      current_reg      <= 4'd0;
-      base_reg         <= 2'd0;
-      unary_reg        <= 2'd0;
-      ones_reg         <= 4'd0;
-      rice_reg         <= 3'd0;
-      suffix_left_reg  <= 5'd0;
-      escape_end_reg   <= {POSITION_W{1'b0}};
-      boundary_end_reg <= {POSITION_W{1'b0}};
+      bank_reg        <= 1'b0;
+      count_reg       <= 5'd0;
+      sign_index_reg  <= 5'd0;
+      has_first_reg   <= 1'b0;
+      first_reg       <= 3'd0;
+      coded_left_reg  <= 16'd0;
+      current_reg     <= 4'd0;
+      base_reg        <= 2'd0;
+      unary_reg       <= 2'd0;
+      ones_reg        <= 4'd0;
+      rice_reg        <= 3'd0;
+      suffix_left_reg <= 5'd0;
+      escape_end_reg  <= {POSITION_W{1'b0}};
     end else if (handoff_take) begin
       bank_reg        <= handoff_bank;
       count_reg       <= handoff_count;
@@ -631,16 +637,15 @@ module jk_pe_lvl_run (
       rice_reg        <= 3'd0;
       suffix_left_reg <= 5'd0;
     end else begin
-      sign_index_reg   <= sign_index_next;
-      coded_left_reg   <= coded_left_next;
-      current_reg      <= current_next;
-      base_reg         <= base_next;
-      unary_reg        <= unary_next;
-      ones_reg         <= ones_next;
-      rice_reg         <= rice_next;
-      suffix_left_reg  <= suffix_left_next;
-      escape_end_reg   <= escape_end_next;
-      boundary_end_reg <= boundary_end_next;
+      sign_index_reg  <= sign_index_next;
+      coded_left_reg  <= coded_left_next;
+      current_reg     <= current_next;
+      base_reg        <= base_next;
+      unary_reg       <= unary_next;
+      ones_reg        <= ones_next;
+      rice_reg        <= rice_next;
+      suffix_left_reg <= suffix_left_next;
+      escape_end_reg  <= escape_end_next;
     end
   end
 
