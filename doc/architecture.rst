@@ -153,21 +153,21 @@ cycle the parse takes the available signs, or the rest of a unary part, an
 escape prefix or a suffix, up to four bins. A unary part may thus end inside
 a group of four, and a suffix may straddle two groups. Bins left over are
 carried to the next cycle, and at most 12 bins of the run are requested
-ahead of the parse. The parse reads the carried bins, or the arriving bins
-where none are carried. Arriving bins never meet the parse through a shift
-by the carried count, which keeps the decoder's result registers off the
-long paths. The bound is registered, so a result that is parsed in the
-cycle t it arrives raises the bound in t + 1, and the bins it allows arrive
-in t + 3. The Rice update of a level takes effect before the next
-coefficient's unary part is parsed.
+ahead of the parse. Arriving bins join the carry register and the parse
+reads only that register, which keeps the decoder's result and its
+qualification off the parse. The bound is registered as well, so a result
+that arrives in cycle t is parsed in t + 1, raises the bound in t + 2, and
+the bins it allows arrive in t + 4. The Rice update of a level takes effect
+before the next coefficient's unary part is parsed.
 
 A bypass request that meets a read fault or the end of the substream
 reports the fault for all its bins. The run unit therefore never lets one
 request hold both the bin of a SYNTAX error and a later bin. While an escape
 prefix lasts, the bound leaves out the later coefficients and never reaches
-past the prefix's sixteenth bin. A request also ends at the last bin of an
-escape suffix of 14 bins or more, the shortest that can take a level past
-32767. A decoder error is reported only after the bins carried ahead of it
+past the prefix's sixteenth bin. An escape suffix of 14 bins or more, the
+shortest that can take a level past 32767, also leaves the later
+coefficients out of the bound until it is parsed, so a request ends at its
+last bin. A decoder error is reported only after the bins carried ahead of it
 have been parsed, so the partition reports the error of its earliest bin
 (Jackstay-CABAC Bitstream Format, section 8.1).
 
