@@ -232,7 +232,17 @@ module jk_pe_lvl_run (
   wire handoff_first_coded = handoff_has_first && handoff_greater2_known && handoff_greater2_value;
   wire [15:0] handoff_first_bit = {8'd0, 8'd1 << handoff_first};
   wire [15:0] handoff_coded_all = handoff_coded | (handoff_first_coded ? handoff_first_bit : 16'd0);
-  wire handoff_take = handoff_valid && (phase_reg == PHASE_DONE);
+  // A run also takes the next group in the cycle it parses its last bins,
+  // where the carry holds exactly the signs or the last suffix left. That
+  // parse writes through the registers it reads, which the hand-off only
+  // reloads at the end of the cycle.
+  wire signs_finishing = (phase_reg == PHASE_SIGN) && classified_reg &&
+      (pending_reg == 5'd0) && (carry_count_reg == count_reg - sign_index_reg) &&
+      (carry_count_reg <= 5'd4);
+  wire suffix_finishing = ((phase_reg == PHASE_SUFFIX) || (phase_reg == PHASE_ESCAPE_SUFFIX)) &&
+      (pending_reg == 5'd1) && (carry_count_reg == suffix_left_reg) && (carry_count_reg <= 5'd4);
+  wire run_free = (phase_reg == PHASE_DONE) || signs_finishing || suffix_finishing;
+  wire handoff_take = handoff_valid && run_free;
 
   // The greater2 flag decides whether the first greater1 position is coded
   wire greater2_take = greater2_valid && !classified_reg && (phase_reg != PHASE_DONE);
@@ -711,7 +721,7 @@ module jk_pe_lvl_run (
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign handoff_ready = phase_reg == PHASE_DONE;
+  assign handoff_ready = run_free;
 
   assign request_valid = (phase_reg != PHASE_DONE) && (grant != 3'd0);
   assign request_count = grant;

@@ -176,9 +176,15 @@ module jk_pe_lvl_checker (
   assert property (run_result |-> run_phase != RUN_DONE)
   else $error("jk_pe_lvl: run bins arrived after the run ended");
 
+  // A run hands over when done, or in the cycle it parses its last bins, and
+  // then every bin it requested has arrived
   run_handoff_free :
-  assert property (run_handoff |-> run_phase == RUN_DONE && run_carry == 5'd0)
-  else $error("jk_pe_lvl: group handed to a busy run");
+  assert property (run_handoff |-> run_issued == run_parsed + {5'd0, run_carry})
+  else
+    $error(
+        "jk_pe_lvl: group handed to a run with %0d bins in flight",
+        run_issued - run_parsed - {5'd0, run_carry}
+    );
 
   // The greater2 result always arrives ahead of the signs it precedes
   run_classified_after_signs :
