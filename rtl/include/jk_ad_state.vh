@@ -19,10 +19,6 @@
 `define JK_STATE_QHALF_LSB     39
 `define JK_STATE_QHALF_MSB     43
 
-// 3 x (q >> 1), which the context loader still writes and nothing reads. The
-// decoder leaves it zero.
-`define JK_STATE_QTRIPLE_LSB   44
-`define JK_STATE_QTRIPLE_MSB   50
-`define JK_STATE_USED_W        51
+`define JK_STATE_USED_W        44
 
 `endif

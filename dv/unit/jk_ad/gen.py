@@ -32,16 +32,13 @@ FLAG_THROUGHPUT = 4
 # -----------------------------------------------------------------------------
 # Bank word of a context (layout of the decoder's bank)
 # -----------------------------------------------------------------------------
-# The context loader also writes 3 x (q >> 1) at bits 50:44, which the decoder
-# leaves zero in the words it writes back.
-def bank_word(state, loaded=True):
+def bank_word(state):
     m = (state.p0 >> 9) + (state.p1 >> 9)
     mps = 1 if m >= 64 else 0
     q = 127 - m if mps else m
     q_half = q >> 1
-    triple = 3 * q_half if loaded else 0
     return (state.p0 | state.p1 << 15 | state.s0 << 30 | state.s1 << 34
-            | mps << 38 | q_half << 39 | triple << 44)
+            | mps << 38 | q_half << 39)
 
 
 def image_word(rng, estimate=None, shifts=None, shift_range=(1, 10)):
@@ -367,8 +364,7 @@ def write_vectors(path, cases):
         for kind, context, count in extra:
             lines.append(" ".join(f"{value:x}" for value in (kind, context, count)))
         if check_final:
-            written = {context for kind, context, _ in requests if kind == KIND_CONTEXT}
-            lines.append(" ".join(f"{bank_word(state, context not in written):x}"
+            lines.append(" ".join(f"{bank_word(state):x}"
                                   for context, state in enumerate(states)))
     Path(path).write_text("\n".join(lines) + "\n")
     return totals

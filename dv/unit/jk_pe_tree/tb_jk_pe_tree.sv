@@ -247,7 +247,6 @@ module tb_jk_pe_tree;
     word[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB] = image[23:20];
     word[`JK_STATE_MPS] = mps;
     word[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB] = q_half;
-    word[`JK_STATE_QTRIPLE_MSB:`JK_STATE_QTRIPLE_LSB] = 7'd3 * {2'b00, q_half};
     return word;
   endfunction
 

@@ -230,7 +230,6 @@ module tb_jk_pe_tu;
     state[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB] = word[`JK_IMAGE_SHIFT1_MSB:`JK_IMAGE_SHIFT1_LSB];
     state[`JK_STATE_MPS] = mean >= 7'd64;
     state[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB] = q_half;
-    state[`JK_STATE_QTRIPLE_MSB:`JK_STATE_QTRIPLE_LSB] = 7'(3 * q_half);
     return state;
   endfunction
 
