@@ -4,10 +4,12 @@
 # Compile and run one testbench in poppy
 # =============================================================================
 #
-# usage: run_test.sh TOP FILELIST WORKDIR [SEED]
+# usage: run_test.sh [--random-init MODULE] TOP FILELIST WORKDIR [SEED]
 #        run_test.sh --check
 #
-# Runs in WORKDIR and leaves sim.log and status.txt there. Exit codes:
+# Runs in WORKDIR and leaves sim.log and status.txt there. With --random-init
+# every instance of MODULE starts from a random two-state value drawn from
+# SEED. Exit codes:
 # 0 the run ended with no error, 1 the run failed, 3 the sources were refused,
 # 4 the status file is missing or unreadable.
 
@@ -19,8 +21,15 @@ if [ "${1:-}" = --check ]; then
   exit 0
 fi
 
+random_init=()
+if [ "${1:-}" = --random-init ]; then
+  [ $# -ge 2 ] || { echo "run_test.sh: --random-init needs a module" >&2; exit 2; }
+  random_init=(--two-state-module "$2")
+  shift 2
+fi
+
 if [ $# -lt 3 ]; then
-  echo "usage: $0 TOP FILELIST WORKDIR [SEED]" >&2
+  echo "usage: $0 [--random-init MODULE] TOP FILELIST WORKDIR [SEED]" >&2
   exit 2
 fi
 
@@ -29,13 +38,16 @@ filelist=$(realpath "$2")
 workdir=$3
 seed=${4:-1}
 threads=${JK_SIM_THREADS:-1}
+if [ ${#random_init[@]} -gt 0 ]; then
+  random_init=("--two-state=random:$seed" "${random_init[@]}")
+fi
 
 cd "$workdir"
 rm -f status.txt
 
 status=0
 poppy sim -f "$filelist" --top "$top" --seed "$seed" \
-  --threads "$threads" --build-threads "$threads" \
+  --threads "$threads" --build-threads "$threads" "${random_init[@]}" \
   --status status.txt --status-ended > sim.log 2>&1 || status=$?
 
 # First status line: "refused" or "ran ERRORS"; second line: how the run ended
