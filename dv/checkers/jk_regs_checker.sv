@@ -24,7 +24,9 @@ module jk_regs_checker (
   // No transfer is accepted in reset
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("register port ready in reset");
-  assert property (@(posedge clk) $past(!rst_n) |-> !s_axil_bvalid && !s_axil_rvalid)
+  // Written from the reset cycle forward, because $past of the first clock
+  // would read the start state before any reset edge
+  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid)
   else $error("register response valid after a reset cycle");
 
   // Responses are held, with stable payload, until taken
