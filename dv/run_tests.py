@@ -49,6 +49,13 @@ class Test:
     filelist: str
     generator: str = ""
     xfail: str = ""
+    options: dict = dataclasses.field(default_factory=dict)
+
+
+# Options a test line may carry as NAME=VALUE, handed to the team simulator's
+# runner: random_init=MODULE starts every instance of MODULE from a random
+# two-state value
+TEST_OPTIONS = ("random_init",)
 
 
 def read_test_list(path):
@@ -62,13 +69,25 @@ def read_test_list(path):
         if "xfail:" in line:
             line, xfail = line.split("xfail:", 1)
             xfail = xfail.strip() or "no reason given"
-        words = line.split()
+        options = {}
+        words = []
+        for word in line.split():
+            key, equals, value = word.partition("=")
+            if not equals:
+                words.append(word)
+            elif key in TEST_OPTIONS and value and key not in options:
+                options[key] = value
+            else:
+                raise SystemExit(f"{path}:{number}: unknown or repeated option {word}")
         if len(words) not in (3, 4):
-            raise SystemExit(f"{path}:{number}: expected 'name top filelist [gen] [xfail:reason]'")
+            raise SystemExit(f"{path}:{number}: expected 'name top filelist [gen] [NAME=VALUE..]"
+                             " [xfail:reason]'")
         if words[0] in names:
             raise SystemExit(f"{path}:{number}: test {words[0]} is listed twice")
         names.add(words[0])
-        tests.append(Test(*words, xfail=xfail) if len(words) == 4 else Test(*words, "", xfail))
+        if len(words) == 3:
+            words.append("")
+        tests.append(Test(*words, xfail=xfail, options=options))
     return tests
 
 
@@ -136,6 +155,7 @@ class Outcome:
     log: str = ""
     checked: bool = False  # a check or watchdog of the testbench failed
     seconds: float = 0.0
+    model: str = ""        # Verilator model folder the run used
 
 
 def run_command(command, cwd, log_path, timeout):
@@ -217,17 +237,43 @@ def shared_build(test, work_dir, filelist, timeout, build_jobs):
             ]
             entry["code"] = run_command(command, folder, folder / "build.log", timeout)
             entry["done"] = True
+            if entry["code"] == 0:
+                prune_model(folder / "obj")
     return entry["code"], entry["folder"], entry["folder"] / "build.log"
+
+
+def prune_model(obj):
+    """Keeps only the executable of a built model; its objects and sources
+    take hundreds of megabytes for the top level."""
+    for item in obj.iterdir():
+        if item.name == "simulation":
+            continue
+        if item.is_dir():
+            shutil.rmtree(item, ignore_errors=True)
+        else:
+            item.unlink(missing_ok=True)
+
+
+def prune_work(work_dir):
+    """Deletes a finished run's inputs and outputs but its logs."""
+    if not work_dir.is_dir():
+        return
+    for item in work_dir.iterdir():
+        if item.is_dir():
+            shutil.rmtree(item, ignore_errors=True)
+        elif item.suffix != ".log" and item.name != "status.txt":
+            item.unlink(missing_ok=True)
 
 
 def run_verilator(test, work_dir, filelist, timeout, build_jobs):
     start = time.monotonic()
     code, model, build_log = shared_build(test, work_dir, filelist, timeout, build_jobs)
     if code is None:
-        return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start)
+        return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start,
+                       model=str(model))
     if code != 0:
         return Outcome("build_error", f"build exit {code}", str(build_log),
-                       seconds=time.monotonic() - start)
+                       seconds=time.monotonic() - start, model=str(model))
     remaining = max(1.0, timeout - (time.monotonic() - start))
     run_log = work_dir / "sim.log"
     code = run_command([str(model / "obj" / "simulation"),
@@ -238,6 +284,7 @@ def run_verilator(test, work_dir, filelist, timeout, build_jobs):
     else:
         outcome = judge(code, run_log)
     outcome.seconds = time.monotonic() - start
+    outcome.model = str(model)
     return outcome
 
 
@@ -245,7 +292,10 @@ def run_team_simulator(runner, test, work_dir, filelist, timeout):
     """The runner in tools/ exits 3 when the sources were refused."""
     start = time.monotonic()
     runner_log = work_dir / "runner.log"
-    code = run_command([str(ROOT / runner), test.top, str(filelist), str(work_dir)],
+    options = []
+    if "random_init" in test.options:
+        options += ["--random-init", test.options["random_init"]]
+    code = run_command([str(ROOT / runner)] + options + [test.top, str(filelist), str(work_dir)],
                        work_dir, runner_log, timeout)
     seconds = time.monotonic() - start
     log = work_dir / "sim.log"
@@ -296,6 +346,8 @@ def main():
                         help="the team simulator and its runner script")
     parser.add_argument("--verilator-only", action="store_true")
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds a run")
+    parser.add_argument("--keep", action="store_true",
+                        help="keep the inputs and models of runs that passed")
     args = parser.parse_args()
 
     tests = read_test_list(ROOT / args.list)
@@ -332,10 +384,15 @@ def main():
                 return failure
             filelist = write_filelist(test.filelist, work_dir / "files.f")
             if runner is None:
-                return run_verilator(test, work_dir, filelist, args.timeout, build_jobs)
-            return run_team_simulator(runner, test, work_dir, filelist, args.timeout)
+                outcome = run_verilator(test, work_dir, filelist, args.timeout, build_jobs)
+            else:
+                outcome = run_team_simulator(runner, test, work_dir, filelist, args.timeout)
         except OSError as error:
             return Outcome("failed", f"could not run: {error}")
+        # Only an unexpected failure keeps its inputs for a second look
+        if not args.keep and (outcome.status == "passed") != bool(test.xfail):
+            prune_work(work_dir)
+        return outcome
 
     # Vectors once a test, copied into each simulator's folder
     vectors = {}
@@ -383,6 +440,22 @@ def main():
                     failed += 1
                     print(f"FAIL  {took}  {label}  {outcome.status}: {outcome.detail}  ({outcome.log})")
                 rows.append((test.name, simulator, outcome.status, outcome.detail))
+
+        # Vectors and models of tests that behaved as listed
+        if not args.keep:
+            kept_models = set()
+            for test in tests:
+                outcomes = [gen_failures.get(test.name) or futures[(test.name, simulator)].result()
+                            for simulator, _ in simulators]
+                if all((o.status == "passed") != bool(test.xfail) for o in outcomes):
+                    prune_work(out_dir / test.name / "vectors")
+                else:
+                    kept_models.update(o.model for o in outcomes if o.model)
+            models = out_dir / "_models"
+            if models.is_dir():
+                for folder in models.iterdir():
+                    if str(folder) not in kept_models:
+                        shutil.rmtree(folder, ignore_errors=True)
 
         pytest_result = pytest_future.result()
         if pytest_result is not None:
