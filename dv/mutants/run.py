@@ -60,6 +60,23 @@ def run_test(test, work_dir, remap, timeout, build_jobs):
         return run_tests.Outcome("failed", f"could not run: {error}")
 
 
+def run_mutant(row, test, out_dir, source_rtl, copy_rtl, timeout, build_jobs):
+    """Runs one mutant, records its outcome and deletes its build.
+
+    A top-level model takes hundreds of megabytes, so only the logs and the
+    recorded outcome stay once the run has ended.
+    """
+    work_dir = out_dir / row["id"] / "test"
+    outcome = run_test(test, work_dir, [(source_rtl, copy_rtl.resolve())], timeout, build_jobs)
+    (out_dir / row["id"] / "outcome.txt").write_text(
+        f"{outcome.status} {'checked' if outcome.checked else 'unchecked'}: {outcome.detail}\n")
+    if outcome.model:
+        shutil.rmtree(outcome.model, ignore_errors=True)
+    shutil.rmtree(copy_rtl, ignore_errors=True)
+    run_tests.prune_work(work_dir)
+    return outcome
+
+
 def verdict(outcome):
     """Only a failed check or watchdog kills a mutant."""
     if outcome.status == "passed":
@@ -128,9 +145,8 @@ def main():
             if gone:
                 results[row["id"]] = gone
                 continue
-            work_dir = out_dir / row["id"] / "test"
-            futures[row["id"]] = pool.submit(run_test, tests[row["test"]], work_dir,
-                                             [(source_rtl, copy_rtl.resolve())], args.timeout, build_jobs)
+            futures[row["id"]] = pool.submit(run_mutant, row, tests[row["test"]], out_dir, source_rtl,
+                                             copy_rtl, args.timeout, build_jobs)
 
         baseline_failures = {}
         for name, future in baselines.items():
@@ -138,6 +154,8 @@ def main():
             if outcome.status != "passed":
                 baseline_failures[name] = f"{outcome.status}: {outcome.detail}"
                 print(f"mutants: test {name} fails on the unchanged RTL ({baseline_failures[name]})")
+            else:
+                run_tests.prune_work(out_dir / "baseline" / name)
 
         for row in rows:
             if row["id"] in futures:
@@ -146,6 +164,11 @@ def main():
                     results[row["id"]] = "not killed (test fails without the fault)"
                 else:
                     results[row["id"]] = verdict(outcome)
+
+    # Baseline models once every mutant has run
+    models = out_dir / "_models"
+    if models.is_dir():
+        shutil.rmtree(models, ignore_errors=True)
 
     killed = 0
     with open(out_dir / "results.csv", "w", newline="") as handle:
