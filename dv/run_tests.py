@@ -409,14 +409,28 @@ def main():
                 gen_failures[name] = failure
             vectors[name] = gen_dir
 
+        # The first Verilator run of every model goes first, so that the
+        # models build side by side instead of holding workers that wait on
+        # one another's build
+        runs = [(test, simulator, runner) for test in tests for simulator, runner in simulators
+                if test.name not in gen_failures]
+        first_of_model = set()
+        for test, simulator, runner in runs:
+            if runner is None:
+                try:
+                    key = (test.top, tuple(filelist_words(test.filelist, [])))
+                except OSError:
+                    continue  # run_one reports the missing list
+                if key not in first_of_model:
+                    first_of_model.add(key)
+                    first_of_model.add((test.name, simulator))
+        runs.sort(key=lambda run: (run[0].name, run[1]) not in first_of_model)
+
         futures = {}
         pytest_future = pool.submit(run_pytest, out_dir, args.timeout)
-        for test in tests:
-            for simulator, runner in simulators:
-                if test.name in gen_failures:
-                    continue
-                future = pool.submit(run_one, test, simulator, runner, vectors.get(test.name))
-                futures[(test.name, simulator)] = future
+        for test, simulator, runner in runs:
+            future = pool.submit(run_one, test, simulator, runner, vectors.get(test.name))
+            futures[(test.name, simulator)] = future
 
         passed = failed = known = unexpected = 0
         rows = []
