@@ -135,7 +135,7 @@ DESCRIPTOR_VARIANTS = ("desc_alignment", "desc_slices", "desc_rows_zero", "desc_
                        "desc_budget_zero", "desc_length", "desc_window", "desc_ring",
                        "desc_poison")
 STREAM_VARIANTS = ("truncated", "extended", "flip", "poison", "context_outside",
-                   "context_poison", "budget", "last_ctu")
+                   "context_poison", "budget", "last_ctu", "first_slice_last_ctu")
 HEADER_VARIANTS = ("header_magic", "header_version", "header_reserved_format",
                    "header_rows", "header_offset_alignment", "header_length_past_end",
                    "header_descriptor_rows", "header_poisoned", "table_poisoned")
@@ -160,6 +160,10 @@ def apply_variant(case, name, rng):
         s = min(encoded.slices, encoded.rows) - 1
         p = max(p for q, p in busy if q == s)
         return corrupt.extended(case, s, p, 1)
+    if name == "first_slice_last_ctu":
+        # Error in the last CTU of slice 0, whose rows feed engine 1
+        p = max(p for q, p in busy if q == 0)
+        return corrupt.extended(case, 0, p, 1)
     if name == "flip":
         s, p = rng.choice(busy)
         return corrupt.bit_flipped(case, s, p, rng.randrange(8 * case.table_entry(s, p)[1]))

@@ -26,4 +26,5 @@ dv/checkers/jk_se_control_checker.sv
 dv/checkers/jk_se_neighbor_checker.sv
 dv/checkers/jk_cabac_axi_checker.sv
 dv/top/jk_tb_axi_memory.sv
+dv/top/jk_tb_load_monitor.sv
 dv/top/tb_jk_cabac.sv

@@ -36,7 +36,7 @@ from dv.model.errors import (BINCAP, BUDGET, DESC, HEADER, LOCATION_SLICE, OK,  
 from dv.model.frame import encode_frame  # noqa: E402
 from dv.model.generate import generate_picture  # noqa: E402
 from dv.model.ring import unpack_descriptor  # noqa: E402
-from dv.model.syntax import ctu_columns  # noqa: E402
+from dv.model.syntax import Picture, ctu_columns  # noqa: E402
 
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
@@ -69,6 +69,11 @@ OPTIONS = {
     "doorbell_delay": 0,            # cycles between doorbells
     "engines_busy_least": 0,        # ENGINE_BUSY must once show this many
     "cycle_limit": 0,               # 0: derived from the case
+    "reset_busy": 0,                # the reset must meet a context load and
+                                    # a completion retry in progress
+    "load_check": 0,                # each context load within 300 cycles
+    "error_when_full": 0,           # an engine must report an error while a
+                                    # neighbor FIFO is full
 }
 
 
@@ -310,6 +315,83 @@ def test_ring_wrap():
     return system, {"consumer_start": 20000, "consumer_delay": 400, "backpressure": 10}
 
 
+# =============================================================================
+# Corner cases
+# =============================================================================
+def banded(width, height, slices, seed, upper, lower, first_lower_row):
+    """A picture whose CTU rows from first_lower_row on use another preset."""
+    top = picture(width, height, slices, seed, upper)
+    bottom = picture(width, height, slices, seed + 1, lower)
+    ctus = {key: (top if key[0] < first_lower_row else bottom).ctus[key] for key in top.ctus}
+    return Picture(width, height, slices, ctus, list(top.context_words))
+
+
+def test_last_ctu_full():
+    """An error in the last CTU of a slice of a 4-slice and of an 8-slice
+    frame while the neighbor FIFOs are full.
+
+    Each frame has one CTU row a slice. Row 0 is all skip and the rows below
+    it are dense, so engine 0 runs ahead of engine 1, fills the FIFO between
+    them and ends its slice with the error while engine 1 is still decoding.
+    A clean frame follows each.
+    """
+    frames = []
+    for k, slices in enumerate((4, 8)):
+        bad = banded(1024, 64 * slices, slices, 400 + 10 * k, "skip", "stress", 1)
+        frames.append(FrameJob(bad, "first_slice_last_ctu"))
+        frames.append(FrameJob(picture(256, 64 * slices, slices, 405 + 10 * k)))
+    system = build_system([ChannelJob(frames)], seed=40)
+    found = statuses(system)
+    assert found[1] == OK and found[3] == OK and found[0] != OK and found[2] != OK, found
+    for outcome in system.outcomes[0][0::2]:
+        assert (outcome.slice, outcome.row, outcome.column) == (0, 0, 15), outcome
+    return system, {"backpressure": 10, "error_when_full": 1}
+
+
+def test_out_of_order():
+    """Frames of one channel that finish out of order on different gangs.
+
+    A large 4-slice frame is followed by a small 2-slice frame, and a large
+    2-slice frame by a small 4-slice one. Each small frame retires first and
+    must wait for the older one to become visible.
+    """
+    frames = [FrameJob(picture(512, 512, 4, 410)), FrameJob(picture(128, 128, 2, 411)),
+              FrameJob(picture(512, 256, 2, 412)), FrameJob(picture(128, 256, 4, 413)),
+              FrameJob(picture(64, 64, 1, 414))]
+    system = build_system([ChannelJob(frames)], seed=41, fast=True)
+    assert statuses(system) == [OK] * len(frames)
+    return system, {"backpressure": 10, "engines_busy_least": 6}
+
+
+def test_ctx_two_gangs():
+    """Context images of several gangs loading at the same time, at a fixed
+    200-cycle read latency; the load monitor holds each load to 300 cycles."""
+    jobs = [ChannelJob([FrameJob(picture(256, 256, 4, 420 + k)) for k in range(2)]),
+            ChannelJob([FrameJob(picture(256, 256, 4, 430 + k)) for k in range(2)]),
+            ChannelJob([FrameJob(picture(128, 128, 2, 440 + k)) for k in range(2)]),
+            ChannelJob([FrameJob(picture(128, 64, 1, 450 + k)) for k in range(3)])]
+    system = build_system(jobs, seed=42, fast=True)
+    return system, {"fixed_latency": 200, "engines_busy_least": 8, "load_check": 1}
+
+
+def test_reset_busy():
+    """Reset while a context load and a completion retry are in progress,
+    then the whole case again from the start.
+
+    The third completion entry fails once, at about cycle 2440 with these
+    frames. The memory then stops answering for 1,500 cycles, which holds
+    the retry and the context loads of the next frames in progress, and the
+    reset falls in that pause. The load monitor fails the test when it finds
+    either one idle at the reset.
+    """
+    jobs = [ChannelJob([FrameJob(picture(128, 128, 2, 460 + k)) for k in range(4)]),
+            ChannelJob([FrameJob(picture(128, 64, 1, 470 + k)) for k in range(4)])]
+    system = build_system(jobs, seed=43, fast=True)
+    return system, {"write_error_id": system.num_engines, "write_error_index": 2,
+                    "fixed_latency": 200, "stop_at": 2450, "stop_cycles": 1500,
+                    "reset_after_frames": 1, "reset_delay": 400, "reset_busy": 1}
+
+
 TESTS = {
     "top_e1_frames": test_e1_frames,
     "top_e8_frames": test_e8_frames,
@@ -326,6 +408,10 @@ TESTS = {
     "top_reset": test_reset,
     "top_random_init": test_random_init,
     "top_ring_wrap": test_ring_wrap,
+    "top_last_ctu_full": test_last_ctu_full,
+    "top_out_of_order": test_out_of_order,
+    "top_ctx_two_gangs": test_ctx_two_gangs,
+    "top_reset_busy": test_reset_busy,
 }
 
 

@@ -224,6 +224,13 @@ module tb_jk_cabac;
       .s_axi_bresp  (m_axi_bresp)
   );
 
+  jk_tb_load_monitor #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_load_monitor (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // ===========================================================================
   // Options: tb.cfg of the case, then +name=value plusargs
   // ===========================================================================

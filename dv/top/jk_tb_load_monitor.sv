@@ -1,0 +1,269 @@
+// =============================================================================
+// jk_tb_load_monitor.sv
+// Context load times and reset coverage at the top level
+// =============================================================================
+
+module jk_tb_load_monitor #(
+    parameter int NUM_ENGINES = 8,
+    parameter int LOAD_LIMIT  = 300,
+    parameter int LATENCY     = 200,
+    parameter int IMAGE_BYTES = 1024
+) (
+    input wire clk,
+    input wire rst_n
+);
+
+  // A completion entry is written on the ID after the engines' record lanes
+  localparam int COMPLETION_ID = NUM_ENGINES;
+  localparam [1:0] OKAY = 2'b00;
+
+  // ===========================================================================
+  // Engine and memory interface ports, by hierarchical reference
+  // ===========================================================================
+  logic [NUM_ENGINES-1:0] start_valid;
+  logic [NUM_ENGINES-1:0] start_first;
+  logic [NUM_ENGINES-1:0] start_gang_mask  [NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] load_done;
+  logic [NUM_ENGINES-1:0] load_error;
+  logic [NUM_ENGINES-1:0] slice_done;
+  logic [NUM_ENGINES-1:0] request;
+  logic [           39:0] request_address  [NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] error_valid;
+  logic [NUM_ENGINES-1:0] neighbor_stalled;
+
+  genvar e;
+  generate
+    for (e = 0; e < NUM_ENGINES; e++) begin : gen_probe
+      assign start_valid[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.start_valid;
+      assign start_first[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.start_first;
+      assign start_gang_mask[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.start_gang_mask;
+      assign load_done[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.ctx.load_done;
+      assign load_error[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.ctx.load_error;
+      assign slice_done[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.slice_done;
+      assign request[e]         = tb_jk_cabac.u_dut.memif.context_read_valid[e]
+          && tb_jk_cabac.u_dut.memif.context_read_ready[e];
+      assign request_address[e] = tb_jk_cabac.u_dut.memif.context_read_address[40*e+:40];
+      assign error_valid[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.error_valid;
+      assign neighbor_stalled[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.m_neighbor_valid
+          && !tb_jk_cabac.u_dut.gen_engine[e].engine.m_neighbor_ready;
+    end
+  endgenerate
+
+  wire read_issued = tb_jk_cabac.m_axi_arvalid && tb_jk_cabac.m_axi_arready;
+  wire [39:0] read_address = tb_jk_cabac.m_axi_araddr;
+  wire        completion_answered = tb_jk_cabac.m_axi_bvalid && tb_jk_cabac.m_axi_bready
+      && int'(tb_jk_cabac.m_axi_bid) == COMPLETION_ID;
+
+  // The limit holds at a fixed read latency of LATENCY cycles or less
+  function automatic bit limit_applies();
+    return tb_jk_cabac.u_memory.fixed_latency > 0 && tb_jk_cabac.u_memory.fixed_latency <= LATENCY
+        && tb_jk_cabac.u_memory.backpressure == 0;
+  endfunction
+
+  // Options of the case's tb.cfg, each overridden by a plusarg
+  bit load_check = 1'b0;
+  bit reset_busy = 1'b0;
+  bit error_when_full = 1'b0;
+
+  function automatic bit read_option(string name);
+    int fd;
+    string line;
+    string key;
+    longint value = 0;
+    fd = $fopen("tb.cfg", "r");
+    if (fd != 0) begin
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        if ($sscanf(line, "%s %d", key, value) == 2 && key == name) break;
+        value = 0;
+      end
+      $fclose(fd);
+    end
+    void'($value$plusargs({name, "=%d"}, value));
+    return value != 0;
+  endfunction
+
+  initial begin
+    load_check = read_option("load_check");
+    reset_busy = read_option("reset_busy");
+    error_when_full = read_option("error_when_full");
+    #1;
+    if (load_check && !limit_applies()) begin
+      $error("load_check needs a fixed read latency of at most %0d cycles and no backpressure",
+             LATENCY);
+    end
+  end
+
+  // ===========================================================================
+  // One load a gang, kept under its first engine
+  // ===========================================================================
+  bit     [NUM_ENGINES-1:0] open = '0;
+  logic   [NUM_ENGINES-1:0] gang_mask        [NUM_ENGINES];
+  logic   [NUM_ENGINES-1:0] engines_done     [NUM_ENGINES];
+  logic   [           39:0] image_address    [NUM_ENGINES];
+  longint                   start_cycle      [NUM_ENGINES];
+  longint                   request_cycle    [NUM_ENGINES];
+  longint                   read_cycle       [NUM_ENGINES];
+  longint                   cycle = 0;
+  int                       loads = 0;
+  int                       loads_over = 0;
+  int                       longest_load = 0;
+  int                       longest_wait = 0;
+
+  // A load is timed from the first memory read of its image. The wait from
+  // the gang start to the engine's first request is reported beside it.
+  function automatic void close_load(int first, string how);
+    int load_cycles;
+    int wait_cycles;
+    open[first] = 1'b0;
+    if (how != "") begin
+      $display("context load: gang %b at cycle %0d %s", gang_mask[first], start_cycle[first], how);
+      return;
+    end
+    load_cycles = int'(cycle - read_cycle[first]);
+    wait_cycles = int'(request_cycle[first] - start_cycle[first]);
+    loads++;
+    if (load_cycles > longest_load) longest_load = load_cycles;
+    if (wait_cycles > longest_wait) longest_wait = wait_cycles;
+    $display(
+        "context load: gang %b started at cycle %0d, first request after %0d cycles, first memory read %0d cycles later, loaded %0d cycles after that",
+        gang_mask[first], start_cycle[first], wait_cycles,
+        read_cycle[first] - request_cycle[first], load_cycles);
+    if (load_cycles > LOAD_LIMIT && load_check) begin
+      loads_over++;
+      $error("context load of gang %b took %0d cycles from its first memory read, limit %0d",
+             gang_mask[first], load_cycles, LOAD_LIMIT);
+    end
+  endfunction
+
+  function automatic void follow_loads();
+    for (int first = 0; first < NUM_ENGINES; first++) begin
+      if (!open[first]) continue;
+
+      // Banks written, from the first request on
+      if (request_cycle[first] >= 0) engines_done[first] |= load_done & gang_mask[first];
+
+      // First memory read of the image
+      if (read_cycle[first] < 0 && request_cycle[first] >= 0 && read_issued
+          && read_address >= image_address[first]
+          && read_address < image_address[first] + IMAGE_BYTES) begin
+        read_cycle[first] = cycle;
+      end
+
+      // First request of any engine of the gang
+      if (request_cycle[first] < 0 && (request & gang_mask[first]) != 0) begin
+        request_cycle[first] = cycle;
+        for (int k = NUM_ENGINES - 1; k >= 0; k--) begin
+          if (request[k] && gang_mask[first][k]) image_address[first] = request_address[k];
+        end
+      end
+
+      if (read_cycle[first] >= 0 && engines_done[first] == gang_mask[first]) begin
+        close_load(first, "");
+      end else if ((load_error & gang_mask[first]) != 0) begin
+        close_load(first, "ended with a load error");
+      end else if ((slice_done & gang_mask[first]) != 0 && request_cycle[first] < 0) begin
+        close_load(first, "ended before any context read");
+      end
+    end
+
+    // A gang starts, and its first engine opens the load
+    for (int first = 0; first < NUM_ENGINES; first++) begin
+      if (start_valid[first] && start_first[first]) begin
+        if (open[first]) close_load(first, "was cut by the next start");
+        open[first] = 1'b1;
+        gang_mask[first] = start_gang_mask[first];
+        engines_done[first] = '0;
+        start_cycle[first] = cycle;
+        request_cycle[first] = -1;
+        read_cycle[first] = -1;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // What a reset in mid-traffic meets
+  // ===========================================================================
+  bit retry_pending = 1'b0;
+  bit was_running = 1'b0;
+  int resets_checked = 0;
+
+  function automatic bit load_in_progress();
+    for (int first = 0; first < NUM_ENGINES; first++) begin
+      if (open[first] && request_cycle[first] >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void watch_reset();
+    if (rst_n && completion_answered) begin
+      if (tb_jk_cabac.m_axi_bresp != OKAY) begin
+        $display("cycle %0d: a completion write failed and is retried", cycle);
+      end
+      retry_pending = tb_jk_cabac.m_axi_bresp != OKAY;
+    end
+    if (!rst_n && was_running) begin
+      resets_checked++;
+      $display("reset at cycle %0d: context load %s, completion retry %s", cycle,
+               load_in_progress() ? "in progress" : "idle", retry_pending ? "in progress" : "idle");
+      if (reset_busy && !(load_in_progress() && retry_pending)) begin
+        $error("the reset met no context load and completion retry in progress together");
+      end
+      retry_pending = 1'b0;
+    end
+    was_running = rst_n;
+  endfunction
+
+  // ===========================================================================
+  // Neighbor FIFOs when an engine reports an error
+  // ===========================================================================
+  // An engine whose neighbor output is offered and not taken has a full FIFO
+  // in front of it. A FIFO counts as full at an error when it was full within
+  // the last FULL_WINDOW cycles, because the erring engine may have pushed
+  // its last entry just before.
+  localparam int FULL_WINDOW = 32;
+
+  logic   [NUM_ENGINES-1:0] error_seen = '0;
+  longint                   stalled_cycle        [NUM_ENGINES];
+  int                       errors_when_full = 0;
+
+  function automatic void watch_errors();
+    logic [NUM_ENGINES-1:0] full;
+    for (int k = 0; k < NUM_ENGINES; k++) begin
+      if (neighbor_stalled[k]) stalled_cycle[k] = cycle;
+      full[k] = stalled_cycle[k] > 0 && cycle - stalled_cycle[k] <= FULL_WINDOW;
+    end
+    for (int k = 0; k < NUM_ENGINES; k++) begin
+      if (error_valid[k] && !error_seen[k]) begin
+        $display(
+            "cycle %0d: engine %0d reports an error, neighbor FIFOs full in front of engines %b",
+            cycle, k, full);
+        if (full != 0) errors_when_full++;
+      end
+    end
+    error_seen = error_valid;
+  endfunction
+
+  // ===========================================================================
+  // Every cycle
+  // ===========================================================================
+  always @(posedge clk) begin
+    cycle++;
+    watch_reset();
+    if (rst_n) watch_errors();
+    if (!rst_n) open = '0;
+    else follow_loads();
+  end
+
+  final begin
+    if (reset_busy && resets_checked == 0) $error("no reset in mid-traffic was seen");
+    if (error_when_full && errors_when_full == 0) begin
+      $error("no engine reported an error while a neighbor FIFO was full");
+    end
+    $display(
+        "context loads: %0d timed, longest %0d cycles from the first memory read, longest wait %0d cycles from the gang start to the first request, %0d over %0d",
+        loads, longest_load, longest_wait, loads_over, LOAD_LIMIT);
+  end
+
+endmodule
