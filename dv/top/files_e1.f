@@ -1,6 +1,8 @@
 // =============================================================================
 // files_e1.f
-// Sources of the top-level test with one engine
+// Top-level test with one engine, one channel, MAX_WIDTH 1920
 // =============================================================================
 +define+JK_TB_ENGINES=1
++define+JK_TB_CHANNELS=1
++define+JK_TB_MAX_WIDTH=1920
 -f dv/top/files.f

@@ -35,7 +35,7 @@ from dv.model.errors import (BINCAP, BUDGET, DESC, HEADER, LOCATION_SLICE, OK,  
                              WINDOW, WRITE)
 from dv.model.frame import encode_frame  # noqa: E402
 from dv.model.generate import generate_picture  # noqa: E402
-from dv.model.ring import unpack_descriptor  # noqa: E402
+from dv.model.ring import largest_gang, unpack_descriptor  # noqa: E402
 from dv.model.syntax import Picture, ctu_columns  # noqa: E402
 
 # Testbench options and their defaults; each can be overridden by a plusarg
@@ -89,14 +89,15 @@ def statuses(system, channel=0):
 # Tests
 # =============================================================================
 def test_e1_frames():
-    """One channel of one-slice frames on a single engine."""
+    """One channel of one-slice frames on a single engine, in the build with
+    one channel and MAX_WIDTH 1920."""
     frames = [FrameJob(picture(w, h, 1, 10 + k)) for k, (w, h) in
               enumerate([(256, 128), (128, 128), (192, 64), (64, 64), (256, 64)])]
     frames.append(FrameJob(picture(128, 64, 2, 20), "desc_slices"))
     frames.append(FrameJob(picture(128, 128, 1, 21)))
     # A dense frame last, whose bins per engine-cycle stand for the decoder's rate
     frames.append(FrameJob(picture(512, 128, 1, 22, "broadcast")))
-    system = build_system([ChannelJob(frames)], num_engines=1, seed=1)
+    system = build_system([ChannelJob(frames)], num_engines=1, max_width=1920, seed=1)
     assert statuses(system)[-3] == DESC
     return system, {"engines": 1, "backpressure": 20}
 
@@ -316,6 +317,63 @@ def test_ring_wrap():
 
 
 # =============================================================================
+# Parameter ranges
+# =============================================================================
+def parameter_range(engines, channels, max_width, seed):
+    """Every gang width the build allows, a frame wider than its largest gang,
+    and frames at and just below MAX_WIDTH over several CTU rows.
+
+    The frame at MAX_WIDTH runs on the largest gang with one row more than
+    it has engines, so the last engine's row wraps into the first engine's
+    line buffer. The frame 8 samples narrower runs three rows on one engine.
+    Every channel of the build gets at least one frame.
+    """
+    gang = largest_gang(engines)
+    widest = max_width // 8 * 8
+    cheap = "coarse" if widest <= 2048 else "skip"
+    frames = [FrameJob(picture(128, 64 * s, s, seed + s)) for s in (1, 2, 4, 8) if s <= gang]
+    if gang < 8:
+        frames.append(FrameJob(picture(128, 128, gang, seed + 10), "desc_slices"))
+    frames.append(FrameJob(picture(widest, 64 * gang + 8, gang, seed + 11, "skip")))
+    frames.append(FrameJob(picture(widest - 8, 136, 1, seed + 12, cheap)))
+    frames += [FrameJob(picture(64, 64, 1, seed + 20 + k, "coarse"))
+               for k in range(max(0, channels - len(frames)))]
+    lists = [[] for _ in range(channels)]
+    for k, job in enumerate(frames):
+        lists[k % channels].append(job)
+    system = build_system([ChannelJob(jobs) for jobs in lists], num_engines=engines,
+                          max_width=max_width, seed=seed, fast=True)
+    found = [o.status for outcomes in system.outcomes for o in outcomes]
+    assert found.count(DESC) == (1 if gang < 8 else 0), found
+    assert found.count(OK) == len(found) - found.count(DESC), found
+    return system, {"engines": engines, "engines_busy_least": gang, "backpressure": 10}
+
+
+def test_e1c1w1920():
+    return parameter_range(1, 1, 1920, 300)
+
+
+def test_e2c3w4100():
+    return parameter_range(2, 3, 4100, 310)
+
+
+def test_e3c4w2000():
+    return parameter_range(3, 4, 2000, 320)
+
+
+def test_e4c16w8192():
+    return parameter_range(4, 16, 8192, 330)
+
+
+def test_e6c3w1920():
+    return parameter_range(6, 3, 1920, 340)
+
+
+def test_e8c16w8192():
+    return parameter_range(8, 16, 8192, 350)
+
+
+# =============================================================================
 # Corner cases
 # =============================================================================
 def banded(width, height, slices, seed, upper, lower, first_lower_row):
@@ -408,6 +466,12 @@ TESTS = {
     "top_reset": test_reset,
     "top_random_init": test_random_init,
     "top_ring_wrap": test_ring_wrap,
+    "top_e1c1w1920": test_e1c1w1920,
+    "top_e2c3w4100": test_e2c3w4100,
+    "top_e3c4w2000": test_e3c4w2000,
+    "top_e4c16w8192": test_e4c16w8192,
+    "top_e6c3w1920": test_e6c3w1920,
+    "top_e8c16w8192": test_e8c16w8192,
     "top_last_ctu_full": test_last_ctu_full,
     "top_out_of_order": test_out_of_order,
     "top_ctx_two_gangs": test_ctx_two_gangs,

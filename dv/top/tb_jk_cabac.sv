@@ -8,12 +8,18 @@
 `ifndef JK_TB_ENGINES
 `define JK_TB_ENGINES 8
 `endif
+`ifndef JK_TB_CHANNELS
+`define JK_TB_CHANNELS 16
+`endif
+`ifndef JK_TB_MAX_WIDTH
+`define JK_TB_MAX_WIDTH 8192
+`endif
 
 module tb_jk_cabac;
 
   localparam int NUM_ENGINES = `JK_TB_ENGINES;
-  localparam int NUM_CHANNELS = 16;
-  localparam int MAX_WIDTH = 8192;
+  localparam int NUM_CHANNELS = `JK_TB_CHANNELS;
+  localparam int MAX_WIDTH = `JK_TB_MAX_WIDTH;
 
   localparam [1:0] OKAY = 2'b00;
   localparam int PAGE_BASE = 'h100;
@@ -357,6 +363,9 @@ module tb_jk_cabac;
       $fatal(1, "the case is for MAX_WIDTH %0d, the build has %0d", param(9), MAX_WIDTH);
     end
     channel_count = param(10);
+    if (channel_count > NUM_CHANNELS) begin
+      $fatal(1, "the case has %0d channels, the build has %0d", channel_count, NUM_CHANNELS);
+    end
     frame_total   = param(5);
 
     // Memory image, faults
