@@ -74,6 +74,8 @@ OPTIONS = {
     "load_check": 0,                # each context load within 300 cycles
     "error_when_full": 0,           # an engine must report an error while a
                                     # neighbor FIFO is full
+    "finish_out_of_order": 0,       # a gang must finish ahead of a gang
+                                    # started before it
 }
 
 
@@ -418,7 +420,7 @@ def test_out_of_order():
               FrameJob(picture(64, 64, 1, 414))]
     system = build_system([ChannelJob(frames)], seed=41, fast=True)
     assert statuses(system) == [OK] * len(frames)
-    return system, {"backpressure": 10, "engines_busy_least": 6}
+    return system, {"backpressure": 10, "engines_busy_least": 6, "finish_out_of_order": 1}
 
 
 def test_ctx_two_gangs():

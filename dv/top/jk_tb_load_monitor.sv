@@ -64,6 +64,7 @@ module jk_tb_load_monitor #(
   bit load_check = 1'b0;
   bit reset_busy = 1'b0;
   bit error_when_full = 1'b0;
+  bit finish_out_of_order = 1'b0;
 
   function automatic bit read_option(string name);
     int fd;
@@ -88,6 +89,7 @@ module jk_tb_load_monitor #(
     load_check = read_option("load_check");
     reset_busy = read_option("reset_busy");
     error_when_full = read_option("error_when_full");
+    finish_out_of_order = read_option("finish_out_of_order");
     #1;
     if (load_check && !limit_applies()) begin
       $error("load_check needs a fixed read latency of at most %0d cycles and no backpressure",
@@ -246,18 +248,61 @@ module jk_tb_load_monitor #(
   endfunction
 
   // ===========================================================================
+  // Gangs that finish ahead of gangs started before them
+  // ===========================================================================
+  bit     [NUM_ENGINES-1:0] running = '0;
+  logic   [NUM_ENGINES-1:0] running_mask         [NUM_ENGINES];
+  logic   [NUM_ENGINES-1:0] slices_ended         [NUM_ENGINES];
+  longint                   start_serial         [NUM_ENGINES];
+  logic   [NUM_ENGINES-1:0] slice_done_last = '0;
+  longint                   next_serial = 0;
+  int                       finished_early = 0;
+
+  function automatic void watch_finishes();
+    logic [NUM_ENGINES-1:0] ended = slice_done & ~slice_done_last;
+    slice_done_last = slice_done;
+    for (int first = 0; first < NUM_ENGINES; first++) begin
+      if (!running[first]) continue;
+      slices_ended[first] |= ended & running_mask[first];
+      if (slices_ended[first] != running_mask[first]) continue;
+      running[first] = 1'b0;
+      for (int other = 0; other < NUM_ENGINES; other++) begin
+        if (running[other] && start_serial[other] < start_serial[first]) begin
+          finished_early++;
+          $display("cycle %0d: gang %b finished ahead of gang %b, which started before it", cycle,
+                   running_mask[first], running_mask[other]);
+          break;
+        end
+      end
+    end
+    for (int first = 0; first < NUM_ENGINES; first++) begin
+      if (start_valid[first] && start_first[first]) begin
+        running[first] = 1'b1;
+        running_mask[first] = start_gang_mask[first];
+        slices_ended[first] = '0;
+        start_serial[first] = next_serial++;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Every cycle
   // ===========================================================================
   always @(posedge clk) begin
     cycle++;
     watch_reset();
     if (rst_n) watch_errors();
+    if (!rst_n) running = '0;
+    else watch_finishes();
     if (!rst_n) open = '0;
     else follow_loads();
   end
 
   final begin
     if (reset_busy && resets_checked == 0) $error("no reset in mid-traffic was seen");
+    if (finish_out_of_order && finished_early == 0) begin
+      $error("no gang finished ahead of a gang started before it");
+    end
     if (error_when_full && errors_when_full == 0) begin
       $error("no engine reported an error while a neighbor FIFO was full");
     end
