@@ -92,7 +92,15 @@ mutants:
 # -----------------------------------------------------------------------------
 # Outside CI
 # -----------------------------------------------------------------------------
-.PHONY: synth-unit regs clean
+.PHONY: synth-unit regs clean fairness-full throughput-full
+
+# Full-size system runs, hours each in one simulator
+FULL_LIST    := dv/tests_full.list
+FULL_TIMEOUT ?= 172800
+
+fairness-full throughput-full:
+	$(PYTHON) dv/run_tests.py --list $(FULL_LIST) --only top_$(subst -,_,$@) \
+	  --out $(BUILD)/full --jobs 2 --timeout $(FULL_TIMEOUT) --simulator $(SIM_NAME)=$(SIM_RUNNER)
 
 # Parameters come from the unit's line in rtl/units.list unless PARAMS is given
 synth-unit:

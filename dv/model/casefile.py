@@ -231,6 +231,7 @@ def build_system(jobs, num_engines=8, max_width=MAX_FRAME_WIDTH, seed=0,
     """
     rng = random.Random(seed)
     clean = {}
+    encodings = {}
 
     def decode(memory, descriptor, bin_cap, width_limit):
         encoded = clean.get(descriptor.address)
@@ -248,9 +249,13 @@ def build_system(jobs, num_engines=8, max_width=MAX_FRAME_WIDTH, seed=0,
     writes = [(0x014, 0)]
     tag_counter = 0x100
     for c, channel_job in enumerate(jobs):
-        # Encode first, then place
-        encoded_frames = [encode_frame(job.picture, PLACEHOLDER_CONTEXT) for job in
-                          channel_job.frames]
+        # Encode first, then place; a picture sent more than once is encoded once
+        encoded_frames = []
+        for job in channel_job.frames:
+            if id(job.picture) not in encodings:
+                encodings[id(job.picture)] = (job.picture,
+                                              encode_frame(job.picture, PLACEHOLDER_CONTEXT))
+            encoded_frames.append(encodings[id(job.picture)][1])
         count = len(channel_job.frames)
         desc_log2 = channel_job.desc_log2
         if desc_log2 is None:

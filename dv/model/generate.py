@@ -43,6 +43,8 @@ PRESETS = {
     "coarse": StreamParameters(qp=42, split=(0.4, 0.3, 0.2), skip=0.6, intra=0.1),
     "stress": StreamParameters(qp=12, split=(0.8, 0.6, 0.5), skip=0.1, intra=0.4,
                                extreme=0.02, mvd_scale=200.0),
+    # About 255 bytes per CTU on average, a 250 Mb/s 2160p60 feed
+    "uhd": StreamParameters(qp=20.3, split=(0.9, 0.7, 0.5), skip=0.2, intra=0.25),
     "dense": StreamParameters(qp=8, dense=True),
     "skip": StreamParameters(all_skip=True),
 }

@@ -3,6 +3,7 @@
 // Sources of the top-level test
 // =============================================================================
 +incdir+rtl/include
++incdir+dv/top
 -f rtl/jk_cabac.f
 dv/checkers/jk_ad_checker.sv
 dv/checkers/jk_bsfe_checker.sv
@@ -26,4 +27,6 @@ dv/checkers/jk_se_control_checker.sv
 dv/checkers/jk_se_neighbor_checker.sv
 dv/checkers/jk_cabac_axi_checker.sv
 dv/top/jk_tb_axi_memory.sv
+dv/top/jk_tb_sched_monitor.sv
+dv/top/jk_tb_engine_monitor.sv
 dv/top/tb_jk_cabac.sv

@@ -24,6 +24,7 @@ tb.cfg        testbench options, one "name value" pair a line (decimal)
 
 import struct
 import sys
+import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -69,6 +70,25 @@ OPTIONS = {
     "doorbell_delay": 0,            # cycles between doorbells
     "engines_busy_least": 0,        # ENGINE_BUSY must once show this many
     "cycle_limit": 0,               # 0: derived from the case
+    "retire_bound": 2000,           # cycles from a bad frame's final error
+    "fairness_window": 0,           # frames a window, 0 for no share check
+    "fairness_tolerance_pct": 5,    # relative to the weighted share
+    "wait_bound": 0,                # nonzero: check the widest frames' wait
+    "wait_slack": 64,               # admission cycles allowed on that wait
+    "throughput_report": 0,         # nonzero: steady-state figures
+    "throughput_least_milli": 0,    # bins per 1,000 cycles the test needs
+    "fairness_channels": -1,        # bit c: check channel c (-1 for all)
+    "fairness_lower_only": 0,       # nonzero: only a share below target fails
+    "fairness_capacity": 0,         # nonzero: share of every engine's cycles
+    "disable_channel": -1,          # channel disabled while its frame waits
+    "disable_cycles": 0,            # cycles it stays disabled each time
+    "reference_run": 0,             # nonzero: run the reference_ case first
+    "faulty_channel": -1,           # channels left out of the isolation
+    "stop_consumer_channel": -1,    # figure; the consumer of the second
+    "stop_consumer_at": 0,          # stops once from this cycle
+    "stop_consumer_cycles": 0,
+    "isolation_tolerance_pct": 5,
+    "stop_admission": 0,            # nonzero: RUN = 0 once every engine is owned
 }
 
 
@@ -310,6 +330,177 @@ def test_ring_wrap():
     return system, {"consumer_start": 20000, "consumer_delay": 400, "backpressure": 10}
 
 
+# =============================================================================
+# System tests: service share, wait of wide frames, isolation, throughput
+# =============================================================================
+# Frame shapes of the share tests as (width, height, slices). Every slice is
+# one CTU row of one or two CTUs, so a frame's engine-cycles grow with its
+# gang width. The mean widths of the patterns are about 1.25, 1.25, 2.25 and
+# 3.25 engines, so plain round robin would give the four weight groups shares
+# of about 16, 16, 28 and 40 % against the targets 12.5, 12.5, 25 and 50 %.
+SHAPES = {
+    1: [(64, 64, 1), (128, 64, 1), (64, 64, 1), (64, 64, 1)],
+    2: [(64, 64, 1), (64, 128, 2), (64, 256, 4), (128, 128, 2)],
+    4: [(64, 64, 1), (64, 512, 8), (64, 128, 2), (128, 128, 2)],
+}
+# Frames a channel of each weight sends: the lightest reach 100 frames before
+# any channel runs dry, with a margin
+FRAMES = {1: 112, 2: 130, 4: 180}
+
+
+def share_frames(weight, count, seed):
+    shapes = SHAPES[weight]
+    return [FrameJob(picture(*shapes[k % len(shapes)], seed + k, "coarse")) for k in range(count)]
+
+
+def fairness_system(per_group, seed):
+    """Weights 1, 1, 2 and 4 with per_group channels each, all backlogged."""
+    jobs = []
+    for group, weight in enumerate((1, 1, 2, 4)):
+        for member in range(per_group):
+            first = 100_000 * (group * per_group + member + 1) + seed
+            jobs.append(ChannelJob(share_frames(weight, FRAMES[weight], first), weight=weight))
+    return build_system(jobs, seed=seed, fast=True)
+
+
+SHARE_OPTIONS = {"fairness_window": 100, "wait_bound": 1, "read_latency_min": 10,
+                 "read_latency_max": 30, "write_latency_min": 10, "write_latency_max": 30,
+                 "poll_interval": 200}
+
+
+def test_fairness():
+    """Weights 1, 1, 2 and 4, one channel each, every gang width."""
+    return fairness_system(1, seed=21), dict(SHARE_OPTIONS)
+
+
+def test_fairness_full():
+    """Weights 1, 1, 2 and 4, four channels each (sixteen channels)."""
+    return fairness_system(4, seed=22), dict(SHARE_OPTIONS)
+
+
+def test_wait_wide():
+    """8-slice frames among narrow long frames that would keep every engine
+    busy: each must start within the longest frame running at its head."""
+    wide = [FrameJob(picture(128, 512, 8, 2100 + k)) for k in range(4)]
+    narrow = [[FrameJob(picture(192, 128, 1, 2200 + 100 * c + k)) for k in range(16)]
+              for c in range(2)]
+    jobs = [ChannelJob(wide, weight=4)] + [ChannelJob(frames) for frames in narrow]
+    system = build_system(jobs, seed=23, fast=True)
+    return system, {"wait_bound": 1, "doorbell_step": 1, "doorbell_delay": 3000,
+                    "read_latency_min": 50, "read_latency_max": 200}
+
+
+def test_wide_header_errors():
+    """Second-review case 2.2: 8-slice frames with corrupt headers among long
+    4-slice frames of two other channels. The narrow channels keep their
+    share of the engine capacity."""
+    names = ["header_magic", "header_version", "header_rows", "header_length_past_end"]
+    wide = [FrameJob(picture(128, 512, 8, 2300 + k), names[k % len(names)]) for k in range(12)]
+    narrow = [[FrameJob(picture(256, 256, 4, 2400 + 100 * c + k)) for k in range(10)]
+              for c in range(2)]
+    jobs = [ChannelJob(wide)] + [ChannelJob(frames) for frames in narrow]
+    system = build_system(jobs, seed=24, fast=True)
+    assert all(s == HEADER for s in statuses(system, 0)), statuses(system, 0)
+    return system, {"fairness_window": 6, "fairness_channels": 0b110, "fairness_lower_only": 1,
+                    "fairness_capacity": 1}
+
+
+def test_wide_long_streams():
+    """Second-review case 2.1: 8-slice frames with long substreams, whose
+    engines wait on the wavefront while their streams prefetch, beside a
+    channel of narrow frames. No engine may starve or fire its watchdog."""
+    wide = [FrameJob(picture(512, 512, 8, 3400, "broadcast"))]
+    narrow = [FrameJob(picture(256, 128, 1, 3500 + k, "broadcast")) for k in range(4)]
+    system = build_system([ChannelJob(wide), ChannelJob(narrow)], seed=29, fast=True)
+    assert all(s == OK for c in range(2) for s in statuses(system, c))
+    return system, {"read_latency_min": 200, "read_latency_max": 400,
+                    "engines_busy_least": 8}
+
+
+def test_credit_fetching():
+    """Second-review case 2.6: weights 4 and 1 at a 400-cycle latency, so that
+    the heavy channel's next descriptor is often still being fetched. The
+    shares must follow the weights over windows of 10 frames."""
+    heavy = [FrameJob(picture(128, 128, 1, 2500 + k)) for k in range(64)]
+    light = [FrameJob(picture(128, 128, 1, 2700 + k)) for k in range(14)]
+    jobs = [ChannelJob(heavy, weight=4), ChannelJob(light, weight=1)]
+    system = build_system(jobs, seed=25, fast=True)
+    return system, {"fixed_latency": 400, "fairness_window": 10}
+
+
+def test_disable_reserved():
+    """Second-review case 2.3: the channel of a waiting 8-slice frame is
+    disabled, once with its descriptor read in flight and once with the
+    frame at the head, and enabled again. The others go on, and the frame is
+    fetched again and decoded."""
+    wide = [FrameJob(picture(128, 512, 8, 2800 + k)) for k in range(3)]
+    narrow = [[FrameJob(picture(256, 128, 1, 2900 + 100 * c + k)) for k in range(12)]
+              for c in range(2)]
+    jobs = [ChannelJob(frames) for frames in narrow] + [ChannelJob(wide, weight=2)]
+    system = build_system(jobs, seed=26, fast=True)
+    return system, {"disable_channel": 2, "disable_cycles": 6000, "read_latency_min": 100,
+                    "read_latency_max": 200}
+
+
+def test_isolation():
+    """One channel sends corrupted frames while another channel's consumer
+    stops. A reference run of the clean versions with a draining consumer
+    comes first, and every other channel must keep its rate within 5 %."""
+    faults = ["truncated", "flip", "desc_window", "header_magic", "context_outside", "poison",
+              "header_length_past_end", "extended"]
+    shapes = [(128, 512, 8), (128, 128, 1), (128, 512, 8), (128, 128, 2)]
+
+    def jobs(faulty):
+        bad = [FrameJob(picture(*shapes[k % len(shapes)], 3100 + k),
+                        faults[k] if faulty else "clean") for k in range(len(faults))]
+        held = [FrameJob(picture(128, 128, 1, 3200 + k)) for k in range(6)]
+        others = [[FrameJob(picture(256, 128, 2, 3300 + 100 * c + k)) for k in range(6)]
+                  for c in range(2)]
+        return ([ChannelJob(bad), ChannelJob(held, out_log2=12)] +
+                [ChannelJob(frames) for frames in others])
+
+    system = build_system(jobs(True), seed=28, fast=True)
+    reference = build_system(jobs(False), seed=28, fast=True)
+    assert all(s != OK for s in statuses(system, 0)), statuses(system, 0)
+    assert all(s == OK for s in statuses(reference, 0)), statuses(reference, 0)
+    return system, {"reference_system": reference, "reference_run": 1, "faulty_channel": 0,
+                    "stop_consumer_channel": 1, "stop_consumer_at": 3000,
+                    "stop_consumer_cycles": 12000, "doorbell_step": 1, "doorbell_delay": 2500,
+                    "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
+
+
+def uhd_picture(rows, seed):
+    """3840-wide picture at about 255 bytes a CTU in four slices."""
+    return picture(3840, 64 * rows, 4, seed, "uhd")
+
+
+def throughput_system(rows, frames_per_channel, distinct):
+    pictures = [uhd_picture(rows, 3000 + k) for k in range(distinct)]
+    jobs = [ChannelJob([FrameJob(pictures[(c + k) % distinct])
+                        for k in range(frames_per_channel)]) for c in range(16)]
+    return build_system(jobs, seed=27, fast=True)
+
+
+THROUGHPUT_OPTIONS = {"fixed_latency": 200, "backpressure": 20, "throughput_report": 1,
+                      "throughput_least_milli": 10_000, "poll_interval": 400}
+
+
+def test_throughput():
+    """Sixteen backlogged channels of 3840-wide frames in four slices at 255
+    bytes a CTU, one row a slice, 200-cycle latency, 20 % backpressure.
+
+    Admission stops once every engine is owned, so the steady state is the
+    first two frames running together while fourteen channels wait, and the
+    run ends when those frames are visible.
+    """
+    return throughput_system(4, 1, 2), {**THROUGHPUT_OPTIONS, "stop_admission": 1}
+
+
+def test_throughput_full():
+    """The same with whole 3840x2160 frames."""
+    return throughput_system(34, 2, 4), dict(THROUGHPUT_OPTIONS)
+
+
 TESTS = {
     "top_e1_frames": test_e1_frames,
     "top_e8_frames": test_e8_frames,
@@ -326,6 +517,16 @@ TESTS = {
     "top_reset": test_reset,
     "top_random_init": test_random_init,
     "top_ring_wrap": test_ring_wrap,
+    "top_fairness": test_fairness,
+    "top_fairness_full": test_fairness_full,
+    "top_wait_wide": test_wait_wide,
+    "top_wide_header_errors": test_wide_header_errors,
+    "top_wide_long_streams": test_wide_long_streams,
+    "top_credit_fetching": test_credit_fetching,
+    "top_disable_reserved": test_disable_reserved,
+    "top_isolation": test_isolation,
+    "top_throughput": test_throughput,
+    "top_throughput_full": test_throughput_full,
 }
 
 
@@ -349,6 +550,20 @@ def write_hex(path, values, digits):
         handle.writelines(f"{v:0{digits}x}\n" for v in values)
 
 
+# The test runner copies files only, so a second case goes beside the first
+REFERENCE_PREFIX = "reference_"
+
+
+def write_case_files(system, folder, prefix=""):
+    with tempfile.TemporaryDirectory(dir=folder) as scratch:
+        write_case(system, scratch)
+        entries, regions = frame_files(system)
+        write_hex(Path(scratch) / "entries.hex", entries, 128)
+        write_hex(Path(scratch) / "regions.hex", regions, 64)
+        for item in Path(scratch).iterdir():
+            item.replace(folder / (prefix + item.name))
+
+
 def cycle_limit(system):
     bins = sum(o.bins for outcomes in system.outcomes for o in outcomes)
     frames = sum(len(outcomes) for outcomes in system.outcomes)
@@ -363,12 +578,12 @@ def main(argv):
     if name not in TESTS:
         raise SystemExit(f"gen.py: unknown test {name}; known: {', '.join(TESTS)}")
     system, options = TESTS[name]()
+    reference = options.pop("reference_system", None)
 
     folder.mkdir(parents=True, exist_ok=True)
-    write_case(system, str(folder))
-    entries, regions = frame_files(system)
-    write_hex(folder / "entries.hex", entries, 128)
-    write_hex(folder / "regions.hex", regions, 64)
+    write_case_files(system, folder)
+    if reference is not None:
+        write_case_files(reference, folder, REFERENCE_PREFIX)
 
     values = dict(OPTIONS)
     values["engines"] = system.num_engines

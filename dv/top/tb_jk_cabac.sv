@@ -66,6 +66,7 @@ module tb_jk_cabac;
     forever begin
       @(posedge clk);
       cycle++;
+      if (cycle % 100_000 == 0) $display("cycle %0d: %0d frames checked", cycle, frames_checked);
       if (cycle > cycle_limit) begin
         $fatal(1, "watchdog: no end after %0d cycles (frames seen %0d of %0d)", cycle_limit,
                frames_checked, visible_total);
@@ -225,6 +226,89 @@ module tb_jk_cabac;
   );
 
   // ===========================================================================
+  // Monitors at the scheduler and slice-engine ports
+  // ===========================================================================
+  wire         steady;
+  wire [ 63:0] engine_bins         [NUM_ENGINES];
+  wire [319:0] engine_work         [NUM_ENGINES];
+  wire [319:0] engine_window_stall [NUM_ENGINES];
+  wire [319:0] engine_output_stall [NUM_ENGINES];
+
+  jk_tb_sched_monitor #(
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_sched_monitor (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start_valid       (u_dut.sched.start_valid),
+      .start_channel     (u_dut.sched.start_channel),
+      .start_slices_log2 (u_dut.sched.start_slices_log2),
+      .start_gang_base   (u_dut.sched.start_gang_base),
+      .engine_busy       (u_dut.sched.engine_busy),
+      .region_valid      (u_dut.sched.region_valid),
+      .region_channel    (u_dut.sched.region_channel),
+      .region_offset     (u_dut.sched.region_offset),
+      .header_error      (u_dut.sched.header_error),
+      .error_valid       (u_dut.sched.error_valid),
+      .slice_done        (u_dut.sched.slice_done),
+      .lane_done         (u_dut.sched.lane_done),
+      .lane_failed       (u_dut.sched.lane_failed),
+      .completion_valid  (u_dut.sched.completion_valid),
+      .completion_ready  (u_dut.sched.completion_ready),
+      .completion_channel(u_dut.sched.completion_channel),
+      .completion_offset (u_dut.sched.completion_offset),
+      .completion_done   (u_dut.sched.completion_done),
+      .completion_failed (u_dut.sched.completion_failed),
+      .retire_valid      (u_dut.sched.retire_valid),
+      .retire_channel    (u_dut.sched.retire_channel),
+      .visible_valid     (u_dut.sched.visible_valid),
+      .visible_channel   (u_dut.sched.visible_channel),
+      .read_valid        (u_dut.sched.m_read_valid),
+      .read_ready        (u_dut.sched.m_read_ready),
+      .read_channel      (u_dut.sched.m_read_channel),
+      .return_valid      (u_dut.sched.return_valid),
+      .return_kind       (u_dut.sched.return_kind),
+      .return_data       (u_dut.sched.return_data),
+      .return_poison     (u_dut.sched.return_poison),
+      .steady            (steady)
+  );
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_monitor
+    jk_tb_engine_monitor u_engine_monitor (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .steady            (steady),
+        .start_valid       (u_dut.gen_engine[e].engine.start_valid),
+        .bins_decoded      (u_dut.gen_engine[e].engine.bins_decoded),
+        .bits_valid        (u_dut.gen_engine[e].engine.bsfe.bits_valid),
+        .bits_consume      (u_dut.gen_engine[e].engine.bsfe.bits_consume),
+        .bits_at_end       (u_dut.gen_engine[e].engine.bsfe.bits_at_end),
+        .bits_length_zero  (u_dut.gen_engine[e].engine.bsfe.bits_length_zero),
+        .partition_done    ({
+          u_dut.gen_engine[e].engine.level.slice_done,
+          u_dut.gen_engine[e].engine.tu.significance_slice_done,
+          u_dut.gen_engine[e].engine.tu.transform_slice_done,
+          u_dut.gen_engine[e].engine.tree.prediction_slice_done,
+          u_dut.gen_engine[e].engine.tree.mode_slice_done
+        }),
+        .output_blocked    ({
+          u_dut.gen_engine[e].engine.level.m_record_valid &&
+              !u_dut.gen_engine[e].engine.level.m_record_ready,
+          {2{u_dut.gen_engine[e].engine.tu.m_token_valid &&
+              !u_dut.gen_engine[e].engine.tu.m_token_ready}},
+          {2{(u_dut.gen_engine[e].engine.tree.m_cu_valid &&
+              !u_dut.gen_engine[e].engine.tree.m_cu_ready) ||
+              (u_dut.gen_engine[e].engine.tree.m_record_valid &&
+              !u_dut.gen_engine[e].engine.tree.m_record_ready)}}
+        }),
+        .bins_count        (engine_bins[e]),
+        .work_count        (engine_work[e]),
+        .window_stall_count(engine_window_stall[e]),
+        .output_stall_count(engine_output_stall[e])
+    );
+  end
+
+  // ===========================================================================
   // Options: tb.cfg of the case, then +name=value plusargs
   // ===========================================================================
   longint option[string];
@@ -284,6 +368,30 @@ module tb_jk_cabac;
   // Descriptors, held back from memory until the host submits them
   logic   [ 63:0] descriptors       [int] [int];
 
+  // Files of the reference run carry this prefix
+  string          case_prefix = "";
+
+  function automatic void clear_case();
+    params.delete();
+    poison_list.delete();
+    failing_list.delete();
+    register_writes.delete();
+    frames.delete();
+    records.delete();
+    expected_words.delete();
+    registers_expected.delete();
+    entries.delete();
+    regions.delete();
+    record_start.delete();
+    channel_frames.delete();
+    descriptors.delete();
+    u_memory.words.delete();
+    u_memory.poison.delete();
+    u_memory.failing_lines.delete();
+    u_memory.ring_base.delete();
+    u_memory.ring_bytes.delete();
+  endfunction
+
   function automatic int param(int index);
     if (!params.exists(index)) $fatal(1, "params.hex has no value %0d", index);
     return int'(params[index]);
@@ -322,18 +430,19 @@ module tb_jk_cabac;
 
   task automatic load_case();
     int records_before;
-    $readmemh("params.hex", params);
+    clear_case();
+    $readmemh({case_prefix, "params.hex"}, params);
     if (params.num() != 12) $fatal(1, "params.hex holds %0d values, not 12", params.num());
     memory_base = longint'(params[0]);
-    $readmemh("poison.hex", poison_list);
-    $readmemh("write_fail.hex", failing_list);
-    $readmemh("registers.hex", register_writes);
-    $readmemh("frames.hex", frames);
-    $readmemh("records.hex", records);
-    $readmemh("expected.hex", expected_words);
-    $readmemh("registers_expected.hex", registers_expected);
-    $readmemh("entries.hex", entries);
-    $readmemh("regions.hex", regions);
+    $readmemh({case_prefix, "poison.hex"}, poison_list);
+    $readmemh({case_prefix, "write_fail.hex"}, failing_list);
+    $readmemh({case_prefix, "registers.hex"}, register_writes);
+    $readmemh({case_prefix, "frames.hex"}, frames);
+    $readmemh({case_prefix, "records.hex"}, records);
+    $readmemh({case_prefix, "expected.hex"}, expected_words);
+    $readmemh({case_prefix, "registers_expected.hex"}, registers_expected);
+    $readmemh({case_prefix, "entries.hex"}, entries);
+    $readmemh({case_prefix, "regions.hex"}, regions);
     expect_count("poison.hex", poison_list.num(), param(2));
     expect_count("registers.hex", register_writes.num(), param(3));
     expect_count("expected.hex", expected_words.num(), param(4));
@@ -353,7 +462,7 @@ module tb_jk_cabac;
     frame_total   = param(5);
 
     // Memory image, faults
-    u_memory.load("memory.hex", memory_base);
+    u_memory.load({case_prefix, "memory.hex"}, memory_base);
     foreach (poison_list[k])
       u_memory.add_poison(longint'(poison_list[k][39:0]), int'(poison_list[k][43:40]));
     foreach (failing_list[k]) u_memory.add_failing_line(longint'(failing_list[k]));
@@ -682,6 +791,7 @@ module tb_jk_cabac;
   // ===========================================================================
   int frames_consumed = 0;
   int consumers_done = 0;
+  longint channel_last_visible[int];
   longint first_doorbell_cycle = 0;
   longint last_visible_cycle = 0;
   int error_lines = 0;
@@ -798,6 +908,8 @@ module tb_jk_cabac;
     for (int k = 0; k < channel_frames[channel].size(); k++) begin
       int f = channel_frames[channel][k];
       if (!frame_visible(f)) break;
+      consumer_pause(channel, my_epoch);
+      if (epoch != my_epoch) return;
       forever begin
         register_read(page(channel, CH_OUT_PRODUCER), producer);
         if (epoch != my_epoch) return;
@@ -814,6 +926,7 @@ module tb_jk_cabac;
         if (epoch != my_epoch) return;
       end
       last_visible_cycle = cycle;
+      channel_last_visible[channel] = cycle;
       check_frame(channel, f, index);
       frames_checked++;
       frames_consumed++;
@@ -883,6 +996,16 @@ module tb_jk_cabac;
       host(my_epoch);
       interrupt_handler(my_epoch);
     join_none
+    if (get("disable_channel") >= 0) begin
+      fork
+        disable_scenario(my_epoch);
+      join_none
+    end
+    if (get("stop_admission") != 0) begin
+      fork
+        stop_admission(my_epoch);
+      join_none
+    end
     for (int c = 0; c < channel_count; c++) begin
       fork
         automatic int channel = c;
@@ -1006,6 +1129,8 @@ module tb_jk_cabac;
         u_memory.write_beats, u_memory.write_errors, u_memory.held_reads);
   endtask
 
+`include "jk_tb_system_checks.svh"
+
   // ===========================================================================
   // Static register checks, right after reset
   // ===========================================================================
@@ -1043,6 +1168,7 @@ module tb_jk_cabac;
 
     read_options();
     seed = int'(get("seed"));
+    if (get("reference_run") != 0) reference_run();
     void'($urandom(seed));
     if (get("engines") != longint'(NUM_ENGINES)) begin
       $fatal(1, "tb.cfg is for NUM_ENGINES %0d, the build has %0d", get("engines"), NUM_ENGINES);
@@ -1050,6 +1176,7 @@ module tb_jk_cabac;
     cycle_limit = get("cycle_limit");
     lite_backpressure = int'(get("lite_backpressure"));
     load_case();
+    monitor_expectations();
     configure_memory();
     $display("case: %0d channels, %0d frames (%0d visible), %0d records, NUM_ENGINES %0d",
              channel_count, frame_total, visible_total, records.num(), NUM_ENGINES);
@@ -1068,10 +1195,10 @@ module tb_jk_cabac;
     end
 
     start_traffic();
-    while (consumers_done < channel_count) @(posedge clk);
+    while (consumers_done < channel_count && !admitted_frames_done()) @(posedge clk);
     epoch++;
-    final_checks();
-    report_rates();
+    system_checks();
+    isolation_checks();
     if (u_memory.errors != 0) errors += u_memory.errors;
     $display("%0d frames checked, %0d errors, %0d cycles", frames_checked, errors, cycle);
     if (errors == 0) $display("TEST PASSED");

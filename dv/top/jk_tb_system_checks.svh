@@ -1,0 +1,600 @@
+// =============================================================================
+// jk_tb_system_checks.svh
+// Retire bound, service share and throughput checks
+// =============================================================================
+
+  localparam int STATUS_OK = 0;
+  localparam int STATUS_DESC = 1;
+  localparam int STATUS_WRITE = 10;
+  localparam int STATUS_WATCHDOG = 11;
+  localparam int CH_WEIGHT = int'(`JK_CH_WEIGHT);
+  localparam int CH_CONTROL = 'h00;
+  localparam int REG_CONTROL = int'(`JK_REG_CONTROL);
+
+  bit admission_stopped = 1'b0;
+
+  function automatic string status_name(int code);
+    string names[12] = '{"OK", "DESC", "HEADER", "WINDOW", "READ", "SYNTAX", "OVERRUN",
+                         "TERMINATE", "BINCAP", "BUDGET", "WRITE", "WATCHDOG"};
+    return code < 12 ? names[code] : $sformatf("CODE%0d", code);
+  endfunction
+
+  function automatic int frame_status(int frame);
+    return int'(frame_word(frame, 6) & 32'hF);
+  endfunction
+
+  function automatic int frame_slices(int frame);
+    return 1 << int'((frame_word(frame, 6) >> 24) & 32'h3);
+  endfunction
+
+  function automatic longint latest(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  // Weight of each channel, from the set-up writes of the case
+  function automatic int channel_weight(int channel);
+    int weight = 1;
+    foreach (register_writes[k]) begin
+      if (int'(register_writes[k][47:32]) == page(channel, CH_WEIGHT)) begin
+        weight = int'(register_writes[k][7:0]);
+      end
+    end
+    return weight;
+  endfunction
+
+  // Frames of each channel that run on a gang
+  function automatic void monitor_expectations();
+    for (int c = 0; c < channel_count; c++) begin
+      int count = 0;
+      foreach (channel_frames[c][k]) begin
+        if (frame_status(channel_frames[c][k]) != STATUS_DESC) count++;
+      end
+      u_sched_monitor.expect_frames(c, count);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Retire bound
+  // ===========================================================================
+  // Every frame with a stream, header or write error retires within the bound
+  // of the cycle its gang has stopped. A memory that holds a read for longer
+  // than the specified latency lies outside the bound for the gang's release,
+  // so only the completion answer is held to it then.
+  task automatic retire_checks();
+    int bound = int'(get("retire_bound"));
+    bit release_exempt = get("hold_cycles") > longint'(get("read_latency_max")) &&
+        get("hold_cycles") > 400;
+    longint worst_final = -1;
+    longint worst_flag = -1;
+    int bad_frames = 0;
+    for (int f = 0; f < frame_total; f++) begin
+      int channel = frame_channel(f);
+      int status = frame_status(f);
+      longint index = longint'(frame_word(f, 2));
+      int g;
+      bit failed;
+      longint answer;
+      longint flag;
+      longint stop;
+      longint release_cycle;
+      longint retire;
+      string where;
+      if (status == STATUS_OK || status == STATUS_DESC) continue;
+      bad_frames++;
+      where = $sformatf("channel %0d frame %0d (tag %08h, %s)", channel, frame_word(f, 4),
+                        frame_word(f, 5), status_name(status));
+      g = u_sched_monitor.gang_of(channel, index);
+      if (g < 0) begin
+        report($sformatf("%s: no gang was seen to run it", where));
+        continue;
+      end
+      answer = u_sched_monitor.answer_of(channel, index, failed);
+      stop = u_sched_monitor.gangs[g].final_stop;
+      flag = u_sched_monitor.gangs[g].first_flag;
+      release_cycle = u_sched_monitor.gangs[g].free;
+      if (status == STATUS_WRITE && failed) begin
+        // A completion line that failed for good: its first failed answer is the flag
+        foreach (u_sched_monitor.answers[k]) begin
+          if (u_sched_monitor.answers[k].channel == channel && u_sched_monitor.answers[k].failed &&
+              (u_sched_monitor.answers[k].offset & INDEX_MASK) == (index & INDEX_MASK)) begin
+            if (flag < 0 || u_sched_monitor.answers[k].cycle < flag) begin
+              flag = u_sched_monitor.answers[k].cycle;
+            end
+          end
+        end
+      end
+      if (answer < 0 || stop < 0 || release_cycle < 0 || flag < 0) begin
+        report($sformatf(
+               "%s: retire not measurable (stopped %0d, first flag %0d, answered %0d, freed %0d)",
+               where,
+               stop,
+               flag,
+               answer,
+               release_cycle
+               ));
+        continue;
+      end
+      retire = release_exempt ? answer : latest(answer, release_cycle);
+      $display(
+          "RETIRE channel=%0d frame=%0d tag=%08h status=%s from_final=%0d from_flag=%0d answer_from_final=%0d release_from_final=%0d bound=%0d",
+          channel, frame_word(f, 4), frame_word(f, 5), status_name(status), retire - stop,
+          retire - flag, answer - stop, release_cycle - stop, bound);
+      if (retire - stop > longint'(bound)) begin
+        report($sformatf("%s: retired %0d cycles after its error became final, bound %0d", where,
+                         retire - stop, bound));
+      end
+      if (retire - stop > worst_final) worst_final = retire - stop;
+      if (retire - flag > worst_flag) worst_flag = retire - flag;
+    end
+    if (bad_frames > 0) begin
+      $display("RETIRE_WORST frames=%0d from_final=%0d from_flag=%0d bound=%0d%s", bad_frames,
+               worst_final, worst_flag, bound, release_exempt ? " release_exempt=1" : "");
+    end
+  endtask
+
+  // ===========================================================================
+  // Engine-cycle counters against the count at the scheduler ports
+  // ===========================================================================
+  // The counters and the testbench may differ by one cycle at each end of a
+  // gang's ownership, so each engine start allows one cycle either way.
+  task automatic cycle_counter_checks();
+    for (int c = 0; c < channel_count; c++) begin
+      longint counted = u_sched_monitor.channel_cycles[c];
+      longint slack = longint'(u_sched_monitor.channel_engine_starts[c]);
+      longint register_value;
+      longint difference;
+      read_counter(c, CH_CYCLES_LO, register_value);
+      difference = register_value - counted;
+      $display("CYCLES channel=%0d counted=%0d register=%0d difference=%0d allowed=%0d", c,
+               counted, register_value, difference, slack);
+      if (difference > slack || difference < -slack) begin
+        report($sformatf(
+               "channel %0d: CYCLES reads %0d, the scheduler ports give %0d engine-cycles",
+               c,
+               register_value,
+               counted
+               ));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Service share over windows of frames
+  // ===========================================================================
+  // The window of frames k to k + W - 1 of a channel spans from the start of
+  // frame k to the release of frame k + W - 1. Windows count only while every
+  // channel with frames is backlogged, that is up to the last start of the
+  // first channel to run dry.
+  task automatic fairness_checks();
+    int window = int'(get("fairness_window"));
+    real tolerance = real'(get("fairness_tolerance_pct")) / 100.0;
+    longint checked = get("fairness_channels");
+    bit lower_only = get("fairness_lower_only") != 0;
+    bit capacity = get("fairness_capacity") != 0;
+    longint backlog_end = -1;
+    int total_weight = 0;
+    int gang_list[int][$];
+    if (window <= 0) return;
+    for (int c = 0; c < channel_count; c++) begin
+      longint last = u_sched_monitor.channel_last_start[c];
+      if (channel_frames[c].size() == 0) continue;
+      total_weight += channel_weight(c);
+      if (last < 0) begin
+        report($sformatf("fairness: channel %0d never started a frame", c));
+        return;
+      end
+      if (backlog_end < 0 || last < backlog_end) backlog_end = last;
+    end
+    foreach (u_sched_monitor.gangs[g]) gang_list[u_sched_monitor.gangs[g].channel].push_back(g);
+    $display("FAIRNESS_SPAN backlog_end=%0d total_weight=%0d window=%0d", backlog_end,
+             total_weight, window);
+    for (int c = 0; c < channel_count; c++) begin
+      real target;
+      real worst_share = -1.0;
+      real worst_deviation = 0.0;
+      int windows = 0;
+      int worst_first = -1;
+      if (channel_frames[c].size() == 0) continue;
+      if (checked >= 0 && !checked[c]) continue;
+      target = real'(channel_weight(c)) / real'(total_weight);
+      for (int k = 0; k + window <= gang_list[c].size(); k++) begin
+        longint from = u_sched_monitor.gangs[gang_list[c][k]].start;
+        longint to = u_sched_monitor.gangs[gang_list[c][k+window-1]].free;
+        longint own;
+        longint all;
+        real share;
+        real deviation;
+        if (to < 0 || to > backlog_end) break;
+        own = u_sched_monitor.cycles_between(c, from, to);
+        all = capacity ? longint'(NUM_ENGINES) * (to - from) :
+            u_sched_monitor.cycles_between(-1, from, to);
+        if (all == 0) continue;
+        share = real'(own) / real'(all);
+        deviation = (share - target) / target;
+        if (deviation < 0) deviation = -deviation;
+        else if (lower_only) deviation = 0.0;
+        windows++;
+        if (worst_share < 0 || deviation > worst_deviation) begin
+          worst_deviation = deviation;
+          worst_share = share;
+          worst_first = k;
+        end
+      end
+      $display(
+          "FAIRNESS channel=%0d weight=%0d windows=%0d worst_first_frame=%0d worst_share=%0.4f target=%0.4f worst_deviation_pct=%0.2f limit_pct=%0.1f basis=%s",
+          c, channel_weight(c), windows, worst_first, worst_share, target, 100.0 * worst_deviation,
+          100.0 * tolerance, capacity ? "capacity" : "spent");
+      if (windows == 0) begin
+        report($sformatf("fairness: channel %0d has no whole window of %0d frames while backlogged",
+                         c, window));
+      end else if (worst_deviation > tolerance) begin
+        report($sformatf(
+               "fairness: channel %0d share %0.4f in frames %0d to %0d, target %0.4f (%0.1f %%)",
+               c,
+               worst_share,
+               worst_first,
+               worst_first + window - 1,
+               target,
+               100.0 * worst_deviation
+               ));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Wait of the widest frames
+  // ===========================================================================
+  // A frame reaches the head when its descriptor has returned to the
+  // scheduler. It must start no later than the release of the last gang that
+  // was running at that cycle, plus the admission slack. The ratio is the
+  // wait over that bound, so a ratio above 1 fails.
+  task automatic wait_checks();
+    int slack = int'(get("wait_slack"));
+    int widest = u_sched_monitor.largest_gang();
+    real worst_ratio = 0.0;
+    longint worst_wait = 0;
+    int frames_seen = 0;
+    if (get("wait_bound") == 0) return;
+    foreach (u_sched_monitor.gangs[g]) begin
+      int channel = u_sched_monitor.gangs[g].channel;
+      longint start = u_sched_monitor.gangs[g].start;
+      longint head = -1;
+      longint longest = 0;
+      longint waited;
+      int fetched_channel;
+      int frame = -1;
+      real ratio;
+      if (u_sched_monitor.gangs[g].size != widest) continue;
+      foreach (channel_frames[channel][k]) begin
+        int f = channel_frames[channel][k];
+        if (u_sched_monitor.gang_of(channel, longint'(frame_word(f, 2))) == g) frame = f;
+      end
+      if (frame < 0) begin
+        report($sformatf("wait: the gang started at %0d matches no frame of channel %0d", start,
+                         channel));
+        continue;
+      end
+      head = u_sched_monitor.fetch_of(frame_word(frame, 5), fetched_channel);
+      if (head < 0 || fetched_channel != channel) begin
+        report($sformatf("wait: no descriptor return seen for tag %08h", frame_word(frame, 5)));
+        continue;
+      end
+      foreach (u_sched_monitor.gangs[h]) begin
+        longint release_cycle = u_sched_monitor.gangs[h].free;
+        if (h == g || u_sched_monitor.gangs[h].start > head) continue;
+        if (release_cycle >= 0 && release_cycle <= head) continue;
+        if (release_cycle < 0) release_cycle = u_sched_monitor.cycle;
+        if (release_cycle - head > longest) longest = release_cycle - head;
+      end
+      waited = start - head;
+      ratio = real'(waited) / real'(longest + longint'(slack));
+      frames_seen++;
+      $display("WAIT channel=%0d tag=%08h head=%0d start=%0d wait=%0d longest_running=%0d ratio=%0.3f",
+               channel, frame_word(frame, 5), head, start, waited, longest, ratio);
+      if (waited > longest + longint'(slack)) begin
+        report($sformatf(
+               "wait: %0d-slice frame tag %08h waited %0d cycles, the longest frame running at its head had %0d left",
+               widest,
+               frame_word(
+                   frame, 5
+               ),
+               waited,
+               longest
+               ));
+      end
+      if (ratio > worst_ratio) begin
+        worst_ratio = ratio;
+        worst_wait  = waited;
+      end
+    end
+    $display("WAIT_WORST slices=%0d frames=%0d worst_ratio=%0.3f worst_wait=%0d slack=%0d", widest,
+             frames_seen, worst_ratio, worst_wait, slack);
+    if (frames_seen == 0) report($sformatf("wait: no %0d-slice frame ran", widest));
+  endtask
+
+  // ===========================================================================
+  // Steady-state throughput
+  // ===========================================================================
+  // From the first cycle every engine is owned to the release of the last
+  // frame of the first channel to run dry
+  task automatic throughput_checks();
+    longint span = u_sched_monitor.steady_cycles;
+    longint bin_total = 0;
+    real rate;
+    real least = real'(get("throughput_least_milli")) / 1000.0;
+    if (get("throughput_report") == 0) return;
+    for (int e = 0; e < NUM_ENGINES; e++) bin_total += longint'(engine_bins[e]);
+    rate = span > 0 ? real'(bin_total) / real'(span) : 0.0;
+    $display("THROUGHPUT bins_per_cycle=%0.3f bins=%0d cycles=%0d from=%0d to=%0d dry_channel=%0d least=%0.3f",
+             rate, bin_total, span, u_sched_monitor.all_busy_cycle, u_sched_monitor.dry_cycle,
+             u_sched_monitor.dry_channel, least);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      $display("ENGINE_BUSY engine=%0d share=%0.4f", e,
+               span > 0 ? real'(u_sched_monitor.engine_busy_steady[e]) / real'(span) : 0.0);
+    end
+    for (int p = 0; p < `JK_PARTITIONS; p++) begin
+      longint work = 0;
+      longint window_stall = 0;
+      longint output_stall = 0;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        work += longint'(engine_work[e][64*p+:64]);
+        window_stall += longint'(engine_window_stall[e][64*p+:64]);
+        output_stall += longint'(engine_output_stall[e][64*p+:64]);
+      end
+      $display("PARTITION_STALL partition=%0d stall_share=%0.4f window_share=%0.4f output_share=%0.4f work_cycles=%0d",
+               p, work > 0 ? real'(window_stall + output_stall) / real'(work) : 0.0,
+               work > 0 ? real'(window_stall) / real'(work) : 0.0,
+               work > 0 ? real'(output_stall) / real'(work) : 0.0, work);
+    end
+    if (span <= 0) begin
+      report("throughput: no steady-state interval (the engines were never all owned before a channel ran dry)");
+    end else if (rate < least) begin
+      report($sformatf("throughput: %0.3f bins per cycle, target at least %0.3f", rate, least));
+    end
+  endtask
+
+  // ===========================================================================
+  // End of a run
+  // ===========================================================================
+  task automatic system_checks();
+    if (admission_stopped) begin
+      $display("admission stopped: %0d frames checked one by one, ring images and final registers not compared",
+               frames_checked);
+    end else begin
+      final_checks();
+    end
+    retire_checks();
+    cycle_counter_checks();
+    fairness_checks();
+    wait_checks();
+    throughput_checks();
+    disable_checks();
+    report_rates();
+  endtask
+
+  // ===========================================================================
+  // Isolation: a reference run of clean traffic, then the faulty run
+  // ===========================================================================
+  bit in_reference = 1'b0;
+  real reference_rate[int];
+
+  // Bins a cycle of one channel, from its first doorbell to its last frame
+  task automatic channel_rate(int channel, output real rate, output longint bin_count);
+    longint span = channel_last_visible.exists(channel) ?
+        channel_last_visible[channel] - first_doorbell_cycle : 0;
+    read_counter(channel, CH_BINS_LO, bin_count);
+    rate = span > 0 ? real'(bin_count) / real'(span) : 0.0;
+  endtask
+
+  task automatic reference_run();
+    case_prefix  = "reference_";
+    in_reference = 1'b1;
+    load_case();
+    monitor_expectations();
+    configure_memory();
+    $display("reference case: %0d channels, %0d frames (%0d visible)", channel_count, frame_total,
+             visible_total);
+    reset_block(int'(get("reset_cycles")));
+    identity_checks();
+    channel_last_visible.delete();
+    start_traffic();
+    while (consumers_done < channel_count) @(posedge clk);
+    epoch++;
+    system_checks();
+    for (int c = 0; c < channel_count; c++) begin
+      real rate;
+      longint bin_count;
+      channel_rate(c, rate, bin_count);
+      reference_rate[c] = rate;
+    end
+    $display("reference run: %0d frames checked, %0d errors, cycle %0d", frames_checked, errors,
+             cycle);
+    case_prefix  = "";
+    in_reference = 1'b0;
+    channel_last_visible.delete();
+  endtask
+
+  // Every channel but the faulty and the stopped one keeps its rate
+  task automatic isolation_checks();
+    real limit = real'(get("isolation_tolerance_pct")) / 100.0;
+    if (get("reference_run") == 0) return;
+    for (int c = 0; c < channel_count; c++) begin
+      real rate;
+      real change;
+      longint bin_count;
+      bit exempt = longint'(c) == get("faulty_channel") || longint'(c) == get("stop_consumer_channel");
+      channel_rate(c, rate, bin_count);
+      change = reference_rate[c] > 0.0 ? (rate - reference_rate[c]) / reference_rate[c] : 1.0;
+      $display("ISOLATION channel=%0d reference_bins_per_cycle=%0.4f bins_per_cycle=%0.4f change_pct=%0.2f limit_pct=%0.1f%s",
+               c, reference_rate[c], rate, 100.0 * change, 100.0 * limit,
+               exempt ? " exempt=1" : "");
+      if (exempt) continue;
+      if (change > limit || change < -limit) begin
+        report($sformatf("isolation: channel %0d moved %0.2f %% against the clean run", c,
+                         100.0 * change));
+      end
+    end
+  endtask
+
+  // The stopped consumer holds its ring once, in the faulty run only
+  bit consumer_paused = 1'b0;
+
+  task automatic consumer_pause(int channel, int my_epoch);
+    if (in_reference || consumer_paused || longint'(channel) != get("stop_consumer_channel")) return;
+    if (cycle < get("stop_consumer_at")) return;
+    consumer_paused = 1'b1;
+    $display("consumer of channel %0d stops at cycle %0d for %0d cycles", channel, cycle,
+             get("stop_consumer_cycles"));
+    repeat (int'(get("stop_consumer_cycles"))) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+  endtask
+
+  // ===========================================================================
+  // Disable while a wide frame waits
+  // ===========================================================================
+  // Twice: right after the channel's descriptor read is issued, and once its
+  // descriptor has returned. Each time the consumer index must hold, the
+  // other channels must keep the engines busy, and after the enable the same
+  // descriptor must be fetched again.
+  int disable_phases_done = 0;
+  logic [31:0] disabled_tags[$];
+
+  task automatic disable_scenario(int my_epoch);
+    int channel = int'(get("disable_channel"));
+    for (int phase = 0; phase < 2; phase++) begin
+      int reads_before = u_sched_monitor.channel_reads[channel];
+      int fetches_before = u_sched_monitor.fetches.size();
+      int starts_before;
+      int busy_most = 0;
+      logic [31:0] consumer_before;
+      logic [31:0] consumer_after;
+      logic [31:0] consumer_held;
+      logic [31:0] status;
+      bit returned = 1'b0;
+      bit raced = 1'b0;
+
+      // Wait for the channel's next read, and in the second phase its return
+      while (u_sched_monitor.channel_reads[channel] == reads_before ||
+             u_sched_monitor.channel_starts[channel] == 0) begin
+        @(posedge clk);
+        if (epoch != my_epoch) return;
+        if (u_sched_monitor.channel_starts[channel] == 0) reads_before = u_sched_monitor.channel_reads[channel];
+      end
+      if (phase == 1) begin
+        while (!returned) begin
+          for (int k = fetches_before; k < u_sched_monitor.fetches.size(); k++) begin
+            if (u_sched_monitor.fetches[k].channel == channel) returned = 1'b1;
+          end
+          if (!returned) @(posedge clk);
+          if (epoch != my_epoch) return;
+        end
+        repeat (50) @(posedge clk);
+      end
+      register_read(page(channel, CH_DESC_CONSUMER), consumer_before);
+      register_write(page(channel, CH_CONTROL), 32'd0);
+      if (epoch != my_epoch) return;
+      register_read(page(channel, CH_DESC_CONSUMER), consumer_after);
+      starts_before = 0;
+      for (int c = 0; c < channel_count; c++) begin
+        if (c != channel) starts_before += u_sched_monitor.channel_starts[c];
+      end
+      $display("DISABLE phase=%0d channel=%0d cycle=%0d consumer_before=%0d consumer_after=%0d",
+               phase, channel, cycle, consumer_before, consumer_after);
+      if (consumer_after != consumer_before) begin
+        $display("DISABLE phase=%0d: the admission reached its commit cycle first", phase);
+        raced = 1'b1;
+      end
+
+      // The others go on; the engines must not stay reserved
+      for (int t = 0; t < int'(get("disable_cycles")); t++) begin
+        @(posedge clk);
+        if (epoch != my_epoch) return;
+        if (t >= int'(get("disable_cycles")) / 2 && $countones(u_dut.sched.engine_busy) > busy_most) begin
+          busy_most = $countones(u_dut.sched.engine_busy);
+        end
+      end
+      register_read(page(channel, CH_STATUS), status);
+      register_read(page(channel, CH_DESC_CONSUMER), consumer_held);
+      if (epoch != my_epoch) return;
+      begin
+        int starts_after = 0;
+        int left = 0;
+        for (int c = 0; c < channel_count; c++) begin
+          if (c == channel) continue;
+          starts_after += u_sched_monitor.channel_starts[c];
+          left += u_sched_monitor.channel_frames_expected[c] - u_sched_monitor.channel_starts[c];
+        end
+        $display("DISABLE phase=%0d channel=%0d other_starts=%0d engines_busy_most=%0d status=%08h consumer=%0d",
+                 phase, channel, starts_after - starts_before, busy_most, status, consumer_held);
+        if (left > NUM_ENGINES && busy_most < NUM_ENGINES / 2) begin
+          report($sformatf("disable phase %0d: at most %0d engines busy while channel %0d was disabled",
+                           phase, busy_most, channel));
+        end
+        if (starts_after == starts_before && left > 0) begin
+          report($sformatf("disable phase %0d: no other frame started while channel %0d was disabled",
+                           phase, channel));
+        end
+      end
+      if (consumer_held != consumer_after) begin
+        report($sformatf("disable phase %0d: DESC_CONSUMER moved from %0d to %0d while disabled",
+                         phase, consumer_after, consumer_held));
+      end
+      if (status[0] !== 1'b0) report($sformatf("disable phase %0d: STATUS %08h still enabled", phase, status));
+      if (!raced) begin
+        disabled_tags.push_back(descriptor_tag(channel, int'(consumer_after)));
+      end
+      register_write(page(channel, CH_CONTROL), 32'd1);
+      if (epoch != my_epoch) return;
+      disable_phases_done++;
+    end
+  endtask
+
+  function automatic logic [31:0] descriptor_tag(int channel, int index);
+    int i = (index - desc_start[channel]) & 32'hFFFF;
+    return descriptors[channel].exists(4 * i + 2) ? descriptors[channel][4*i+2][63:32] : 32'hx;
+  endfunction
+
+  // Each disabled descriptor returns again after the enable
+  task automatic disable_checks();
+    if (get("disable_channel") < 0) return;
+    if (disable_phases_done != 2) begin
+      report($sformatf("disable: %0d of 2 phases ran", disable_phases_done));
+    end
+    foreach (disabled_tags[k]) begin
+      int seen = 0;
+      foreach (u_sched_monitor.fetches[j]) begin
+        if (!u_sched_monitor.fetches[j].poison && u_sched_monitor.fetches[j].tag == disabled_tags[k]) seen++;
+      end
+      $display("DISABLE_FETCH tag=%08h returns=%0d", disabled_tags[k], seen);
+      if (seen < 2) report($sformatf("disable: descriptor tag %08h was not fetched again", disabled_tags[k]));
+    end
+  endtask
+
+  // ===========================================================================
+  // Admission stopped once every engine is owned
+  // ===========================================================================
+  // The steady state then lasts until the first running frame is released,
+  // and the run ends when the admitted frames are visible.
+
+  task automatic stop_admission(int my_epoch);
+    while (u_sched_monitor.all_busy_cycle < 0) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+    register_write(REG_CONTROL, 32'd0);
+    if (epoch != my_epoch) return;
+    admission_stopped = 1'b1;
+    $display("admission stopped at cycle %0d, every engine owned from cycle %0d", cycle,
+             u_sched_monitor.all_busy_cycle);
+  endtask
+
+  // Every admitted frame has been checked and every gang released
+  function automatic bit admitted_frames_done();
+    if (!admission_stopped) return 1'b0;
+    foreach (u_sched_monitor.gangs[g]) begin
+      if (u_sched_monitor.gangs[g].free < 0) return 1'b0;
+    end
+    return frames_consumed >= u_sched_monitor.gangs.size();
+  endfunction
