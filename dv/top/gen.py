@@ -434,11 +434,11 @@ def test_disable_reserved():
     frame at the head, and enabled again. The others go on, and the frame is
     fetched again and decoded."""
     wide = [FrameJob(picture(128, 512, 8, 2800 + k)) for k in range(3)]
-    narrow = [[FrameJob(picture(256, 128, 1, 2900 + 100 * c + k)) for k in range(12)]
+    narrow = [[FrameJob(picture(256, 128, 1, 2900 + 100 * c + k)) for k in range(16)]
               for c in range(2)]
     jobs = [ChannelJob(frames) for frames in narrow] + [ChannelJob(wide, weight=2)]
     system = build_system(jobs, seed=26, fast=True)
-    return system, {"disable_channel": 2, "disable_cycles": 6000, "read_latency_min": 100,
+    return system, {"disable_channel": 2, "disable_cycles": 4000, "read_latency_min": 100,
                     "read_latency_max": 200}
 
 

@@ -76,6 +76,8 @@ module jk_tb_sched_monitor #(
     int     stopped;
     int     lanes;
     longint engine_cycles;
+    longint head_return;
+    longint head_credit;
   } gang_t;
 
   typedef struct {
@@ -121,7 +123,18 @@ module jk_tb_sched_monitor #(
   int channel_frames_expected[NUM_CHANNELS];
   longint channel_last_start[NUM_CHANNELS];
   int block_in_flight;
+  bit widest_head[NUM_CHANNELS];
   int protocol_errors;
+
+  // Shadow of the deficit rule, to place the head of a frame
+  localparam longint QUANTUM = 512;
+  localparam int GRANT_GAP = 3;
+  int channel_weight[NUM_CHANNELS];
+  longint deficit[NUM_CHANNELS];
+  bit head_pending[NUM_CHANNELS];
+  longint head_return[NUM_CHANNELS];
+  longint head_credit[NUM_CHANNELS];
+  longint last_grant;
 
   longint all_busy_cycle;
   longint dry_cycle;
@@ -165,6 +178,14 @@ module jk_tb_sched_monitor #(
     end
     block_in_flight = 0;
     protocol_errors = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      deficit[c] = 0;
+      head_pending[c] = 1'b0;
+      head_return[c] = -1;
+      head_credit[c] = -1;
+      widest_head[c] = 1'b0;
+    end
+    last_grant = -GRANT_GAP;
     all_busy_cycle = -1;
     dry_cycle = -1;
     dry_channel = -1;
@@ -173,12 +194,16 @@ module jk_tb_sched_monitor #(
 
   // Frames that start gangs, per channel, so that the first channel to run
   // dry can be seen at the release of its last frame; 0 leaves a channel out
-  function automatic void expect_frames(int channel, int count);
+  function automatic void expect_frames(int channel, int count, int weight);
     channel_frames_expected[channel] = count;
+    channel_weight[channel] = weight;
   endfunction
 
   initial begin
-    for (int c = 0; c < NUM_CHANNELS; c++) channel_frames_expected[c] = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      channel_frames_expected[c] = 0;
+      channel_weight[c] = 1;
+    end
     clear();
     cycle  = 0;
     steady = 1'b0;
@@ -276,6 +301,9 @@ module jk_tb_sched_monitor #(
             gang.stopped = 0;
             gang.lanes = 0;
             gang.engine_cycles = 0;
+            gang.head_return = head_return[channel];
+            gang.head_credit = head_pending[channel] ? head_credit[channel] : -1;
+            head_pending[channel] = 1'b0;
             if (region_pending_valid[base]) begin
               gang.offset = region_pending[base];
               gang.offset_known = 1'b1;
@@ -357,11 +385,19 @@ module jk_tb_sched_monitor #(
         fetch.tag = return_data[32*5+:32];
         fetch.poison = return_poison;
         fetches.push_back(fetch);
+        if (fetch.channel >= 0 && !return_poison) begin
+          head_pending[fetch.channel] = 1'b1;
+          head_return[fetch.channel] = cycle;
+          head_credit[fetch.channel] = deficit[fetch.channel] > 0 ? cycle : -1;
+          widest_head[fetch.channel] = (1 << return_data[32*3+:2]) == largest_gang();
+        end
       end
       if (read_valid && read_ready) begin
         read_channels.push_back(int'(read_channel));
         channel_reads[read_channel]++;
       end
+
+      shadow_deficits();
 
       // Steady state: all engines owned, until a channel's last frame is released
       if (all_busy_cycle < 0 && &engine_busy) all_busy_cycle = cycle;
@@ -370,6 +406,41 @@ module jk_tb_sched_monitor #(
   endtask
 
   always @(posedge clk) on_clock();
+
+  // ===========================================================================
+  // Shadow deficits
+  // ===========================================================================
+  // Owned engines charge their channel every cycle, and a head with credit
+  // waiting for the widest gang is charged the idle engines. When heads wait
+  // and none has credit, every backlogged channel gains WEIGHT quanta, and a
+  // channel with nothing left to send keeps at most one quantum. Reservations
+  // of narrower frames are not seen at the ports and are not charged.
+  function automatic void shadow_deficits();
+    int idle = 0;
+    bit waiting = 1'b0;
+    bit credit = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (engine_active[e]) deficit[gangs[engine_gang[e]].channel]--;
+      else if (!engine_busy[e]) idle++;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (head_pending[c] && head_credit[c] >= 0 && idle > 0 && widest_head[c]) deficit[c] -= idle;
+      if (head_pending[c]) begin
+        waiting = 1'b1;
+        if (deficit[c] > 0) credit = 1'b1;
+      end
+    end
+    if (waiting && !credit && cycle - last_grant >= GRANT_GAP) begin
+      last_grant = cycle;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (channel_starts[c] < channel_frames_expected[c]) deficit[c] += QUANTUM * channel_weight[c];
+      end
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (channel_starts[c] >= channel_frames_expected[c] && deficit[c] > QUANTUM) deficit[c] = QUANTUM;
+      if (head_pending[c] && head_credit[c] < 0 && deficit[c] > 0) head_credit[c] = cycle;
+    end
+  endfunction
 
   // ===========================================================================
   // Queries

@@ -49,7 +49,7 @@
       foreach (channel_frames[c][k]) begin
         if (frame_status(channel_frames[c][k]) != STATUS_DESC) count++;
       end
-      u_sched_monitor.expect_frames(c, count);
+      u_sched_monitor.expect_frames(c, count, channel_weight(c));
     end
   endfunction
 
@@ -245,9 +245,10 @@
   // Wait of the widest frames
   // ===========================================================================
   // A frame reaches the head when its descriptor has returned to the
-  // scheduler. It must start no later than the release of the last gang that
-  // was running at that cycle, plus the admission slack. The ratio is the
-  // wait over that bound, so a ratio above 1 fails.
+  // scheduler and the monitor's shadow deficit of its channel is positive.
+  // It must start no later than the release of the last gang that was
+  // running at that cycle, plus the admission slack. The ratio is the wait
+  // over that bound, so a ratio above 1 fails.
   task automatic wait_checks();
     int slack = int'(get("wait_slack"));
     int widest = u_sched_monitor.largest_gang();
@@ -263,6 +264,7 @@
       longint waited;
       int fetched_channel;
       int frame = -1;
+      longint credit;
       real ratio;
       if (u_sched_monitor.gangs[g].size != widest) continue;
       foreach (channel_frames[channel][k]) begin
@@ -279,6 +281,8 @@
         report($sformatf("wait: no descriptor return seen for tag %08h", frame_word(frame, 5)));
         continue;
       end
+      credit = u_sched_monitor.gangs[g].head_credit;
+      if (credit >= head) head = credit;
       foreach (u_sched_monitor.gangs[h]) begin
         longint release_cycle = u_sched_monitor.gangs[h].free;
         if (h == g || u_sched_monitor.gangs[h].start > head) continue;
@@ -289,8 +293,8 @@
       waited = start - head;
       ratio = real'(waited) / real'(longest + longint'(slack));
       frames_seen++;
-      $display("WAIT channel=%0d tag=%08h head=%0d start=%0d wait=%0d longest_running=%0d ratio=%0.3f",
-               channel, frame_word(frame, 5), head, start, waited, longest, ratio);
+      $display("WAIT channel=%0d tag=%08h head=%0d credit=%0d start=%0d wait=%0d longest_running=%0d ratio=%0.3f",
+               channel, frame_word(frame, 5), head, credit >= 0, start, waited, longest, ratio);
       if (waited > longest + longint'(slack)) begin
         report($sformatf(
                "wait: %0d-slice frame tag %08h waited %0d cycles, the longest frame running at its head had %0d left",
@@ -463,8 +467,8 @@
 
   task automatic disable_scenario(int my_epoch);
     int channel = int'(get("disable_channel"));
+    int reads_before = u_sched_monitor.channel_reads[channel];
     for (int phase = 0; phase < 2; phase++) begin
-      int reads_before = u_sched_monitor.channel_reads[channel];
       int fetches_before = u_sched_monitor.fetches.size();
       int starts_before;
       int busy_most = 0;
@@ -476,11 +480,9 @@
       bit raced = 1'b0;
 
       // Wait for the channel's next read, and in the second phase its return
-      while (u_sched_monitor.channel_reads[channel] == reads_before ||
-             u_sched_monitor.channel_starts[channel] == 0) begin
+      while (u_sched_monitor.channel_reads[channel] == reads_before) begin
         @(posedge clk);
         if (epoch != my_epoch) return;
-        if (u_sched_monitor.channel_starts[channel] == 0) reads_before = u_sched_monitor.channel_reads[channel];
       end
       if (phase == 1) begin
         while (!returned) begin
@@ -543,8 +545,14 @@
       end
       if (status[0] !== 1'b0) report($sformatf("disable phase %0d: STATUS %08h still enabled", phase, status));
       if (!raced) begin
-        disabled_tags.push_back(descriptor_tag(channel, int'(consumer_after)));
+        logic [31:0] tag = descriptor_tag(channel, int'(consumer_after));
+        if ($isunknown(tag)) begin
+          report($sformatf("disable phase %0d: no descriptor at index %0d", phase, consumer_after));
+        end else begin
+          disabled_tags.push_back(tag);
+        end
       end
+      reads_before = u_sched_monitor.channel_reads[channel];
       register_write(page(channel, CH_CONTROL), 32'd1);
       if (epoch != my_epoch) return;
       disable_phases_done++;
