@@ -420,9 +420,10 @@ def test_wide_long_streams():
 def test_credit_fetching():
     """Second-review case 2.6: weights 4 and 1 at a 400-cycle latency, so that
     the heavy channel's next descriptor is often still being fetched. The
-    shares must follow the weights over windows of 10 frames."""
-    heavy = [FrameJob(picture(128, 128, 1, 2500 + k)) for k in range(64)]
-    light = [FrameJob(picture(128, 128, 1, 2700 + k)) for k in range(14)]
+    shares must follow the weights over windows of 10 frames. Frames of two
+    slices keep the heavy channel's need to under one start per fetch."""
+    heavy = [FrameJob(picture(256, 128, 2, 2500 + k)) for k in range(48)]
+    light = [FrameJob(picture(256, 128, 2, 2700 + k)) for k in range(13)]
     jobs = [ChannelJob(heavy, weight=4), ChannelJob(light, weight=1)]
     system = build_system(jobs, seed=25, fast=True)
     return system, {"fixed_latency": 400, "fairness_window": 10}
@@ -448,13 +449,13 @@ def test_isolation():
     comes first, and every other channel must keep its rate within 5 %."""
     faults = ["truncated", "flip", "desc_window", "header_magic", "context_outside", "poison",
               "header_length_past_end", "extended"]
-    shapes = [(128, 512, 8), (128, 128, 1), (128, 512, 8), (128, 128, 2)]
+    shapes = [(64, 512, 8), (128, 128, 1), (64, 512, 8), (128, 128, 2)]
 
     def jobs(faulty):
         bad = [FrameJob(picture(*shapes[k % len(shapes)], 3100 + k),
                         faults[k] if faulty else "clean") for k in range(len(faults))]
         held = [FrameJob(picture(128, 128, 1, 3200 + k)) for k in range(6)]
-        others = [[FrameJob(picture(256, 128, 2, 3300 + 100 * c + k)) for k in range(6)]
+        others = [[FrameJob(picture(256, 128, 2, 3300 + 100 * c + k)) for k in range(10)]
                   for c in range(2)]
         return ([ChannelJob(bad), ChannelJob(held, out_log2=12)] +
                 [ChannelJob(frames) for frames in others])
@@ -464,7 +465,7 @@ def test_isolation():
     assert all(s != OK for s in statuses(system, 0)), statuses(system, 0)
     assert all(s == OK for s in statuses(reference, 0)), statuses(reference, 0)
     return system, {"reference_system": reference, "reference_run": 1, "faulty_channel": 0,
-                    "stop_consumer_channel": 1, "stop_consumer_at": 3000,
+                    "stop_consumer_channel": 1, "stop_consumer_at": 2000,
                     "stop_consumer_cycles": 12000, "doorbell_step": 1, "doorbell_delay": 2500,
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 

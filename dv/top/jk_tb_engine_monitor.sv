@@ -41,6 +41,7 @@ module jk_tb_engine_monitor (
   longint window_stall_steady[PARTITIONS];
   longint output_stall_steady[PARTITIONS];
   bit working[PARTITIONS];
+  bit was_done[PARTITIONS];
 
   function automatic void clear();
     bins_total  = 0;
@@ -50,6 +51,7 @@ module jk_tb_engine_monitor (
       window_stall_steady[p] = 0;
       output_stall_steady[p] = 0;
       working[p] = 1'b0;
+      was_done[p] = 1'b0;
     end
   endfunction
 
@@ -63,8 +65,10 @@ module jk_tb_engine_monitor (
       if (steady) bins_steady += longint'(bins_decoded);
       for (int p = 0; p < PARTITIONS; p++) begin
         bit idle_window;
+        // The end of a slice is the rise of its done flag
         if (start_valid) working[p] = 1'b1;
-        else if (partition_done[p]) working[p] = 1'b0;
+        else if (partition_done[p] && !was_done[p]) working[p] = 1'b0;
+        was_done[p] = partition_done[p];
         if (!steady || !working[p]) continue;
         work_steady[p]++;
         if (bits_consume[6*p+:6] != 6'd0) continue;

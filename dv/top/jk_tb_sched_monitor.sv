@@ -120,7 +120,8 @@ module jk_tb_sched_monitor #(
   int channel_engine_starts[NUM_CHANNELS];
   int channel_released[NUM_CHANNELS];
   int channel_in_flight[NUM_CHANNELS];
-  int channel_frames_expected[NUM_CHANNELS];
+  // Set by the testbench at time 0, so they take no initial block
+  int channel_frames_expected[NUM_CHANNELS] = '{default: 0};
   longint channel_last_start[NUM_CHANNELS];
   int block_in_flight;
   bit widest_head[NUM_CHANNELS];
@@ -129,7 +130,7 @@ module jk_tb_sched_monitor #(
   // Shadow of the deficit rule, to place the head of a frame
   localparam longint QUANTUM = 512;
   localparam int GRANT_GAP = 3;
-  int channel_weight[NUM_CHANNELS];
+  int channel_weight[NUM_CHANNELS] = '{default: 1};
   longint deficit[NUM_CHANNELS];
   bit head_pending[NUM_CHANNELS];
   longint head_return[NUM_CHANNELS];
@@ -200,10 +201,6 @@ module jk_tb_sched_monitor #(
   endfunction
 
   initial begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      channel_frames_expected[c] = 0;
-      channel_weight[c] = 1;
-    end
     clear();
     cycle  = 0;
     steady = 1'b0;

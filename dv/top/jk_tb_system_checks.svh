@@ -445,7 +445,7 @@
 
   task automatic consumer_pause(int channel, int my_epoch);
     if (in_reference || consumer_paused || longint'(channel) != get("stop_consumer_channel")) return;
-    if (cycle < get("stop_consumer_at")) return;
+    if (first_doorbell_cycle == 0 || cycle - first_doorbell_cycle < get("stop_consumer_at")) return;
     consumer_paused = 1'b1;
     $display("consumer of channel %0d stops at cycle %0d for %0d cycles", channel, cycle,
              get("stop_consumer_cycles"));
