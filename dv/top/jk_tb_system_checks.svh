@@ -171,6 +171,7 @@
     longint checked = get("fairness_channels");
     bit lower_only = get("fairness_lower_only") != 0;
     bit capacity = get("fairness_capacity") != 0;
+    string basis = capacity ? "capacity" : "spent";
     longint backlog_end = -1;
     int total_weight = 0;
     int gang_list[int][$];
@@ -223,7 +224,7 @@
       $display(
           "FAIRNESS channel=%0d weight=%0d windows=%0d worst_first_frame=%0d worst_share=%0.4f target=%0.4f worst_deviation_pct=%0.2f limit_pct=%0.1f basis=%s",
           c, channel_weight(c), windows, worst_first, worst_share, target, 100.0 * worst_deviation,
-          100.0 * tolerance, capacity ? "capacity" : "spent");
+          100.0 * tolerance, basis);
       if (windows == 0) begin
         report($sformatf("fairness: channel %0d has no whole window of %0d frames while backlogged",
                          c, window));
