@@ -3,6 +3,7 @@
 // Sources of the top-level test
 // =============================================================================
 +incdir+rtl/include
++incdir+dv/top
 -f rtl/jk_cabac.f
 dv/checkers/jk_ad_checker.sv
 dv/checkers/jk_pe_front_checker.sv
@@ -29,4 +30,6 @@ dv/checkers/jk_se_neighbor_checker.sv
 dv/checkers/jk_cabac_axi_checker.sv
 dv/top/jk_tb_axi_memory.sv
 dv/top/jk_tb_load_monitor.sv
+dv/top/jk_tb_sched_monitor.sv
+dv/top/jk_tb_engine_monitor.sv
 dv/top/tb_jk_cabac.sv
