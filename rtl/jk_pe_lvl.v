@@ -69,38 +69,37 @@ module jk_pe_lvl (
   localparam TOKEN_DEPTH = 2;
   localparam TOKEN_COUNT_W = 2;
   localparam ITEM_BANK = 22;
+  localparam TAG_W = 7;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
   reg        active_reg;
-  reg [ 3:0] row_step_reg;
-  reg [13:0] last_ctu_reg;
-  reg [ 7:0] columns_reg;
+  reg  [3:0] row_step_reg;
+  reg  [7:0] columns_reg;
 
-  // CTU being parsed and CTU being emitted
-  reg [ 6:0] parse_row_reg;
-  reg [ 6:0] parse_column_reg;
-  reg [13:0] parse_index_reg;
-  reg [ 6:0] emit_row_reg;
-  reg [ 6:0] emit_column_reg;
+  // CTU being emitted
+  reg  [6:0] emit_row_reg;
+  reg  [6:0] emit_column_reg;
 
   reg        init_pending_reg;
   reg        terminate_pending_reg;
   reg        terminate_wait_reg;
   reg        finished_reg;
   reg        final_marker_reg;
-  reg [ 1:0] component_reg;
+  reg  [1:0] component_reg;
   reg        next_bank_reg;
 
   reg        error_latched_reg;
-  reg        error_valid_reg;
-  reg [ 3:0] error_status_reg;
-  reg [ 6:0] error_row_reg;
-  reg [ 6:0] error_column_reg;
-  reg        ctu_done_valid_reg;
-  reg [ 6:0] ctu_done_row_reg;
-  reg [ 6:0] ctu_done_column_reg;
+
+  // ===========================================================================
+  // Front end wires
+  // ===========================================================================
+  wire       stop_allowed;
+  wire [6:0] parse_row;
+  wire [6:0] parse_column;
+  wire       last_ctu;
+  wire [2:0] cap_headroom;
 
   // ===========================================================================
   // Stop rule
@@ -119,9 +118,10 @@ module jk_pe_lvl (
     end
   endfunction
 
-  // The stop point is sampled through a register to keep the port delay off
-  // the parser and emitter; work on a stopped CTU in that cycle is dropped
-  // by the slice engine, which gates every commit by the stop point itself
+  // The emitter samples the stop point through a register, as the front end
+  // does for the parser, to keep the port delay off both. Work on a stopped
+  // CTU in that cycle is dropped by the slice engine, which gates every
+  // commit by the stop point itself.
   reg       stop_valid_reg;
   reg [6:0] stop_row_reg;
   reg [6:0] stop_column_reg;
@@ -140,15 +140,13 @@ module jk_pe_lvl (
     stop_rank_reg   <= stop_rank;
   end
 
-  wire parse_allowed = before_stop(
-      parse_row_reg, parse_column_reg, stop_valid_reg, stop_row_reg, stop_column_reg, stop_rank_reg
-  ) && before_stop(
-      parse_row_reg, parse_column_reg, error_latched_reg, error_row_reg, error_column_reg, RANK
+  wire parse_allowed = stop_allowed && before_stop(
+      parse_row, parse_column, error_latched_reg, error_row, error_column, RANK
   );
   wire emit_allowed = before_stop(
       emit_row_reg, emit_column_reg, stop_valid_reg, stop_row_reg, stop_column_reg, stop_rank_reg
   ) && before_stop(
-      emit_row_reg, emit_column_reg, error_latched_reg, error_row_reg, error_column_reg, RANK
+      emit_row_reg, emit_column_reg, error_latched_reg, error_row, error_column, RANK
   );
 
   wire halted = !active_reg || !parse_allowed;
@@ -230,18 +228,20 @@ module jk_pe_lvl (
   wire [1:0] bin_kind;
   wire [6:0] bin_context;
   wire [2:0] bin_count;
+  wire [TAG_W-1:0] bin_tag;
   wire result_valid;
   wire [3:0] result_values;
   wire [2:0] result_count;
   wire result_error;
   wire [3:0] result_status;
+  wire [TAG_W-1:0] result_tag;
+  wire in_flight;
 
   // ===========================================================================
   // Token actions
   // ===========================================================================
   wire parse_live = !halted && !init_pending_reg && !terminate_pending_reg &&
       !terminate_wait_reg && !final_marker_reg && !finished_reg;
-  wire last_ctu = parse_index_reg == last_ctu_reg;
 
   wire head_tu = token_valid && (token_kind == `JK_TOKEN_TU);
   wire head_group = token_valid && (token_kind == `JK_TOKEN_GROUP);
@@ -302,7 +302,6 @@ module jk_pe_lvl (
       component_reg         <= 2'd0;
       next_bank_reg         <= 1'b0;
       row_step_reg          <= 4'd1;
-      last_ctu_reg          <= 14'd0;
       columns_reg           <= 8'd1;
     end else if (slice_start) begin
       active_reg            <= 1'b1;
@@ -314,7 +313,6 @@ module jk_pe_lvl (
       component_reg         <= 2'd0;
       next_bank_reg         <= 1'b0;
       row_step_reg          <= slice_row_step;
-      last_ctu_reg          <= slice_ctus - 14'd1;
       columns_reg           <= frame_columns;
     end else begin
       if (slice_finished || slice_stopped) begin
@@ -346,30 +344,15 @@ module jk_pe_lvl (
     end
   end
 
-  // CTU counters
+  // Emitted CTU
   always @(posedge clk) begin
     if (!rst_n) begin
-      parse_row_reg    <= 7'd0;
-      parse_column_reg <= 7'd0;
-      parse_index_reg  <= 14'd0;
-      emit_row_reg     <= 7'd0;
-      emit_column_reg  <= 7'd0;
+      emit_row_reg    <= 7'd0;
+      emit_column_reg <= 7'd0;
     end else if (slice_start) begin
-      parse_row_reg    <= slice_first_row;
-      parse_column_reg <= 7'd0;
-      parse_index_reg  <= 14'd0;
-      emit_row_reg     <= slice_first_row;
-      emit_column_reg  <= 7'd0;
+      emit_row_reg    <= slice_first_row;
+      emit_column_reg <= 7'd0;
     end else begin
-      if (ctu_advance) begin
-        parse_index_reg <= parse_index_reg + 14'd1;
-        if ({1'b0, parse_column_reg} + 8'd1 == columns_reg) begin
-          parse_column_reg <= 7'd0;
-          parse_row_reg    <= parse_row_reg + {3'd0, row_step_reg};
-        end else begin
-          parse_column_reg <= parse_column_reg + 7'd1;
-        end
-      end
       if (marker_sent) begin
         if ({1'b0, emit_column_reg} + 8'd1 == columns_reg) begin
           emit_column_reg <= 7'd0;
@@ -389,35 +372,10 @@ module jk_pe_lvl (
                      (terminate_wait_reg && decode_special_done)) && !error_take;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      error_latched_reg  <= 1'b0;
-      error_valid_reg    <= 1'b0;
-      error_status_reg   <= `JK_STATUS_OK;
-      error_row_reg      <= 7'd0;
-      error_column_reg   <= 7'd0;
-      ctu_done_valid_reg <= 1'b0;
-    end else begin
-      error_valid_reg    <= 1'b0;
-      ctu_done_valid_reg <= 1'b0;
-      if (slice_start) begin
-        error_latched_reg <= 1'b0;
-      end else if (error_take) begin
-        error_latched_reg <= 1'b1;
-        error_valid_reg   <= 1'b1;
-        error_status_reg  <= decode_error_status;
-        error_row_reg     <= parse_row_reg;
-        error_column_reg  <= parse_column_reg;
-      end
-      if (ctu_finish && !slice_start) begin
-        ctu_done_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ctu_finish) begin
-      ctu_done_row_reg    <= parse_row_reg;
-      ctu_done_column_reg <= parse_column_reg;
+    if (!rst_n || slice_start) begin
+      error_latched_reg <= 1'b0;
+    end else if (error_take) begin
+      error_latched_reg <= 1'b1;
     end
   end
 
@@ -429,8 +387,7 @@ module jk_pe_lvl (
       .rst_n            (rst_n),
       .slice_start      (slice_start),
       .halt             (decode_halt_reg),
-      .bin_cap          (bin_cap),
-      .ctu_advance      (ctu_advance),
+      .cap_headroom     (cap_headroom),
       .group_valid      (group_valid),
       .group_ready      (decode_group_ready),
       .group_map        (token_map),
@@ -463,11 +420,14 @@ module jk_pe_lvl (
       .s_bin_kind       (bin_kind),
       .s_bin_context    (bin_context),
       .s_bin_count      (bin_count),
+      .s_bin_tag        (bin_tag),
       .m_bin_valid      (result_valid),
       .m_bin_values     (result_values),
       .m_bin_count      (result_count),
       .m_bin_error      (result_error),
-      .m_bin_status     (result_status)
+      .m_bin_status     (result_status),
+      .m_bin_tag        (result_tag),
+      .in_flight        (in_flight)
   );
 
   // ===========================================================================
@@ -507,21 +467,65 @@ module jk_pe_lvl (
   );
 
   // ===========================================================================
-  // Arithmetic decoder
+  // Front end
   // ===========================================================================
-  jk_ad u_ad (
+  /* verilator lint_off UNUSEDSIGNAL */  // queue room, decoder stop and report state are not needed
+  wire tag_room;
+  wire decoder_stopped;
+  wire reports_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jk_pe_front #(
+      .PARTITION      (RANK),
+      .TAG_W          (TAG_W),
+      .STOP_REGISTERED(1)
+  ) front (
       .clk               (clk),
       .rst_n             (rst_n),
+      .slice_start       (slice_start),
+      .slice_first_row   (slice_first_row),
+      .slice_row_step    (slice_row_step),
+      .slice_ctus        (slice_ctus),
+      .frame_columns     (frame_columns),
+      .bin_cap           (bin_cap),
+      .stop_valid        (stop_valid),
+      .stop_row          (stop_row),
+      .stop_column       (stop_column),
+      .stop_rank         (stop_rank),
+      .allowed           (stop_allowed),
+      .ctu_advance       (ctu_advance),
+      .cap_reload        (ctu_advance),
+      .row               (parse_row),
+      .column            (parse_column),
+      .last_ctu          (last_ctu),
+      .cap_headroom      (cap_headroom),
       .s_bin_valid       (bin_valid),
       .s_bin_ready       (bin_ready),
       .s_bin_kind        (bin_kind),
       .s_bin_context     (bin_context),
       .s_bin_count       (bin_count),
+      .s_bin_tag         (bin_tag),
+      .tag_room          (tag_room),
       .m_bin_valid       (result_valid),
       .m_bin_values      (result_values),
       .m_bin_count       (result_count),
       .m_bin_error       (result_error),
       .m_bin_status      (result_status),
+      .m_bin_tag         (result_tag),
+      .in_flight         (in_flight),
+      .decoder_stopped   (decoder_stopped),
+      .report_ctu        (ctu_finish && !slice_start),
+      .raise             (error_take && !slice_start),
+      .raise_status      (decode_error_status),
+      .ctu_done_valid    (ctu_done_valid),
+      .ctu_done_row      (ctu_done_row),
+      .ctu_done_column   (ctu_done_column),
+      .error_valid       (error_valid),
+      .error_status      (error_status),
+      .error_row         (error_row),
+      .error_column      (error_column),
+      .reports_quiet     (reports_quiet),
+      .bins_decoded      (bins_decoded),
       .bank_read_enable  (bank_read_enable),
       .bank_read_address (bank_read_address),
       .bank_read_data    (bank_read_data),
@@ -538,17 +542,6 @@ module jk_pe_lvl (
       .bits_consume      (bits_consume)
   );
 
-  // ===========================================================================
-  // Outputs
-  // ===========================================================================
-  assign ctu_done_valid = ctu_done_valid_reg;
-  assign ctu_done_row = ctu_done_row_reg;
-  assign ctu_done_column = ctu_done_column_reg;
-  assign error_valid = error_valid_reg;
-  assign error_status = error_status_reg;
-  assign error_row = error_row_reg;
-  assign error_column = error_column_reg;
   assign slice_done = !active_reg;
-  assign bins_decoded = (result_valid && !result_error) ? result_count : 3'd0;
 
 endmodule

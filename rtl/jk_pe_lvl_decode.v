@@ -11,8 +11,7 @@ module jk_pe_lvl_decode (
     // Slice control
     input  wire        slice_start,
     input  wire        halt,
-    input  wire [19:0] bin_cap,
-    input  wire        ctu_advance,
+    input  wire [ 2:0] cap_headroom,
     // Group dispatch
     input  wire        group_valid,
     output wire        group_ready,
@@ -44,17 +43,20 @@ module jk_pe_lvl_decode (
     output wire [ 2:0] sign_write_count,
     output wire [ 3:0] sign_write_values,
     output wire        sign_write_last,
-    // Arithmetic decoder
+    // Front end
     output wire        s_bin_valid,
     input  wire        s_bin_ready,
     output wire [ 1:0] s_bin_kind,
     output wire [ 6:0] s_bin_context,
     output wire [ 2:0] s_bin_count,
+    output wire [ 6:0] s_bin_tag,
     input  wire        m_bin_valid,
     input  wire [ 3:0] m_bin_values,
     input  wire [ 2:0] m_bin_count,
     input  wire        m_bin_error,
-    input  wire [ 3:0] m_bin_status
+    input  wire [ 3:0] m_bin_status,
+    input  wire [ 6:0] m_bin_tag,
+    input  wire        in_flight
 );
 
   // ===========================================================================
@@ -117,7 +119,6 @@ module jk_pe_lvl_decode (
   reg greater2_value_reg;
 
   reg error_seen_reg;
-  reg decoder_error_seen_reg;
   reg decoder_error_pending_reg;
   reg [3:0] decoder_status_reg;
 
@@ -128,12 +129,10 @@ module jk_pe_lvl_decode (
   wire [2:0] commit_grant;
   wire cap_cut;
   wire hold_valid;
-  wire [TAG_W-1:0] tag_head;
-  wire outstanding_zero;
-  wire tags_empty;
+  wire outstanding_zero = !in_flight && !hold_valid;
 
-  wire [2:0] head_kind = tag_head[TAG_KIND_LSB+:3];
-  wire [3:0] head_index = tag_head[TAG_INDEX_LSB+:4];
+  wire [2:0] head_kind = m_bin_tag[TAG_KIND_LSB+:3];
+  wire [3:0] head_index = m_bin_tag[TAG_INDEX_LSB+:4];
 
   // ===========================================================================
   // Run of bypass bins
@@ -279,9 +278,7 @@ module jk_pe_lvl_decode (
   ) u_request (
       .clk               (clk),
       .rst_n             (rst_n),
-      .slice_start       (slice_start),
-      .ctu_advance       (ctu_advance),
-      .bin_cap           (bin_cap),
+      .cap_headroom      (cap_headroom),
       .candidate_valid   (candidate_valid),
       .candidate_kind    (candidate_kind),
       .candidate_context (candidate_context),
@@ -293,16 +290,12 @@ module jk_pe_lvl_decode (
       .commit_grant      (commit_grant),
       .cap_cut           (cap_cut),
       .hold_valid        (hold_valid),
-      .tag_head          (tag_head),
-      .results_dropped   (decoder_error_seen_reg),
-      .outstanding_zero  (outstanding_zero),
-      .tags_empty        (tags_empty),
       .s_bin_valid       (s_bin_valid),
       .s_bin_ready       (s_bin_ready),
       .s_bin_kind        (s_bin_kind),
       .s_bin_context     (s_bin_context),
       .s_bin_count       (s_bin_count),
-      .m_bin_valid       (m_bin_valid)
+      .s_bin_tag         (s_bin_tag)
   );
 
   wire group_take = group_slot && !special_slot && group_valid && !stopped && !error_issue &&
@@ -482,15 +475,11 @@ module jk_pe_lvl_decode (
   always @(posedge clk) begin
     if (!rst_n || slice_start) begin
       error_seen_reg            <= 1'b0;
-      decoder_error_seen_reg    <= 1'b0;
       decoder_error_pending_reg <= 1'b0;
       decoder_status_reg        <= `JK_STATUS_OK;
     end else begin
       if (error_now) begin
         error_seen_reg <= 1'b1;
-      end
-      if (m_bin_valid && m_bin_error) begin
-        decoder_error_seen_reg <= 1'b1;
       end
       if (result_live && m_bin_error && !decoder_error_pending_reg) begin
         decoder_error_pending_reg <= 1'b1;
@@ -508,8 +497,7 @@ module jk_pe_lvl_decode (
 
   assign idle = (state_reg == STATE_IDLE) && outstanding_zero && run_handoff_ready && run_drained &&
       !hold_valid;
-  assign quiescent = !hold_valid && !run_stage_busy && tags_empty &&
-      (outstanding_zero || decoder_error_seen_reg);
+  assign quiescent = !hold_valid && !run_stage_busy && !in_flight;
 
   assign error_valid = error_now;
   assign error_status = error_code;

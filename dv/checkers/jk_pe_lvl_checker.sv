@@ -31,19 +31,13 @@ module jk_pe_lvl_checker (
     input wire [ 1:0] bin_kind,
     input wire [ 6:0] bin_context,
     input wire [ 2:0] bin_count,
-    input wire        result_valid,
-    input wire        tag_valid,
-    input wire        tag_push,
-    input wire        tag_ready,
-    input wire [ 2:0] tag_count,
-    input wire [ 2:0] outstanding,
+    input wire        in_flight,
     input wire        hold_valid,
     input wire        decision_result,
     input wire        commit,
     input wire        commit_capped,
     input wire [ 2:0] commit_grant,
-    input wire        cap_small,
-    input wire [ 2:0] cap_low,
+    input wire [ 2:0] cap_headroom,
     // Coefficient buffers
     input wire [ 1:0] bank_busy,
     input wire        claim_valid,
@@ -109,22 +103,10 @@ module jk_pe_lvl_checker (
   else $error("jk_pe_lvl: item pushed into a full queue");
 
   // ===========================================================================
-  // Tags of outstanding requests
+  // Outstanding requests
   // ===========================================================================
-  tag_no_overflow :
-  assert property (tag_push |-> tag_ready)
-  else $error("jk_pe_lvl: tag pushed into a full queue");
-
-  result_has_tag :
-  assert property (result_valid |-> tag_valid)
-  else $error("jk_pe_lvl: decoder result without a tag");
-
-  outstanding_bound :
-  assert property (outstanding <= 3'd4)
-  else $error("jk_pe_lvl: %0d requests outstanding", outstanding);
-
-  tags_empty_at_start :
-  assert property (slice_start |-> tag_count == 3'd0 && !hold_valid)
+  requests_empty_at_start :
+  assert property (slice_start |-> !in_flight && !hold_valid)
   else $error("jk_pe_lvl: slice started with requests of the last slice");
 
   // A decision on a result always finds the request slot free
@@ -195,7 +177,7 @@ module jk_pe_lvl_checker (
   // Bin cap
   // ===========================================================================
   cap_respected :
-  assert property (commit && commit_capped && cap_small |-> commit_grant <= {1'b0, cap_low[1:0]})
+  assert property (commit && commit_capped |-> commit_grant <= cap_headroom)
   else $error("jk_pe_lvl: %0d bins committed over the cap", commit_grant);
 
   // ===========================================================================
@@ -330,19 +312,13 @@ bind jk_pe_lvl jk_pe_lvl_checker u_jk_pe_lvl_checker (
     .bin_kind(bin_kind),
     .bin_context(bin_context),
     .bin_count(bin_count),
-    .result_valid(result_valid),
-    .tag_valid(u_decode.u_request.tag_valid),
-    .tag_push(u_decode.u_request.tag_stage_valid_reg),
-    .tag_ready(u_decode.u_request.tag_ready),
-    .tag_count(u_decode.u_request.tag_count),
-    .outstanding(u_decode.u_request.outstanding_reg),
+    .in_flight(in_flight),
     .hold_valid(u_decode.u_request.hold_valid_reg),
     .decision_result(u_decode.greater1_last_result),
     .commit(u_decode.u_request.commit),
     .commit_capped(!u_decode.candidate_uncapped),
     .commit_grant(u_decode.u_request.grant),
-    .cap_small(u_decode.u_request.cap_small_reg),
-    .cap_low(u_decode.u_request.cap_low_reg),
+    .cap_headroom(cap_headroom),
     .bank_busy(u_emit.busy_reg),
     .claim_valid(u_emit.claim_valid),
     .claim_bank(u_emit.claim_bank),
