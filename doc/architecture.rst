@@ -45,8 +45,8 @@ The units are listed below in data-flow order.
    jk_pe_transform     1 per engine           partition 2, transform tree and last position
    jk_pe_significance  1 per engine           partition 3, significance
    jk_pe_lvl           1 per engine           partition 4, levels and signs
-   jk_pe_front         4 per engine           decoder, request tags, CTU position, bin cap
-                                              and reports of partitions 0 to 3
+   jk_pe_front         5 per engine           decoder, request tags, CTU position, bin cap
+                                              and reports of every partition
    jk_ad               5 per engine           arithmetic decoder
    jk_rec              1                      record lanes, slice regions, completion entries
    jk_memif            1                      AXI4 manager, read slots, write combining,
@@ -128,7 +128,7 @@ two images.
 3.4 Partition Front End
 -----------------------
 
-Partitions 0 to 3 share jk_pe_front, which holds the partition's jk_ad with
+Every partition contains a jk_pe_front, which holds the partition's jk_ad with
 its bank and substream wiring, a queue of four request tags, the CTU
 position, the bin cap and the report registers. Each request carries a tag
 chosen by the partition, such as its syntax element or the token slot it
@@ -142,8 +142,8 @@ are taken off the count one cycle later, and the partition sees the headroom
 saturated at seven, so the wide subtraction stays off the request path.
 
 The front end also compares the stop point with the CTU position. Partitions
-2 and 3 compare it in the same cycle. Partitions 0 and 1 take it one cycle
-late, and the compare is made with the position of the next cycle and
+2 and 3 compare it in the same cycle. Partitions 0, 1 and 4 take it one
+cycle late, and the compare is made with the position of the next cycle and
 registered, so their request and push paths start at a flop.
 
 Partition 0 waits for the result of each bin before its next request,
@@ -162,6 +162,9 @@ decodes the group's bypass run: the signs, then for every coded coefficient
 the unary part followed by its fixed-length suffix or by the EG(k + 1)
 escape. No context bin falls inside the run, so the run unit asks jk_ad for
 up to four of its bins per cycle and parses a variable number of them.
+Requests pass to the front end through a one-entry hold register that keeps
+their tag, and a request longer than the cap headroom is cut to it, so the
+cap error is raised on the exact bin.
 
 A bypass bin that is decoded but not consumed would move the decoder past
 the next group's first context bin. The run unit therefore requests only
