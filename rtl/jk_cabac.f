@@ -21,6 +21,7 @@ rtl/jk_pe_significance_template.v
 rtl/jk_pe_significance.v
 rtl/jk_pe_tu.v
 rtl/jk_pe_modes.v
+rtl/jk_pe_prediction_issue.v
 rtl/jk_pe_prediction.v
 rtl/jk_pe_tree.v
 rtl/jk_bsfe_stream.v

@@ -71,104 +71,19 @@ module jk_pe_prediction (
   localparam RECORD_COUNT_W = 4;
   localparam [RECORD_COUNT_W-1:0] RECORD_CREDITS = RECORD_FIFO_DEPTH;
 
-  // Contexts
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_MERGE_FLAG = 7'd0;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_MERGE_INDEX = 7'd1;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_MVP = 7'd2;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_GREATER0 = 7'd3;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_GREATER1 = 7'd4;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_MPM = 7'd5;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_CHROMA = 7'd6;
-
-  // Exp-Golomb prefix limit and the prefix that makes |mvd| pass 32767
-  localparam [4:0] PREFIX_LIMIT = 5'd16;
+  // Prefix that makes |mvd| pass 32767
   localparam [4:0] PREFIX_TOO_LARGE = 5'd14;
 
-  // Syntax elements, carried with each request to its result
   localparam ELEMENT_W = 5;
-  localparam [ELEMENT_W-1:0] ELEMENT_INIT = 5'd0;
-  localparam [ELEMENT_W-1:0] ELEMENT_TERMINATE = 5'd1;
-  localparam [ELEMENT_W-1:0] ELEMENT_MERGE_FLAG = 5'd2;
-  localparam [ELEMENT_W-1:0] ELEMENT_MERGE_INDEX = 5'd3;
-  localparam [ELEMENT_W-1:0] ELEMENT_GREATER0_X = 5'd4;
-  localparam [ELEMENT_W-1:0] ELEMENT_GREATER0_Y = 5'd5;
-  localparam [ELEMENT_W-1:0] ELEMENT_GREATER1_X = 5'd6;
-  localparam [ELEMENT_W-1:0] ELEMENT_GREATER1_Y = 5'd7;
-  localparam [ELEMENT_W-1:0] ELEMENT_PREFIX = 5'd8;
-  localparam [ELEMENT_W-1:0] ELEMENT_SUFFIX = 5'd9;
-  localparam [ELEMENT_W-1:0] ELEMENT_SIGN_X = 5'd10;
-  localparam [ELEMENT_W-1:0] ELEMENT_SIGN_Y = 5'd11;
-  localparam [ELEMENT_W-1:0] ELEMENT_MVP = 5'd12;
-  localparam [ELEMENT_W-1:0] ELEMENT_MPM_FLAG = 5'd13;
-  localparam [ELEMENT_W-1:0] ELEMENT_MPM_INDEX = 5'd14;
-  localparam [ELEMENT_W-1:0] ELEMENT_REM_MODE = 5'd15;
-  localparam [ELEMENT_W-1:0] ELEMENT_CHROMA_FIRST = 5'd16;
-  localparam [ELEMENT_W-1:0] ELEMENT_CHROMA_MODE = 5'd17;
-
-  // Tag fields
-  localparam TAG_ELEMENT_LSB = 0;
-  localparam TAG_ELEMENT_MSB = ELEMENT_W - 1;
-  localparam TAG_AWAIT = ELEMENT_W;
-  localparam TAG_FIRST = ELEMENT_W + 1;
-  localparam TAG_FINAL_ZERO = ELEMENT_W + 2;
-  localparam TAG_FINAL_ONE = ELEMENT_W + 3;
-  localparam TAG_LAST_CHUNK = ELEMENT_W + 4;
-  localparam TAG_UNIT = ELEMENT_W + 5;
-  localparam TAG_FIRST_PREFIX = ELEMENT_W + 6;
   localparam TAG_W = ELEMENT_W + 7;
-
-  // Issue states
-  localparam [4:0] STATE_IDLE = 5'd0;
-  localparam [4:0] STATE_INIT = 5'd1;
-  localparam [4:0] STATE_CTU_OPEN = 5'd2;
-  localparam [4:0] STATE_CU_START = 5'd3;
-  localparam [4:0] STATE_MERGE_INDEX = 5'd4;
-  localparam [4:0] STATE_MERGE_FLAG = 5'd5;
-  localparam [4:0] STATE_GREATER0_Y = 5'd6;
-  localparam [4:0] STATE_GREATER1_X = 5'd7;
-  localparam [4:0] STATE_GREATER1_Y = 5'd8;
-  localparam [4:0] STATE_TAIL_X = 5'd9;
-  localparam [4:0] STATE_PREFIX_X = 5'd10;
-  localparam [4:0] STATE_SIGN_X = 5'd11;
-  localparam [4:0] STATE_TAIL_Y = 5'd12;
-  localparam [4:0] STATE_PREFIX_Y = 5'd13;
-  localparam [4:0] STATE_SIGN_Y = 5'd14;
-  localparam [4:0] STATE_MVP = 5'd15;
-  localparam [4:0] STATE_MPM_FLAG = 5'd16;
-  localparam [4:0] STATE_MPM_INDEX = 5'd17;
-  localparam [4:0] STATE_CHROMA = 5'd18;
-  localparam [4:0] STATE_CHROMA_FIRST = 5'd19;
-  localparam [4:0] STATE_RUN = 5'd20;
-  localparam [4:0] STATE_HALT = 5'd21;
-  localparam [4:0] STATE_CTU_END = 5'd22;
-  localparam [4:0] STATE_TERMINATE = 5'd23;
-  localparam [4:0] STATE_TERMINATE_WAIT = 5'd24;
-  localparam [4:0] STATE_DONE = 5'd25;
-  localparam [4:0] STATE_CU_END = 5'd31;
+  /* verilator lint_off UNUSEDPARAM */
+  // The result side acts on only some of the elements
+  `include "jk_pe_prediction_tags.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // ===========================================================================
   // Registers
   // ===========================================================================
-  reg  [                    4:0] state_reg;
-  reg  [                    4:0] state_next;
-
-  // Slice
-  reg                            length_zero_reg;
-
-  // Issue side of the current CU
-  reg  [      `JK_CU_DESC_W-1:0] unit_reg;
-  reg  [                    1:0] merge_count_reg;
-  reg  [                    4:0] prefix_count_reg;
-  reg  [                    4:0] run_left_reg;
-  reg  [          ELEMENT_W-1:0] run_element_reg;
-  reg  [                    4:0] run_return_reg;
-
-  // Awaited result and the greater flags
-  reg                            await_pending_reg;
-  reg                            await_value_reg;
-  reg  [                    3:0] greater_known_reg;
-  reg  [                    3:0] greater_value_reg;
-
   // Result side: the record being built and the motion vector magnitude
   reg  [       `JK_RECORD_W-1:0] record_reg;
   reg  [                   15:0] magnitude_reg;
@@ -180,11 +95,11 @@ module jk_pe_prediction (
   // ===========================================================================
   // Front end
   // ===========================================================================
-  reg                            request_valid;
-  reg  [     `JK_BIN_KIND_W-1:0] request_kind;
-  reg  [`JK_CONTEXT_INDEX_W-1:0] request_context;
-  reg  [                    2:0] request_count;
-  reg  [              TAG_W-1:0] request_tag;
+  wire                           request_valid;
+  wire [     `JK_BIN_KIND_W-1:0] request_kind;
+  wire [`JK_CONTEXT_INDEX_W-1:0] request_context;
+  wire [                    2:0] request_count;
+  wire [              TAG_W-1:0] request_tag;
   wire                           request_ready;
   wire                           tag_room;
   wire                           result_pop;
@@ -205,10 +120,11 @@ module jk_pe_prediction (
   wire [                    2:0] cap_headroom;
   wire                           reports_quiet;
 
-  reg                            ctu_open;
-  reg                            ctu_end;
-  reg                            report_ctu;
-  reg                            cap_raise;
+  wire                           ctu_open;
+  wire                           ctu_end;
+  wire                           report_ctu;
+  wire                           cap_raise;
+  wire                           push_marker;
   wire                           result_fault;
   wire                           raise;
   wire [       `JK_STATUS_W-1:0] raise_status;
@@ -280,540 +196,67 @@ module jk_pe_prediction (
       .bits_consume      (bits_consume)
   );
 
-  wire request_fire = request_valid && request_ready;
-  wire result_bin = result_values[0];
-  wire result_good = result_pop && !result_error;
-  wire [ELEMENT_W-1:0] head_element = head_tag[TAG_ELEMENT_MSB:TAG_ELEMENT_LSB];
+  wire                       result_bin = result_values[0];
+  wire                       result_good = result_pop && !result_error;
+  wire [      ELEMENT_W-1:0] head_element = head_tag[TAG_ELEMENT_MSB:TAG_ELEMENT_LSB];
 
   // ===========================================================================
-  // Known values for the issue side
+  // Request issue
   // ===========================================================================
-  wire await_now = result_pop && head_tag[TAG_AWAIT];
-  wire value_known = !await_pending_reg || await_now;
-  wire value = await_now ? result_bin : await_value_reg;
+  wire                       start_taken;
+  wire [ RECORD_COUNT_W-1:0] start_need;
+  // The first result of a CU comes before the CU after it can start, so
+  // the issue side still holds its descriptor
+  wire [`JK_CU_DESC_INTRA:0] head_unit;
+  wire                       active;
+  wire                       stop_now;
+  wire                       done;
 
-  reg [3:0] greater_now;
-  always @(*) begin
-    greater_now[0] = result_pop && (head_element == ELEMENT_GREATER0_X);
-    greater_now[1] = result_pop && (head_element == ELEMENT_GREATER0_Y);
-    greater_now[2] = result_pop && (head_element == ELEMENT_GREATER1_X);
-    greater_now[3] = result_pop && (head_element == ELEMENT_GREATER1_Y);
-  end
-  wire [3:0] greater_known = greater_known_reg | greater_now;
-  wire [3:0] greater_value = (greater_value_reg & ~greater_now) | ({4{result_bin}} & greater_now);
-
-  // ===========================================================================
-  // Stop point
-  // ===========================================================================
-  wire active = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE);
-  wire stop_now = active && !allowed;
-
-  // ===========================================================================
-  // Bin cap
-  // ===========================================================================
-  wire cap_open = cap_headroom != 3'd0;
-  wire cap_wide = cap_headroom[2];
-  wire [2:0] cap_small = {1'b0, cap_headroom[1:0]};
-
-  // ===========================================================================
-  // First request of a CU, also started in the cycle its previous CU ends
-  // ===========================================================================
-  wire start_skip = s_cu_data[`JK_CU_DESC_SKIP];
-  wire start_intra = s_cu_data[`JK_CU_DESC_INTRA];
-  wire [RECORD_COUNT_W-1:0] start_need = s_cu_data[`JK_CU_DESC_LAST] ? 4'd2 : 4'd1;
-  wire start_possible = s_cu_valid && (record_credit_reg >= start_need) && tag_room;
-
-  reg [`JK_CONTEXT_INDEX_W-1:0] start_context;
-  reg [ELEMENT_W-1:0] start_element;
-  reg [4:0] start_state;
-  always @(*) begin
-    if (start_skip) begin
-      start_context = CONTEXT_MERGE_INDEX;
-      start_element = ELEMENT_MERGE_INDEX;
-      start_state   = STATE_MERGE_INDEX;
-    end else if (start_intra) begin
-      start_context = CONTEXT_MPM;
-      start_element = ELEMENT_MPM_FLAG;
-      start_state   = STATE_MPM_FLAG;
-    end else begin
-      start_context = CONTEXT_MERGE_FLAG;
-      start_element = ELEMENT_MERGE_FLAG;
-      start_state   = STATE_MERGE_FLAG;
-    end
-  end
-
-  // ===========================================================================
-  // Issue control
-  // ===========================================================================
-  // Fixed bypass runs: suffixes, the remaining intra mode and the chroma
-  // mode, sent in chunks of up to four bins and cut at the cap
-  reg [          4:0] run_source;
-  reg [ELEMENT_W-1:0] run_element;
-  reg [          4:0] run_return;
-  always @(*) begin
-    case (state_reg)
-      STATE_PREFIX_X: begin
-        run_source  = prefix_count_reg;
-        run_element = ELEMENT_SUFFIX;
-        run_return  = STATE_SIGN_X;
-      end
-      STATE_PREFIX_Y: begin
-        run_source  = prefix_count_reg;
-        run_element = ELEMENT_SUFFIX;
-        run_return  = STATE_SIGN_Y;
-      end
-      STATE_MPM_FLAG: begin
-        run_source  = 5'd5;
-        run_element = ELEMENT_REM_MODE;
-        run_return  = STATE_CHROMA;
-      end
-      STATE_CHROMA_FIRST: begin
-        run_source  = 5'd2;
-        run_element = ELEMENT_CHROMA_MODE;
-        run_return  = STATE_CU_END;
-      end
-      default: begin
-        run_source  = run_left_reg;
-        run_element = run_element_reg;
-        run_return  = run_return_reg;
-      end
-    endcase
-  end
-
-  reg [2:0] run_chunk;
-  always @(*) begin
-    run_chunk = (run_source >= 5'd4) ? 3'd4 : run_source[2:0];
-    if (!cap_wide && (cap_small < run_chunk)) run_chunk = cap_small;
-  end
-
-  wire [4:0] run_after = run_source - {2'd0, run_chunk};
-  wire run_last = run_after == 5'd0;
-
-  reg [ELEMENT_W-1:0] request_element;
-  reg request_await;
-  reg request_first;
-  reg request_final_zero;
-  reg request_final_one;
-  reg request_last_chunk;
-  reg request_unit;
-  reg request_first_prefix;
-  reg unit_end;
-  reg want;
-  reg start_cu;
-  reg run_begin;
-  reg push_marker;
-  reg finish;
-  reg greater_clear;
-  reg [1:0] merge_count_next;
-  reg [4:0] prefix_count_next;
-
-  always @(*) begin
-    state_next           = state_reg;
-    request_valid        = 1'b0;
-    request_kind         = `JK_BIN_CONTEXT;
-    request_context      = {`JK_CONTEXT_INDEX_W{1'b0}};
-    request_count        = 3'd1;
-    request_element      = ELEMENT_INIT;
-    request_await        = 1'b0;
-    request_first        = 1'b0;
-    request_final_zero   = 1'b0;
-    request_final_one    = 1'b0;
-    request_last_chunk   = 1'b0;
-    request_unit         = 1'b0;
-    request_first_prefix = 1'b0;
-    unit_end             = 1'b0;
-    want                 = 1'b0;
-    start_cu             = 1'b0;
-    run_begin            = 1'b0;
-    ctu_open             = 1'b0;
-    ctu_end              = 1'b0;
-    push_marker          = 1'b0;
-    report_ctu           = 1'b0;
-    finish               = 1'b0;
-    greater_clear        = 1'b0;
-    merge_count_next     = merge_count_reg;
-    prefix_count_next    = prefix_count_reg;
-
-    case (state_reg)
-      STATE_INIT: begin
-        if (length_zero_reg) begin
-          state_next = STATE_CTU_OPEN;
-        end else begin
-          request_valid = tag_room;
-          request_kind  = `JK_BIN_INIT;
-          if (request_valid && request_ready) state_next = STATE_CTU_OPEN;
-        end
-      end
-
-      // The CTU record goes out with nothing in flight, so it never meets a
-      // CU record on the FIFO input
-      STATE_CTU_OPEN: begin
-        if (!in_flight && s_cu_valid && (record_credit_reg != {RECORD_COUNT_W{1'b0}})) begin
-          ctu_open   = 1'b1;
-          state_next = STATE_CU_START;
-        end
-      end
-
-      STATE_CU_START: begin
-        want = s_cu_valid && (record_credit_reg >= start_need);
-        if (start_possible) start_cu = 1'b1;
-      end
-
-      STATE_MERGE_INDEX: begin
-        if (value_known) begin
-          if (value) begin
-            want               = 1'b1;
-            request_valid      = tag_room;
-            request_kind       = `JK_BIN_BYPASS;
-            request_element    = ELEMENT_MERGE_INDEX;
-            request_final_zero = 1'b1;
-            if (merge_count_reg == 2'd3) begin
-              request_final_one = 1'b1;
-              if (request_valid && request_ready) state_next = STATE_CU_END;
-            end else begin
-              request_await = 1'b1;
-              if (request_valid && request_ready) merge_count_next = merge_count_reg + 2'd1;
-            end
-          end else begin
-            unit_end = 1'b1;
-          end
-        end
-      end
-
-      STATE_MERGE_FLAG: begin
-        if (value_known) begin
-          want          = 1'b1;
-          request_valid = tag_room;
-          if (value) begin
-            request_context    = CONTEXT_MERGE_INDEX;
-            request_element    = ELEMENT_MERGE_INDEX;
-            request_await      = 1'b1;
-            request_final_zero = 1'b1;
-            if (request_valid && request_ready) begin
-              merge_count_next = 2'd1;
-              state_next       = STATE_MERGE_INDEX;
-            end
-          end else begin
-            request_context = CONTEXT_GREATER0;
-            request_element = ELEMENT_GREATER0_X;
-            if (request_valid && request_ready) begin
-              greater_clear = 1'b1;
-              state_next    = STATE_GREATER0_Y;
-            end
-          end
-        end
-      end
-
-      STATE_GREATER0_Y: begin
-        want            = 1'b1;
-        request_valid   = tag_room;
-        request_context = CONTEXT_GREATER0;
-        request_element = ELEMENT_GREATER0_Y;
-        if (request_valid && request_ready) state_next = STATE_GREATER1_X;
-      end
-
-      STATE_GREATER1_X: begin
-        if (greater_known[0]) begin
-          if (greater_value[0]) begin
-            want            = 1'b1;
-            request_valid   = tag_room;
-            request_context = CONTEXT_GREATER1;
-            request_element = ELEMENT_GREATER1_X;
-            if (request_valid && request_ready) state_next = STATE_GREATER1_Y;
-          end else begin
-            state_next = STATE_GREATER1_Y;
-          end
-        end
-      end
-
-      STATE_GREATER1_Y: begin
-        if (greater_known[1]) begin
-          if (greater_value[1]) begin
-            want            = 1'b1;
-            request_valid   = tag_room;
-            request_context = CONTEXT_GREATER1;
-            request_element = ELEMENT_GREATER1_Y;
-            if (request_valid && request_ready) state_next = STATE_TAIL_X;
-          end else begin
-            state_next = STATE_TAIL_X;
-          end
-        end
-      end
-
-      STATE_TAIL_X: begin
-        if (!greater_value[0]) begin
-          state_next = STATE_TAIL_Y;
-        end else if (greater_known[2]) begin
-          want          = 1'b1;
-          request_valid = tag_room;
-          request_kind  = `JK_BIN_BYPASS;
-          if (greater_value[2]) begin
-            request_element      = ELEMENT_PREFIX;
-            request_await        = 1'b1;
-            request_first_prefix = 1'b1;
-            if (request_valid && request_ready) begin
-              prefix_count_next = 5'd1;
-              state_next        = STATE_PREFIX_X;
-            end
-          end else begin
-            request_element = ELEMENT_SIGN_X;
-            request_unit    = 1'b1;
-            if (request_valid && request_ready) state_next = STATE_TAIL_Y;
-          end
-        end
-      end
-
-      STATE_PREFIX_X, STATE_PREFIX_Y: begin
-        if (value_known) begin
-          if (value && (prefix_count_reg == PREFIX_LIMIT)) begin
-            state_next = STATE_HALT;
-          end else if (value) begin
-            want            = 1'b1;
-            request_valid   = tag_room;
-            request_kind    = `JK_BIN_BYPASS;
-            request_element = ELEMENT_PREFIX;
-            request_await   = 1'b1;
-            if (request_valid && request_ready) prefix_count_next = prefix_count_reg + 5'd1;
-          end else begin
-            run_begin = 1'b1;
-          end
-        end
-      end
-
-      STATE_SIGN_X: begin
-        want            = 1'b1;
-        request_valid   = tag_room;
-        request_kind    = `JK_BIN_BYPASS;
-        request_element = ELEMENT_SIGN_X;
-        if (request_valid && request_ready) state_next = STATE_TAIL_Y;
-      end
-
-      STATE_TAIL_Y: begin
-        if (!greater_value[1]) begin
-          want               = 1'b1;
-          request_valid      = tag_room;
-          request_context    = CONTEXT_MVP;
-          request_element    = ELEMENT_MVP;
-          request_final_zero = 1'b1;
-          request_final_one  = 1'b1;
-          if (request_valid && request_ready) state_next = STATE_CU_END;
-        end else if (greater_known[3]) begin
-          want          = 1'b1;
-          request_valid = tag_room;
-          request_kind  = `JK_BIN_BYPASS;
-          if (greater_value[3]) begin
-            request_element      = ELEMENT_PREFIX;
-            request_await        = 1'b1;
-            request_first_prefix = 1'b1;
-            if (request_valid && request_ready) begin
-              prefix_count_next = 5'd1;
-              state_next        = STATE_PREFIX_Y;
-            end
-          end else begin
-            request_element = ELEMENT_SIGN_Y;
-            request_unit    = 1'b1;
-            if (request_valid && request_ready) state_next = STATE_MVP;
-          end
-        end
-      end
-
-      STATE_SIGN_Y: begin
-        want            = 1'b1;
-        request_valid   = tag_room;
-        request_kind    = `JK_BIN_BYPASS;
-        request_element = ELEMENT_SIGN_Y;
-        if (request_valid && request_ready) state_next = STATE_MVP;
-      end
-
-      STATE_MVP: begin
-        want               = 1'b1;
-        request_valid      = tag_room;
-        request_context    = CONTEXT_MVP;
-        request_element    = ELEMENT_MVP;
-        request_final_zero = 1'b1;
-        request_final_one  = 1'b1;
-        if (request_valid && request_ready) state_next = STATE_CU_END;
-      end
-
-      STATE_MPM_FLAG: begin
-        if (value_known) begin
-          if (value) begin
-            want            = 1'b1;
-            request_valid   = tag_room;
-            request_kind    = `JK_BIN_BYPASS;
-            request_element = ELEMENT_MPM_INDEX;
-            request_await   = 1'b1;
-            if (request_valid && request_ready) state_next = STATE_MPM_INDEX;
-          end else begin
-            run_begin = 1'b1;
-          end
-        end
-      end
-
-      STATE_MPM_INDEX: begin
-        if (value_known) begin
-          want          = 1'b1;
-          request_valid = tag_room;
-          if (value) begin
-            request_kind    = `JK_BIN_BYPASS;
-            request_element = ELEMENT_MPM_INDEX;
-            if (request_valid && request_ready) state_next = STATE_CHROMA;
-          end else begin
-            request_context    = CONTEXT_CHROMA;
-            request_element    = ELEMENT_CHROMA_FIRST;
-            request_await      = 1'b1;
-            request_final_zero = 1'b1;
-            if (request_valid && request_ready) state_next = STATE_CHROMA_FIRST;
-          end
-        end
-      end
-
-      STATE_CHROMA: begin
-        want               = 1'b1;
-        request_valid      = tag_room;
-        request_context    = CONTEXT_CHROMA;
-        request_element    = ELEMENT_CHROMA_FIRST;
-        request_await      = 1'b1;
-        request_final_zero = 1'b1;
-        if (request_valid && request_ready) state_next = STATE_CHROMA_FIRST;
-      end
-
-      STATE_CHROMA_FIRST: begin
-        if (value_known) begin
-          if (value) begin
-            run_begin = 1'b1;
-          end else begin
-            unit_end = 1'b1;
-          end
-        end
-      end
-
-      STATE_RUN: begin
-        run_begin = 1'b1;
-      end
-
-      STATE_CTU_END: begin
-        if (!in_flight) begin
-          ctu_end     = 1'b1;
-          push_marker = 1'b1;
-          if (!last_ctu) begin
-            report_ctu = 1'b1;
-            state_next = STATE_CTU_OPEN;
-          end else if (length_zero_reg) begin
-            report_ctu = 1'b1;
-            finish     = 1'b1;
-          end else begin
-            state_next = STATE_TERMINATE;
-          end
-        end
-      end
-
-      STATE_TERMINATE: begin
-        want            = 1'b1;
-        request_valid   = tag_room;
-        request_kind    = `JK_BIN_TERMINATE;
-        request_element = ELEMENT_TERMINATE;
-        request_await   = 1'b1;
-        if (request_valid && request_ready) state_next = STATE_TERMINATE_WAIT;
-      end
-
-      STATE_TERMINATE_WAIT: begin
-        if (await_now && !result_error) begin
-          report_ctu = 1'b1;
-          finish     = 1'b1;
-        end
-      end
-
-      default: begin
-      end
-    endcase
-
-    // Fixed bypass run: the first chunk goes out in the cycle it is known
-    if (run_begin) begin
-      want               = 1'b1;
-      request_valid      = tag_room && (run_chunk != 3'd0);
-      request_kind       = `JK_BIN_BYPASS;
-      request_count      = run_chunk;
-      request_element    = run_element;
-      request_last_chunk = run_last;
-      request_final_zero = run_last && (run_element == ELEMENT_CHROMA_MODE);
-      request_final_one  = request_final_zero;
-      state_next         = STATE_RUN;
-      if (request_valid && request_ready && run_last) state_next = run_return;
-    end
-
-    // CU end: the next CU of the CTU starts now when its descriptor is there
-    if (unit_end || (state_next == STATE_CU_END)) begin
-      if (unit_reg[`JK_CU_DESC_LAST]) begin
-        state_next = STATE_CTU_END;
-      end else begin
-        state_next = STATE_CU_START;
-        if (unit_end && start_possible) start_cu = 1'b1;
-      end
-    end
-
-    if (start_cu) begin
-      want               = cap_open || (state_reg == STATE_CU_START);
-      request_valid      = cap_open;
-      request_context    = start_context;
-      request_element    = start_element;
-      request_first      = 1'b1;
-      request_await      = 1'b1;
-      request_final_zero = start_skip;
-      if (request_valid && request_ready) begin
-        merge_count_next = 2'd1;
-        state_next       = start_state;
-      end else begin
-        state_next = STATE_CU_START;
-      end
-    end
-
-    // Every request but the initialization counts toward the cap
-    if (request_kind != `JK_BIN_INIT && !cap_open) begin
-      request_valid = 1'b0;
-    end
-
-    cap_raise = want && !cap_open && !in_flight;
-
-    if (cap_raise || finish) begin
-      state_next = STATE_DONE;
-    end
-
-    if (stop_now) begin
-      request_valid = 1'b0;
-      ctu_open      = 1'b0;
-      ctu_end       = 1'b0;
-      push_marker   = 1'b0;
-      report_ctu    = 1'b0;
-      cap_raise     = 1'b0;
-      state_next    = STATE_DONE;
-    end
-
-    if (slice_start) begin
-      state_next = STATE_INIT;
-    end
-  end
-
-  wire start_taken = start_cu && request_fire;
-
-  always @(*) begin
-    request_tag = {TAG_W{1'b0}};
-    request_tag[TAG_ELEMENT_MSB:TAG_ELEMENT_LSB] = request_element;
-    request_tag[TAG_AWAIT] = request_await;
-    request_tag[TAG_FIRST] = request_first;
-    request_tag[TAG_FINAL_ZERO] = request_final_zero;
-    request_tag[TAG_FINAL_ONE] = request_final_one;
-    request_tag[TAG_LAST_CHUNK] = request_last_chunk;
-    request_tag[TAG_UNIT] = request_unit;
-    request_tag[TAG_FIRST_PREFIX] = request_first_prefix;
-  end
+  jk_pe_prediction_issue #(
+      .RECORD_COUNT_W(RECORD_COUNT_W),
+      .ELEMENT_W     (ELEMENT_W),
+      .TAG_W         (TAG_W)
+  ) issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slice_start     (slice_start),
+      .bits_length_zero(bits_length_zero),
+      .allowed         (allowed),
+      .last_ctu        (last_ctu),
+      .in_flight       (in_flight),
+      .cap_headroom    (cap_headroom),
+      .tag_room        (tag_room),
+      .s_cu_valid      (s_cu_valid),
+      .s_cu_data       (s_cu_data),
+      .record_credit   (record_credit_reg),
+      .start_taken     (start_taken),
+      .start_need      (start_need),
+      .unit            (head_unit),
+      .request_valid   (request_valid),
+      .request_ready   (request_ready),
+      .request_kind    (request_kind),
+      .request_context (request_context),
+      .request_count   (request_count),
+      .request_tag     (request_tag),
+      .result_pop      (result_pop),
+      .result_bin      (result_bin),
+      .result_error    (result_error),
+      .result_await    (head_tag[TAG_AWAIT]),
+      .head_element    (head_element),
+      .result_fault    (result_fault),
+      .ctu_open        (ctu_open),
+      .ctu_end         (ctu_end),
+      .push_marker     (push_marker),
+      .report_ctu      (report_ctu),
+      .cap_raise       (cap_raise),
+      .active          (active),
+      .stop_now        (stop_now),
+      .done            (done)
+  );
 
   // ===========================================================================
   // Result side
   // ===========================================================================
-  // The first result of a CU comes before the CU after it can start, so
-  // the issue side still holds its descriptor
-  wire [`JK_CU_DESC_INTRA:0] head_unit = unit_reg[`JK_CU_DESC_INTRA:0];
   wire [3:0] chunk_mask = ~(4'b1111 << result_count);
   wire [3:0] chunk_bits = result_values & chunk_mask;
   wire [15:0] magnitude_shifted = (magnitude_reg << result_count) | {12'd0, chunk_bits};
@@ -896,69 +339,6 @@ module jk_pe_prediction (
   end
 
   // ===========================================================================
-  // Issue-side registers
-  // ===========================================================================
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= STATE_IDLE;
-    end else if (result_fault) begin
-      state_reg <= slice_start ? STATE_INIT : STATE_DONE;
-    end else begin
-      state_reg <= state_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (start_taken) begin
-      unit_reg <= s_cu_data;
-    end
-    merge_count_reg  <= merge_count_next;
-    prefix_count_reg <= prefix_count_next;
-    if (run_begin) begin
-      run_left_reg    <= request_fire ? run_after : run_source;
-      run_element_reg <= run_element;
-      run_return_reg  <= run_return;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      await_pending_reg <= 1'b0;
-    end else if (request_fire && request_await) begin
-      await_pending_reg <= 1'b1;
-    end else if (await_now) begin
-      await_pending_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (await_now) begin
-      await_value_reg <= result_bin;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start || greater_clear) begin
-      greater_known_reg <= 4'd0;
-    end else begin
-      greater_known_reg <= greater_known_reg | (greater_now & {4{!result_error}});
-    end
-  end
-
-  always @(posedge clk) begin
-    greater_value_reg <= greater_value;
-  end
-
-  // ===========================================================================
-  // Slice registers
-  // ===========================================================================
-  always @(posedge clk) begin
-    if (slice_start) begin
-      length_zero_reg <= bits_length_zero;
-    end
-  end
-
-  // ===========================================================================
   // Records: CTU record, CU records and the end marker
   // ===========================================================================
   wire [`JK_RECORD_W-1:0] ctu_record = {
@@ -1019,9 +399,7 @@ module jk_pe_prediction (
       result_error ? result_status : `JK_STATUS_SYNTAX;
 
   // A stopped partition takes and drops its descriptors
-  assign s_cu_ready = (state_reg == STATE_DONE) || start_taken;
-  assign slice_done = (state_reg == STATE_DONE) &&
-      (record_fifo_count == {RECORD_COUNT_W{1'b0}}) &&
-      reports_quiet;
+  assign s_cu_ready = done || start_taken;
+  assign slice_done = done && (record_fifo_count == {RECORD_COUNT_W{1'b0}}) && reports_quiet;
 
 endmodule

@@ -136,5 +136,5 @@ bind jk_pe_prediction jk_pe_prediction_checker checker_instance (
     .record_push_data (record_push_data[63:0]),
     .record_credit    (record_credit_reg),
     .record_fifo_count(record_fifo_count),
-    .stopped          (state_reg == STATE_DONE)
+    .stopped          (done)
 );

@@ -9,6 +9,7 @@ rtl/jk_fifo.v
 rtl/jk_ad.v
 rtl/jk_pe_front.v
 rtl/jk_pe_modes.v
+rtl/jk_pe_prediction_issue.v
 rtl/jk_pe_prediction.v
 rtl/jk_pe_tree.v
 dv/checkers/jk_ad_checker.sv

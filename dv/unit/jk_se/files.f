@@ -13,6 +13,7 @@ rtl/jk_ctx_stage.v
 rtl/jk_bsfe_stream.v
 rtl/jk_bsfe.v
 rtl/jk_pe_modes.v
+rtl/jk_pe_prediction_issue.v
 rtl/jk_pe_prediction.v
 rtl/jk_pe_tree.v
 rtl/jk_pe_transform_slots.v
