@@ -20,6 +20,7 @@ rtl/jk_pe_significance_scan.v
 rtl/jk_pe_significance_template.v
 rtl/jk_pe_significance.v
 rtl/jk_pe_tu.v
+rtl/jk_pe_modes_context.v
 rtl/jk_pe_modes.v
 rtl/jk_pe_prediction_issue.v
 rtl/jk_pe_prediction.v

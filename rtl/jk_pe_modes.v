@@ -71,15 +71,8 @@ module jk_pe_modes (
   localparam UNIT_COUNT_W = 3;
   localparam [UNIT_COUNT_W-1:0] UNIT_CREDITS = UNIT_FIFO_DEPTH;
 
-  // Contexts
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_SKIP = 7'd9;
-  localparam [`JK_CONTEXT_INDEX_W-1:0] CONTEXT_PREDICTION = 7'd12;
-
   // Node kinds
-  localparam [1:0] KIND_OUTSIDE = 2'd0;
-  localparam [1:0] KIND_IMPLICIT = 2'd1;
-  localparam [1:0] KIND_SPLIT = 2'd2;
-  localparam [1:0] KIND_UNIT = 2'd3;
+  `include "jk_pe_modes_kinds.vh"
 
   // States
   localparam [3:0] STATE_IDLE = 4'd0;
@@ -98,68 +91,6 @@ module jk_pe_modes (
   localparam [3:0] STATE_DONE = 4'd13;
 
   // ===========================================================================
-  // Node helpers
-  // ===========================================================================
-  function [1:0] node_kind;
-    input [2:0] x;
-    input [2:0] y;
-    input [1:0] depth;
-    input [3:0] width_limit;
-    input [3:0] height_limit;
-    reg [3:0] size8;
-    begin
-      size8 = 4'd8 >> depth;
-      if (({1'b0, x} >= width_limit) || ({1'b0, y} >= height_limit)) begin
-        node_kind = KIND_OUTSIDE;
-      end else if (depth == 2'd3) begin
-        node_kind = KIND_UNIT;
-      end else if (({1'b0, x} + size8 <= width_limit) && ({1'b0, y} + size8 <= height_limit)) begin
-        node_kind = KIND_SPLIT;
-      end else begin
-        node_kind = KIND_IMPLICIT;
-      end
-    end
-  endfunction
-
-  // Depth of the node that follows a finished one at the given z index
-  function [1:0] climb_depth;
-    input [1:0] depth;
-    input [5:0] z;
-    reg [1:0] result;
-    begin
-      result = depth;
-      if ((result == 2'd3) && (z[1:0] == 2'd0)) result = 2'd2;
-      if ((result == 2'd2) && (z[3:2] == 2'd0)) result = 2'd1;
-      if ((result == 2'd1) && (z[5:4] == 2'd0)) result = 2'd0;
-      climb_depth = result;
-    end
-  endfunction
-
-  // Block (x, y) inside the aligned node at (origin_x, origin_y)
-  function covers;
-    input [2:0] x;
-    input [2:0] y;
-    input [2:0] origin_x;
-    input [2:0] origin_y;
-    input [1:0] depth;
-    reg [2:0] keep;
-    begin
-      keep   = {depth != 2'd0, depth[1], depth == 2'd3};
-      covers = (((x ^ origin_x) & keep) == 3'd0) && (((y ^ origin_y) & keep) == 3'd0);
-    end
-  endfunction
-
-  function [`JK_CONTEXT_INDEX_W-1:0] split_context;
-    input [1:0] depth;
-    input [1:0] left_depth;
-    input [1:0] above_depth;
-    begin
-      split_context = {3'd0, depth, 2'b00} - {5'd0, depth} +
-          {6'd0, left_depth > depth} + {6'd0, above_depth > depth};
-    end
-  endfunction
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
   reg  [                    3:0] state_reg;
@@ -176,33 +107,14 @@ module jk_pe_modes (
   reg  [                    3:0] height_left_reg;
   reg  [                    5:0] z_last_reg;
 
-  // Properties: the CTU grid, the left column and the row above
-  reg  [                  255:0] grid_reg;
-  reg  [                  255:0] grid_next;
-  reg  [                   31:0] left_column_reg;
-  reg  [                   31:0] above_row_reg;
-
   // Current node
   reg  [                    5:0] node_z_reg;
   reg  [                    5:0] node_z_next;
   reg  [                    1:0] node_depth_reg;
   reg  [                    1:0] node_depth_next;
 
-  // The node after the current one and its requests
-  reg  [                    5:0] follow_z_reg;
-  reg  [                    1:0] follow_depth_reg;
-  reg  [                    1:0] follow_kind_reg;
-  reg                            follow_end_reg;
-  reg  [`JK_CONTEXT_INDEX_W-1:0] follow_split_context_reg;
-  reg  [`JK_CONTEXT_INDEX_W-1:0] follow_skip_context_reg;
-  reg  [`JK_CONTEXT_INDEX_W-1:0] follow_coded_context_reg;
-
   // CU descriptor space
   reg  [       UNIT_COUNT_W-1:0] unit_credit_reg;
-
-  // Below properties
-  reg                            below_valid_reg;
-  reg  [                   63:0] below_data_reg;
 
   // ===========================================================================
   // Front end
@@ -310,86 +222,12 @@ module jk_pe_modes (
   wire stop_now = active && !allowed;
 
   // ===========================================================================
-  // Current node and its neighbors
+  // Current node
   // ===========================================================================
   // Block position from the z-order index
   wire [2:0] node_x = {node_z_reg[4], node_z_reg[2], node_z_reg[0]};
   wire [2:0] node_y = {node_z_reg[5], node_z_reg[3], node_z_reg[1]};
-  wire [1:0] node_kind_now = node_kind(
-      node_x, node_y, node_depth_reg, width_left_reg, height_left_reg
-  );
   wire [1:0] child_depth = node_depth_reg + 2'd1;
-
-  wire [3:0] node_left = (node_x == 3'd0) ? left_column_reg[{node_y, 2'b00}+:4] :
-      grid_reg[{node_y, node_x - 3'd1, 2'b00}+:4];
-  wire [3:0] node_above = (node_y == 3'd0) ? above_row_reg[{node_x, 2'b00}+:4] :
-      grid_reg[{node_y - 3'd1, node_x, 2'b00}+:4];
-
-  // Property fields: intra, skip, depth
-  wire [`JK_CONTEXT_INDEX_W-1:0] node_split_context = split_context(
-      node_depth_reg, node_left[1:0], node_above[1:0]
-  );
-  wire [`JK_CONTEXT_INDEX_W-1:0] child_split_context = split_context(
-      child_depth, node_left[1:0], node_above[1:0]
-  );
-  wire [`JK_CONTEXT_INDEX_W-1:0] node_skip_context =
-      CONTEXT_SKIP + {6'd0, node_left[2]} + {6'd0, node_above[2]};
-  wire [`JK_CONTEXT_INDEX_W-1:0] node_mode_context =
-      CONTEXT_PREDICTION + {6'd0, node_left[3]} + {6'd0, node_above[3]};
-
-  // ===========================================================================
-  // Following node, registered one cycle ahead of the CU's last result
-  // ===========================================================================
-  // The properties of the current CU are not in the grid yet, so a neighbor
-  // inside it takes its depth now and its skip flag per outcome.
-  reg [6:0] advance;
-  always @(*) begin
-    case (node_depth_reg)
-      2'd0:    advance = 7'd64;
-      2'd1:    advance = 7'd16;
-      2'd2:    advance = 7'd4;
-      default: advance = 7'd1;
-    endcase
-  end
-
-  wire [6:0] follow_z_wide = {1'b0, node_z_reg} + advance;
-  wire follow_end = follow_z_wide > {1'b0, z_last_reg};
-  wire [5:0] follow_z = follow_z_wide[5:0];
-  wire [1:0] follow_depth = climb_depth(node_depth_reg, follow_z);
-  wire [2:0] follow_x = {follow_z[4], follow_z[2], follow_z[0]};
-  wire [2:0] follow_y = {follow_z[5], follow_z[3], follow_z[1]};
-  wire [1:0] follow_kind = node_kind(
-      follow_x, follow_y, follow_depth, width_left_reg, height_left_reg
-  );
-
-  wire follow_left_in_unit = (follow_x != 3'd0) && covers(
-      follow_x - 3'd1, follow_y, node_x, node_y, node_depth_reg
-  );
-  wire follow_above_in_unit = (follow_y != 3'd0) && covers(
-      follow_x, follow_y - 3'd1, node_x, node_y, node_depth_reg
-  );
-
-  wire [2:0] follow_left_grid = (follow_x == 3'd0) ? left_column_reg[{follow_y, 2'b00}+:3] :
-      grid_reg[{follow_y, follow_x - 3'd1, 2'b00}+:3];
-  wire [2:0] follow_above_grid = (follow_y == 3'd0) ? above_row_reg[{follow_x, 2'b00}+:3] :
-      grid_reg[{follow_y - 3'd1, follow_x, 2'b00}+:3];
-
-  wire [1:0] follow_left_depth = follow_left_in_unit ? node_depth_reg : follow_left_grid[1:0];
-  wire [1:0] follow_above_depth = follow_above_in_unit ? node_depth_reg : follow_above_grid[1:0];
-  wire follow_left_skip = !follow_left_in_unit && follow_left_grid[2];
-  wire follow_above_skip = !follow_above_in_unit && follow_above_grid[2];
-
-  always @(posedge clk) begin
-    follow_z_reg <= follow_z;
-    follow_depth_reg <= follow_depth;
-    follow_kind_reg <= follow_kind;
-    follow_end_reg <= follow_end;
-    follow_split_context_reg <= split_context(follow_depth, follow_left_depth, follow_above_depth);
-    follow_skip_context_reg  <= CONTEXT_SKIP +
-        {6'd0, follow_left_skip || follow_left_in_unit} +
-        {6'd0, follow_above_skip || follow_above_in_unit};
-    follow_coded_context_reg <= CONTEXT_SKIP + {6'd0, follow_left_skip} + {6'd0, follow_above_skip};
-  end
 
   // ===========================================================================
   // CTU geometry
@@ -410,7 +248,7 @@ module jk_pe_modes (
   // ===========================================================================
   wire cap_open = cap_headroom != 3'd0;
   wire unit_room = unit_credit_reg != {UNIT_COUNT_W{1'b0}};
-  wire below_free = !below_valid_reg || m_below_ready;
+  wire below_free = !m_below_valid || m_below_ready;
 
   reg unit_done;
   reg unit_skip;
@@ -418,6 +256,64 @@ module jk_pe_modes (
   reg unit_reserve;
   reg finish;
 
+  // Neighbor properties and contexts
+  wire [1:0] node_kind_now;
+  wire [`JK_CONTEXT_INDEX_W-1:0] node_split_context;
+  wire [`JK_CONTEXT_INDEX_W-1:0] child_split_context;
+  wire [`JK_CONTEXT_INDEX_W-1:0] node_skip_context;
+  wire [`JK_CONTEXT_INDEX_W-1:0] node_mode_context;
+  wire [5:0] follow_z;
+  wire [1:0] follow_depth;
+  wire follow_end;
+  wire [5:0] held_z;
+  wire [1:0] held_depth;
+  wire [1:0] held_kind;
+  wire held_end;
+  wire [`JK_CONTEXT_INDEX_W-1:0] held_split_context;
+  wire [`JK_CONTEXT_INDEX_W-1:0] held_skip_context;
+  wire [`JK_CONTEXT_INDEX_W-1:0] held_coded_context;
+
+  jk_pe_modes_context neighbors (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctu_begin          (ctu_begin),
+      .ctu_end            (ctu_end),
+      .first_column       (column_reg == {`JK_COLUMN_W{1'b0}}),
+      .first_frame_row    (first_frame_row),
+      .last_frame_row     (last_frame_row),
+      .width_left         (width_left_reg),
+      .height_left        (height_left_reg),
+      .z_last             (z_last_reg),
+      .node_z             (node_z_reg),
+      .node_x             (node_x),
+      .node_y             (node_y),
+      .node_depth         (node_depth_reg),
+      .child_depth        (child_depth),
+      .node_kind_now      (node_kind_now),
+      .node_split_context (node_split_context),
+      .child_split_context(child_split_context),
+      .node_skip_context  (node_skip_context),
+      .node_mode_context  (node_mode_context),
+      .follow_z           (follow_z),
+      .follow_depth       (follow_depth),
+      .follow_end         (follow_end),
+      .held_z             (held_z),
+      .held_depth         (held_depth),
+      .held_kind          (held_kind),
+      .held_end           (held_end),
+      .held_split_context (held_split_context),
+      .held_skip_context  (held_skip_context),
+      .held_coded_context (held_coded_context),
+      .unit_done          (unit_done),
+      .unit_skip          (unit_skip),
+      .unit_intra         (unit_intra),
+      .s_above_data       (s_above_data),
+      .m_below_valid      (m_below_valid),
+      .m_below_ready      (m_below_ready),
+      .m_below_data       (m_below_data)
+  );
+
+  // Walk and requests
   always @(*) begin
     state_next      = state_reg;
     request_valid   = 1'b0;
@@ -632,18 +528,18 @@ module jk_pe_modes (
     // Finished CU: move to the following node and issue its first bin now
     // when the prefetched node needs one
     if (unit_done) begin
-      if (follow_end_reg) begin
+      if (held_end) begin
         state_next = STATE_CTU_END;
       end else begin
-        node_z_next     = follow_z_reg;
-        node_depth_next = follow_depth_reg;
-        if (follow_kind_reg == KIND_SPLIT) begin
+        node_z_next     = held_z;
+        node_depth_next = held_depth;
+        if (held_kind == KIND_SPLIT) begin
           request_valid   = cap_open;
-          request_context = follow_split_context_reg;
+          request_context = held_split_context;
           state_next      = (request_valid && request_ready) ? STATE_SPLIT_WAIT : STATE_NODE;
-        end else if (follow_kind_reg == KIND_UNIT) begin
+        end else if (held_kind == KIND_UNIT) begin
           request_valid   = cap_open && unit_room;
-          request_context = unit_skip ? follow_skip_context_reg : follow_coded_context_reg;
+          request_context = unit_skip ? held_skip_context : held_coded_context;
           if (request_valid && request_ready) begin
             unit_reserve = 1'b1;
             state_next   = STATE_SKIP_WAIT;
@@ -716,78 +612,7 @@ module jk_pe_modes (
     end
   end
 
-  // ===========================================================================
-  // Property grid
-  // ===========================================================================
-  integer block;
-  always @(*) begin
-    grid_next = grid_reg;
-    if (unit_done) begin
-      for (block = 0; block < 64; block = block + 1) begin
-        if (covers(block[2:0], block[5:3], node_x, node_y, node_depth_reg)) begin
-          grid_next[4*block+:4] = {unit_intra, unit_skip, node_depth_reg};
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    grid_reg <= grid_next;
-  end
-
-  // The left column comes from the CTU before in the row, if there is one
-  integer line;
-  always @(posedge clk) begin
-    if (ctu_end) begin
-      for (line = 0; line < 8; line = line + 1) begin
-        left_column_reg[4*line+:4] <= grid_reg[4*(8*line+7)+:4];
-      end
-    end else if (ctu_begin && (column_reg == {`JK_COLUMN_W{1'b0}})) begin
-      left_column_reg <= 32'd0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ctu_begin) begin
-      for (line = 0; line < 8; line = line + 1) begin
-        above_row_reg[4*line+:4] <= first_frame_row ? 4'd0 : s_above_data[8*line+:4];
-      end
-    end
-  end
-
   assign s_above_ready = (state_reg == STATE_DONE) || (ctu_begin && !first_frame_row);
-
-  // ===========================================================================
-  // Below properties
-  // ===========================================================================
-  reg [63:0] below_data;
-  always @(*) begin
-    below_data = 64'd0;
-    for (line = 0; line < 8; line = line + 1) begin
-      if (line < width_left_reg) begin
-        below_data[8*line+:8] = {4'd0, grid_reg[4*(56+line)+:4]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      below_valid_reg <= 1'b0;
-    end else if (ctu_end && !last_frame_row) begin
-      below_valid_reg <= 1'b1;
-    end else if (m_below_ready) begin
-      below_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ctu_end && !last_frame_row) begin
-      below_data_reg <= below_data;
-    end
-  end
-
-  assign m_below_valid = below_valid_reg;
-  assign m_below_data  = below_data_reg;
 
   // ===========================================================================
   // CU descriptors
@@ -798,7 +623,7 @@ module jk_pe_modes (
   assign unit_data[`JK_CU_DESC_SIZE_MSB:`JK_CU_DESC_SIZE_LSB] = 2'd3 - node_depth_reg;
   assign unit_data[`JK_CU_DESC_SKIP] = unit_skip;
   assign unit_data[`JK_CU_DESC_INTRA] = unit_intra;
-  assign unit_data[`JK_CU_DESC_LAST] = follow_end_reg;
+  assign unit_data[`JK_CU_DESC_LAST] = held_end;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Space is reserved ahead of every push; the bound checker watches s_ready
@@ -837,7 +662,7 @@ module jk_pe_modes (
 
   // Done once the outputs and reports are out
   assign slice_done = (state_reg == STATE_DONE) &&
-      (unit_fifo_count == {UNIT_COUNT_W{1'b0}}) && !below_valid_reg &&
+      (unit_fifo_count == {UNIT_COUNT_W{1'b0}}) && !m_below_valid &&
       reports_quiet;
 
 endmodule

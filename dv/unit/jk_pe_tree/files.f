@@ -8,6 +8,7 @@ rtl/jk_rf_128x64.v
 rtl/jk_fifo.v
 rtl/jk_ad.v
 rtl/jk_pe_front.v
+rtl/jk_pe_modes_context.v
 rtl/jk_pe_modes.v
 rtl/jk_pe_prediction_issue.v
 rtl/jk_pe_prediction.v

@@ -12,6 +12,7 @@ rtl/jk_ctx.v
 rtl/jk_ctx_stage.v
 rtl/jk_bsfe_stream.v
 rtl/jk_bsfe.v
+rtl/jk_pe_modes_context.v
 rtl/jk_pe_modes.v
 rtl/jk_pe_prediction_issue.v
 rtl/jk_pe_prediction.v
