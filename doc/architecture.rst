@@ -152,6 +152,10 @@ It therefore takes at most one bin every two cycles. This does not limit the
 engine, because partition 0 holds a small share of the bins and runs up to
 four CTUs ahead of the partitions after it.
 
+Partition 0 keeps its property grid, neighbor contexts and following node in
+jk_pe_modes_context, and partition 1 issues its requests from
+jk_pe_prediction_issue while jk_pe_prediction builds and queues the records.
+
 3.5 Level Partition
 -------------------
 
