@@ -8,7 +8,9 @@ rtl/jk_rf_128x64.v
 rtl/jk_fifo.v
 rtl/jk_ad.v
 rtl/jk_pe_front.v
+rtl/jk_pe_modes_context.v
 rtl/jk_pe_modes.v
+rtl/jk_pe_prediction_issue.v
 rtl/jk_pe_prediction.v
 rtl/jk_pe_tree.v
 dv/checkers/jk_ad_checker.sv
