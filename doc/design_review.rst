@@ -15,7 +15,8 @@ only the requirements and the plan. A second review of the plan and the
 requirements followed. Each fault below was shown with a concrete failing
 case. The table gives the case, its severity, the fix taken into the design
 and the test or run that covers it. Where the covering test does not exist
-yet, the last column says so, and the fault is listed in the known issues.
+yet or fails, the last column says so, and the fault is listed in the known
+issues.
 
 2. First Review
 ===============
@@ -41,7 +42,8 @@ The faults of the first review are given below.
        run-level records. The assembler drains partition 1, then partition
        4, per CTU.
      - Slice-engine test (``jk_se``), dense CTU case with the lane stalled.
-       Top-level case not built yet.
+       At the top level, ``top_throughput`` runs dense 3840-wide frames with
+       20 % write backpressure, but no CTU of 64 CUs with every TU coded.
    * - 2
      - An even split of the frame budget fails legal frames (2160p in four
        slices has 9, 9, 8 and 8 rows).
@@ -57,15 +59,20 @@ The faults of the first review are given below.
      - Context loads own 16 return slots, reads complete in any order, the
        context set is at most 256 words, and a bank of more than 64
        contexts is written as even and odd halves.
-     - Context store unit test (``jk_ctx``, 266 cycles at 200-cycle
-       latency) and memory-interface unit test (``jk_memif``). Two gangs
-       loading together at the top level: not built yet.
+     - Context store unit test (``jk_ctx``, 268 cycles at 200-cycle
+       latency, two gangs loading at once served in turn) and
+       memory-interface unit test (``jk_memif``). Two gangs loading together
+       at the top level: ``top_ctx_two_gangs``, which reports every load time
+       and the wait before it, and fails (item 2 of the known issues).
    * - 4
      - Fairness read as 5 % of the total lets a weight-1 channel starve.
      - high
      - 5 % is relative to the channel's weighted share over every window
        of 100 frames of the channel.
-     - Fairness test: not built yet (deficit accounting is later work).
+     - ``top_fairness``: weights 1, 1, 2 and 4, gangs of 1 to 8 engines,
+       every window of 100 frames of each channel within 5 %. It fails
+       (item 1 of the known issues). The full-size run is ``make
+       fairness-full``.
    * - 5
      - The 2,000-cycle retire bound cannot hold from the first error flag
        when a row above still has to finish.
@@ -74,7 +81,10 @@ The faults of the first review are given below.
        the frame's first error in raster order becomes final. The interval
        from the first flag is reported, and the reading is an open
        question.
-     - Isolation test: not built yet.
+     - Every top-level test with bad frames checks the 2,000 cycles from
+       the final error and reports the interval from the first flag.
+       ``top_isolation`` adds corrupted 8-slice and narrow frames beside a
+       stopped consumer.
    * - 6
      - Update, mean, product and compare on one context in one cycle take
        about twice the clock period.
@@ -121,7 +131,10 @@ The faults of the first review are given below.
      - low
      - Depth and column counters are ceil(MAX_WIDTH / 64).
      - Slice-engine test in the MAX_WIDTH = 2000 build (``jk_se_w2000``)
-       with a 2000-wide frame over several rows.
+       with a 2000-wide frame over several rows, and the top-level builds
+       ``top_e1c1w1920``, ``top_e2c3w4100``, ``top_e3c4w2000`` and
+       ``top_e6c3w1920`` with frames at and 8 samples below MAX_WIDTH over
+       several rows.
 
 3. Second Review
 ================
@@ -145,16 +158,19 @@ The faults of the second review are given below. All six held for the plan.
        requester, so a returned slot always drains. Context loads own 16
        slots and all other reads share the other 16.
      - Memory-interface unit test (``jk_memif``), whose streams that never
-       drain do not block the others. The 8-slice top-level case is not
-       built yet.
+       drain do not block the others, and ``top_wide_long_streams``
+       (8-slice frames with long substreams beside narrow frames, with no
+       starvation and no watchdog).
    * - 2.2
      - An 8-slice frame that fails early idles a reservation for many
        cycles and is charged almost nothing, starving a narrow channel.
      - high
      - The engine-cycles that a reservation holds idle are charged to the
        waiting frame's channel.
-     - Not built yet (deficit accounting and the reservation are later
-       work). The rule is in the interface specification.
+     - Scheduler unit test (``jk_sched``), full-width reservation case with
+       the idle engine-cycles charged, and ``top_wide_header_errors``
+       (8-slice frames with header errors among long 4-slice frames of two
+       other channels, whose narrow channels keep their share).
    * - 2.3
      - Disabling the channel that holds the reservation leaves the
        reservation in place and stops every other channel.
@@ -162,8 +178,9 @@ The faults of the second review are given below. All six held for the plan.
      - Disable cancels the reservation and discards the head slot and any
        descriptor read in flight. The consumer index advances only at
        admission or DESC retirement.
-     - Scheduler unit test for the head slot. Reservation part not built
-       yet.
+     - Scheduler unit test (head slot and reservation cancel cases), and
+       ``top_disable_reserved`` (a descriptor read in flight and a head
+       slot discarded while an 8-slice frame waits).
    * - 2.4
      - A CTU commits before a slower partition reports a TERMINATE error
        in it, so the result depends on memory timing.
@@ -172,7 +189,8 @@ The faults of the second review are given below. All six held for the plan.
        the terminate bin included. BUDGET is decided at the same point and
        ranks after every partition error.
      - Slice-engine test (``jk_se``) with an error in the slice's last
-       CTU.
+       CTU, and ``top_last_ctu_full`` (an error in slice 0's last CTU while
+       the neighbor FIFO toward engine 1 is full).
    * - 2.5
      - A failed completion write lets the host read a stale entry as
        valid.
@@ -188,5 +206,7 @@ The faults of the second review are given below. All six held for the plan.
      - medium
      - For credit, a channel counts as eligible while its next descriptor
        is queued or being fetched.
-     - Not built yet (deficit accounting is later work). The rule is in
-       the interface specification.
+     - Scheduler unit tests (``jk_sched``, ``jk_sched_e4``,
+       ``jk_sched_e1``), where weights 4 and 1 share 0.79 to 0.80 with an
+       extra 60-cycle descriptor latency, and ``top_credit_fetching`` at a
+       400-cycle latency.
