@@ -26,75 +26,108 @@ target, not built or weakness.
 ====  ==============  ==============================================================
 Item  Kind            Reason
 ====  ==============  ==============================================================
-1     failing test    Two top-level tests fail. top_status_desc: a descriptor whose
-                      read returns SLVERR is reported with the tag and slice field
-                      of the poisoned beat, where the model gives zero; the
-                      specification does not yet say which. top_status_header: after
-                      a gang runs a HEADER frame, the engines that listened for a
-                      context image that never came start the next load while the
-                      old one is still waiting, and jk_ctx_checker flags it; the
-                      output is correct. The other thirteen top-level tests pass in
-                      both simulators.
-2     weakness        Planted fault M025 of the mutant table (the reset value of the
-                      scheduler's credit-check pointer) survives the scheduler test
-                      and stays out of the CI run. M018 and M024 are waived: M024 is
-                      equivalent while the position it changes is defined (shown by
-                      induction at depth 6), and M018 only delays slice_done by one
-                      cycle in a halt during the context load, which no rule fixes
-                      (bounded check to depth 40).
-3     not built       Line and branch coverage, formal proofs (gang exclusivity, the
-                      reservation's bound, the read-ID bookkeeping), the layout
-                      flow, gate-level simulation, equivalence checking and the
-                      full-size synthesis have no make target yet.
-4     not built       Deficit accounting by weight, the head-of-line reservation and
-                      the charge for reservation idle time are not built; channels
-                      are selected in plain round robin and WEIGHT is stored but
-                      unused. The fairness, isolation and full-frame throughput
-                      tests do not exist yet.
-5     missed target   One slice engine misses 533 MHz at the slow corner by 177.5 ps
-                      in the synthesis timer's ideal-clock report (``make synth-unit
-                      UNIT=jk_se``, 20 % port delays), while the layout estimate of
-                      the same run is met by 0.4 ps. The worst paths are the
-                      decoders' offset update after a pending shift, and outside the
-                      decoders the prefetch beat counter of ``jk_bsfe_stream``
-                      (about -93 ps). The decoder alone meets the clock by 39.3 ps
-                      (``make synth-unit UNIT=jk_ad``) after two attempts, and
-                      partitions 0 and 1 together miss by 28.5 ps (``make synth-unit
-                      UNIT=jk_pe_tree``).
-6     missed target   The scheduler misses 533 MHz by 45 to 75 ps in unit synthesis
-                      (``make synth-unit UNIT=jk_sched``), on adds of 34 to 39 bits
-                      in the descriptor check that synthesis builds as ripple
-                      chains.
-7     weakness        A prefetch stream reaches 2.25 to 2.43 bits per cycle at a
-                      200-cycle read latency (``jk_bsfe`` test of ``make test``),
-                      because every read needs reserved landing space in the
-                      stream's 64-byte buffer.
-8     missed target   On a dense stream (64 8x8 CUs per CTU, every TU coded) one
-                      engine decodes 1.329 bins per cycle against the 1.34 that the
-                      aggregate target needs per busy engine (``jk_se`` test of
-                      ``make test``). Partition 4 sets the rate, because unary and
-                      escape prefixes take one bin per request.
+1     failing test    top_fairness and top_wait_wide fail on the scheduler. In
+                      top_fairness channel 0 (weight 1) took 0.167 of the
+                      engine-cycles against 0.125 in its worst window (Verilator; in
+                      the team simulator it ran dry before a whole window), and in
+                      top_wait_wide an 8-slice frame waited 3,795 cycles where the
+                      longest frame running at its head had 3,059 left (``make
+                      test``). A reading of the RTL and a small model point to two
+                      causes. First, the engine-cycles that a reservation holds idle
+                      are charged to the waiting channel, as section 10.2 of the
+                      interface specification requires, while the test's share and
+                      the CYCLES counter count only engines of running gangs, so the
+                      two rules disagree by about a sixth of the engine capacity in
+                      this traffic. Second, credit is granted when no selectable
+                      channel has a positive deficit, and a channel is not
+                      selectable for some tens of cycles after each of its
+                      admissions, so light channels gain credit while a heavy
+                      channel waits with credit. The wide-frame wait is suspected to
+                      come from a narrow head taking the single reservation. The
+                      scheduler shows neither its head nor its reservation at its
+                      ports, so the wait check places the head by a copy of the
+                      deficit rule.
+2     failing test    top_ctx_two_gangs: context loads take 279 to 304 cycles from
+                      their first memory read at a fixed 200-cycle latency, against
+                      the 300 cycles of the interface specification, section 10.5.
+                      One load, which overlapped the loads of two other gangs, took
+                      304 cycles in the team simulator, while Verilator saw every
+                      load within 300. The wait from gang start to the first request
+                      was 225 to 579 cycles.
+3     failing test    top_isolation: with one channel sending corrupted frames and
+                      another channel's consumer stopped, the two other channels ran
+                      25 % (Verilator) and 42 to 46 % (team simulator) faster than
+                      in the clean reference run, against the 5 % limit. The faulty
+                      channel's frames end early, and the scheduler gives their
+                      engine time to the others. Whether a rise counts against the
+                      target, and how the faulty channel's unused share should be
+                      handed out, is not settled. The retire bound holds in the same
+                      run (worst 813 cycles from the final error).
+4     failing test    top_reset_busy: the reset is placed by a memory stop
+                      calibrated on the design before the shared context staging and
+                      the new scheduler, and it no longer meets a context load and a
+                      completion retry in progress together, so the test's own
+                      precondition check fails. The reset does not meet a
+                      head-of-line reservation either.
+5     weakness        Planted faults M018 and M024 of the mutant table are waived.
+                      M024 is equivalent while the position it changes is defined
+                      (shown by induction at depth 6), and M018 only delays
+                      slice_done by one cycle in a halt during the context load,
+                      which no rule fixes (bounded check to depth 40). M025 is
+                      recorded as equivalent: the credit-check pointer only takes 0
+                      to NUM_CHANNELS - 1, shown with Yosys equiv_induct at
+                      NUM_CHANNELS 16, 4 and 3. An eqy run of it stopped at its time
+                      limit.
+6     not built       Line and branch coverage, formal proofs (gang exclusivity, the
+                      reservation's bound, the read-ID bookkeeping), the layout flow
+                      (make pnr), gate-level simulation and equivalence checking
+                      have no make target yet.
+7     missed target   The default build misses 533 MHz at the slow corner by 261.7
+                      ps in the synthesis timer's ideal-clock report, while its
+                      layout estimate meets by 3.8 ps (``make synth``). The worst
+                      paths run from the even/odd select register of partition 3's
+                      split context bank into its decoder, and from partition 0's
+                      node depth into its split context (-199.9 ps). By unit (``make
+                      synth-unit``), jk_se misses by 85.4 ps, jk_pe_tree by 63.0 ps
+                      and jk_pe_tu by 25.9 ps, every failing path inside a jk_ad
+                      instance and starting on a net of fan-out 44 to 79. jk_ad
+                      (+25.7 ps), jk_pe_lvl (+17.7 ps), jk_sched (+4.7 ps), jk_ctx
+                      (+104.8 ps) and jk_ctx_stage (+40.0 ps) meet. Results move by
+                      up to about 180 ps between runs after unrelated edits.
+8     weakness        The level run's request bound follows a result by two cycles,
+                      because its parse reads only the carry register. Groups with
+                      few coefficients take up to two cycles more than with one-bin
+                      requests, so one engine at 2160p density fell from 2.045 to
+                      1.932 bins per cycle (``jk_se``) and top_e1_frames from 1.31
+                      to 1.26 bins per engine-cycle.
 9     weakness        Partition 0 decodes at most 0.5 bins per cycle, because each
-                      of its bins decides the next request.
-10    weakness        ``jk_pe_transform.v`` and ``jk_pe_significance.v`` hold about
-                      720 and 640 lines of logic, past the 600-line split guideline.
-11    weakness        ``jk_ctx`` holds about 5,600 registers per engine, mostly its
-                      image staging buffers, and the bank word still carries the 3 x
-                      (q >> 1) field, which the decoder writes but no longer reads.
-12    weakness        The scheduler has 2 x NUM_ENGINES frame slots, at most
-                      NUM_ENGINES per channel. Frames that retired behind a long
-                      older frame hold their slots, so two such channels can block
-                      the others.
-13    weakness        After a completion write fails for good, the younger frames of
+                      of its bins decides the next request. It holds 0.5 to 15 % of
+                      an engine's bins on the jk_se rate streams and runs four CTUs
+                      ahead of the others, so it does not limit the engine.
+10    weakness        After a completion write fails for good, the younger frames of
                       that channel are discarded, and software must rewrite
                       DESC_CONSUMER to submit them again.
-14    weakness        The team simulator's runner cannot yet start a test from a
-                      random two-state initial state, so top_random_init starts from
-                      random state only in Verilator. Run by hand with that option,
-                      the testbench passed, and jk_regs_checker fired at the first
-                      clock for three seeds because its past-reset check reads the
-                      value before any reset edge.
-15    not built       The top-level testbench does not report the two retire
-                      intervals (from the first error flag and from the frame's
-                      final error) or the context-load time at the top level.
+11    weakness        The context staging unit serves one load at a time, so a
+                      gang's first read request can wait about 270 cycles for each
+                      load ahead of it at a 200-cycle latency. The specification
+                      does not bound this wait.
+12    weakness        While the channel under the scheduler's pointer has credit but
+                      no free engine, other channels may start only frames that fit
+                      the free engines, and none is admitted while its next
+                      descriptor is fetched, for up to one descriptor read.
+13    weakness        jk_sched_admit.v and jk_sched_fetch.v hold about 650 lines
+                      each including ports, near the 600-line split guideline.
+14    not built       top_throughput covers only the first two 3840-wide frames of
+                      each channel, so the gap between frames is not measured.
+                      ``make fairness-full`` and ``make throughput-full`` have not
+                      been run, because full 2160p frames take hours in one
+                      simulator.
+15    weakness        top_credit_fetching checks weights 4 and 1 over windows of 10
+                      frames with a 20 % tolerance, because 5 % is not reachable
+                      over such short windows. Its worst windows gave 0.933 against
+                      0.800 and 0.225 against 0.200 (``make test``), inside 20 % but
+                      not inside 5 %.
+16    weakness        The full synthesis reports four x-propagation warnings from
+                      the prefetch streams' poison registers into jk_ad. No cause
+                      was found, and both simulators pass.
 ====  ==============  ==============================================================
