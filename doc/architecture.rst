@@ -58,7 +58,9 @@ Partition 2 keeps its token slots, its current CU and transform node, and the
 resolution of a waiting state in jk_pe_transform_slots, jk_pe_transform_node
 and jk_pe_transform_resolve. Partition 3 keeps its scan tables in
 jk_pe_significance_scan and its context template in
-jk_pe_significance_template.
+jk_pe_significance_template. Partitions 2 and 3 order their output tokens in
+the same ring of four slots, jk_pe_slot_ring, and each keeps its own slot
+contents.
 RAM arrays sit behind jk_ram_1r1w and FIFOs behind jk_fifo. Shared widths and
 encodings are in rtl/include/jk_defs.vh.
 

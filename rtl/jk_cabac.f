@@ -12,6 +12,7 @@ rtl/jk_ad.v
 rtl/jk_ctx.v
 rtl/jk_ctx_stage.v
 rtl/jk_pe_front.v
+rtl/jk_pe_slot_ring.v
 rtl/jk_pe_transform_slots.v
 rtl/jk_pe_transform_node.v
 rtl/jk_pe_transform_resolve.v

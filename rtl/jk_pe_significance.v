@@ -134,9 +134,9 @@ module jk_pe_significance (
   reg  [                    1:0] slot_kind_reg       [0:SLOT_COUNT-1];
   reg  [         SLOT_COUNT-1:0] slot_complete_reg;
   reg  [          PAYLOAD_W-1:0] slot_payload_reg    [0:SLOT_COUNT-1];
-  reg  [             SLOT_W-1:0] slot_head_reg;
-  reg  [             SLOT_W-1:0] slot_tail_reg;
-  reg  [                    2:0] slot_count_reg;
+  wire [             SLOT_W-1:0] slot_head;
+  wire [             SLOT_W-1:0] slot_tail;
+  wire [               SLOT_W:0] slot_count;
 
   // ===========================================================================
   // Front end
@@ -207,13 +207,7 @@ module jk_pe_significance (
       .s_bin_context(request_context),
       .s_bin_count(3'd1),
       .s_bin_tag({
-        tag_wait,
-        tag_significance,
-        tag_group_end,
-        tag_nonempty,
-        tag_parity,
-        tag_position,
-        slot_tail_reg
+        tag_wait, tag_significance, tag_group_end, tag_nonempty, tag_parity, tag_position, slot_tail
       }),
       .tag_room(tag_push_ready),
       .m_bin_valid(result_valid),
@@ -342,7 +336,7 @@ module jk_pe_significance (
 
   // CTU progress and bin cap
   wire                           cap_spent = cap_headroom == 3'd0;
-  wire                           slot_free = slot_count_reg != SLOTS;
+  wire                           slot_free = slot_count != SLOTS;
   wire [                   15:3] current_map = parity_reg ? map_reg[1][15:3] : map_reg[0][15:3];
 
   // ===========================================================================
@@ -646,31 +640,23 @@ module jk_pe_significance (
   // ===========================================================================
   // Slots are taken in syntax order; a group's slot is filled when its last
   // significance bin returns, after later TU records may already be complete.
-  wire                  token_pop = m_token_valid && m_token_ready;
-  wire                  halted = state_reg == STATE_HALT;
-  wire [SLOT_COUNT-1:0] slot_live;
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOT_COUNT; slot = slot + 1) begin : g_live
-      wire [SLOT_W-1:0] distance = slot[SLOT_W-1:0] - slot_head_reg;
-      assign slot_live[slot] = {1'b0, distance} < slot_count_reg;
-    end
-  endgenerate
+  wire halted = state_reg == STATE_HALT;
 
-  wire slot_trim = halted && ((slot_live & ~slot_complete_reg) != {SLOT_COUNT{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      slot_head_reg  <= {SLOT_W{1'b0}};
-      slot_tail_reg  <= {SLOT_W{1'b0}};
-      slot_count_reg <= 3'd0;
-    end else begin
-      slot_head_reg <= slot_head_reg + {{(SLOT_W - 1) {1'b0}}, token_pop};
-      slot_tail_reg  <= slot_tail_reg + {{(SLOT_W - 1) {1'b0}}, allocate} -
-          {{(SLOT_W - 1) {1'b0}}, slot_trim};
-      slot_count_reg <= slot_count_reg + {2'd0, allocate} - {2'd0, token_pop} - {2'd0, slot_trim};
-    end
-  end
+  jk_pe_slot_ring #(
+      .SLOT_W(SLOT_W)
+  ) ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slice_start  (slice_start),
+      .halted       (halted),
+      .allocate     (allocate),
+      .slot_complete(slot_complete_reg),
+      .slot_head    (slot_head),
+      .slot_tail    (slot_tail),
+      .slot_count   (slot_count),
+      .head_valid   (m_token_valid),
+      .head_ready   (m_token_ready)
+  );
 
   integer index;
   always @(posedge clk) begin
@@ -682,7 +668,7 @@ module jk_pe_significance (
       end
     end else begin
       for (index = 0; index < SLOT_COUNT; index = index + 1) begin
-        if (allocate && (slot_tail_reg == index[SLOT_W-1:0])) begin
+        if (allocate && (slot_tail == index[SLOT_W-1:0])) begin
           slot_kind_reg[index]     <= allocate_kind;
           slot_complete_reg[index] <= allocate_complete;
           slot_payload_reg[index]  <= allocate_payload;
@@ -696,8 +682,8 @@ module jk_pe_significance (
     end
   end
 
-  wire [            1:0] head_kind = slot_kind_reg[slot_head_reg];
-  wire [  PAYLOAD_W-1:0] head_payload = slot_payload_reg[slot_head_reg];
+  wire [            1:0] head_kind = slot_kind_reg[slot_head];
+  wire [  PAYLOAD_W-1:0] head_payload = slot_payload_reg[slot_head];
   reg  [`JK_TOKEN_W-1:0] head_token;
   always @(*) begin
     case (head_kind)
@@ -707,7 +693,6 @@ module jk_pe_significance (
     endcase
   end
 
-  assign m_token_valid = (slot_count_reg != 3'd0) && slot_complete_reg[slot_head_reg];
   assign m_token_data = head_token;
 
   // ===========================================================================
@@ -717,7 +702,6 @@ module jk_pe_significance (
   assign raise_status = result_bad ? result_status : result_empty ? `JK_STATUS_SYNTAX :
       `JK_STATUS_BINCAP;
 
-  assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count_reg == 3'd0) &&
-      !tag_valid;
+  assign slice_done = ((state_reg == STATE_DONE) || halted) && (slot_count == 3'd0) && !tag_valid;
 
 endmodule

@@ -45,42 +45,30 @@ module jk_pe_transform_slots (
   // ===========================================================================
   reg  [SLOT_COUNT-1:0] slot_end_reg;
   reg  [SLOT_COUNT-1:0] slot_complete_reg;
-  reg  [ PAYLOAD_W-1:0] slot_payload_reg                           [0:SLOT_COUNT-1];
-  reg  [    SLOT_W-1:0] slot_head_reg;
-  reg  [    SLOT_W-1:0] slot_tail_reg;
-  reg  [           2:0] slot_count_reg;
+  reg  [ PAYLOAD_W-1:0] slot_payload_reg  [0:SLOT_COUNT-1];
 
   // ===========================================================================
   // Slots
   // ===========================================================================
   // Slots are taken in syntax order and filled in place, since a TU's last
   // position is complete only when its suffix bins return.
-  wire                  token_pop = m_token_valid && m_token_ready;
-  wire [SLOT_COUNT-1:0] slot_live;
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOT_COUNT; slot = slot + 1) begin : g_live
-      wire [SLOT_W-1:0] distance = slot[SLOT_W-1:0] - slot_head_reg;
-      assign slot_live[slot] = {1'b0, distance} < slot_count_reg;
-    end
-  endgenerate
+  wire [    SLOT_W-1:0] slot_head;
 
-  // A halted partition keeps only the finished tokens ahead of the first
-  // unfinished one; the rest belong to the abandoned CTU.
-  wire slot_trim = halted && ((slot_live & ~slot_complete_reg) != {SLOT_COUNT{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || slice_start) begin
-      slot_head_reg  <= {SLOT_W{1'b0}};
-      slot_tail_reg  <= {SLOT_W{1'b0}};
-      slot_count_reg <= 3'd0;
-    end else begin
-      slot_head_reg <= slot_head_reg + {{(SLOT_W - 1) {1'b0}}, token_pop};
-      slot_tail_reg  <= slot_tail_reg + {{(SLOT_W - 1) {1'b0}}, allocate} -
-          {{(SLOT_W - 1) {1'b0}}, slot_trim};
-      slot_count_reg <= slot_count_reg + {2'd0, allocate} - {2'd0, token_pop} - {2'd0, slot_trim};
-    end
-  end
+  jk_pe_slot_ring #(
+      .SLOT_W(SLOT_W)
+  ) ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slice_start  (slice_start),
+      .halted       (halted),
+      .allocate     (allocate),
+      .slot_complete(slot_complete_reg),
+      .slot_head    (slot_head),
+      .slot_tail    (slot_tail),
+      .slot_count   (slot_count),
+      .head_valid   (m_token_valid),
+      .head_ready   (m_token_ready)
+  );
 
   integer index;
   always @(posedge clk) begin
@@ -92,7 +80,7 @@ module jk_pe_transform_slots (
       end
     end else begin
       for (index = 0; index < SLOT_COUNT; index = index + 1) begin
-        if (allocate && (slot_tail_reg == index[SLOT_W-1:0])) begin
+        if (allocate && (slot_tail == index[SLOT_W-1:0])) begin
           slot_complete_reg[index] <= allocate_end;
           slot_end_reg[index]      <= allocate_end;
         end
@@ -117,12 +105,8 @@ module jk_pe_transform_slots (
     end
   end
 
-  assign slot_tail = slot_tail_reg;
-  assign slot_count = slot_count_reg;
-
-  assign m_token_valid = (slot_count_reg != 3'd0) && slot_complete_reg[slot_head_reg];
-  assign m_token_data = slot_end_reg[slot_head_reg] ? {`JK_TOKEN_CTU_END, 64'd0} : {
-    `JK_TOKEN_TU, `JK_RECORD_TU, slot_payload_reg[slot_head_reg], 38'd0
+  assign m_token_data = slot_end_reg[slot_head] ? {`JK_TOKEN_CTU_END, 64'd0} : {
+    `JK_TOKEN_TU, `JK_RECORD_TU, slot_payload_reg[slot_head], 38'd0
   };
 
 endmodule

@@ -223,7 +223,7 @@ bind jk_pe_significance jk_pe_significance_checker checker_instance (
     .allowed        (allowed),
     .tag_valid      (tag_valid),
     .tag_push_ready (tag_push_ready),
-    .slot_count_reg (slot_count_reg),
+    .slot_count_reg (slot_count),
     .allocate       (allocate),
     .ctu_finish     (ctu_finish),
     .tu_size_reg    (tu_size_reg),

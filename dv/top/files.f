@@ -16,6 +16,7 @@ dv/checkers/jk_memif_checker.sv
 dv/checkers/jk_pe_lvl_checker.sv
 dv/checkers/jk_pe_modes_checker.sv
 dv/checkers/jk_pe_prediction_checker.sv
+dv/checkers/jk_pe_slot_ring_checker.sv
 dv/checkers/jk_pe_significance_checker.sv
 dv/checkers/jk_pe_transform_checker.sv
 dv/checkers/jk_rec_checker.sv

@@ -17,6 +17,7 @@ rtl/jk_pe_modes.v
 rtl/jk_pe_prediction_issue.v
 rtl/jk_pe_prediction.v
 rtl/jk_pe_tree.v
+rtl/jk_pe_slot_ring.v
 rtl/jk_pe_transform_slots.v
 rtl/jk_pe_transform_node.v
 rtl/jk_pe_transform_resolve.v
@@ -42,6 +43,7 @@ dv/checkers/jk_ctx_stage_checker.sv
 dv/checkers/jk_bsfe_checker.sv
 dv/checkers/jk_pe_modes_checker.sv
 dv/checkers/jk_pe_prediction_checker.sv
+dv/checkers/jk_pe_slot_ring_checker.sv
 dv/checkers/jk_pe_transform_checker.sv
 dv/checkers/jk_pe_significance_checker.sv
 dv/checkers/jk_pe_lvl_checker.sv
