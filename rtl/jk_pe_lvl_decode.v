@@ -86,14 +86,7 @@ module jk_pe_lvl_decode (
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  function [4:0] population;
-    input [15:0] value;
-    integer i;
-    begin
-      population = 5'd0;
-      for (i = 0; i < 16; i = i + 1) population = population + {4'd0, value[i]};
-    end
-  endfunction
+  `include "jk_population.vh"
 
   function [2:0] lowest_of_eight;
     input [7:0] value;
