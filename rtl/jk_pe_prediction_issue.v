@@ -76,30 +76,33 @@ module jk_pe_prediction_issue #(
   localparam [4:0] STATE_GREATER0_Y = 5'd6;
   localparam [4:0] STATE_GREATER1_X = 5'd7;
   localparam [4:0] STATE_GREATER1_Y = 5'd8;
-  localparam [4:0] STATE_TAIL_X = 5'd9;
-  localparam [4:0] STATE_PREFIX_X = 5'd10;
-  localparam [4:0] STATE_SIGN_X = 5'd11;
-  localparam [4:0] STATE_TAIL_Y = 5'd12;
-  localparam [4:0] STATE_PREFIX_Y = 5'd13;
-  localparam [4:0] STATE_SIGN_Y = 5'd14;
-  localparam [4:0] STATE_MVP = 5'd15;
-  localparam [4:0] STATE_MPM_FLAG = 5'd16;
-  localparam [4:0] STATE_MPM_INDEX = 5'd17;
-  localparam [4:0] STATE_CHROMA = 5'd18;
-  localparam [4:0] STATE_CHROMA_FIRST = 5'd19;
-  localparam [4:0] STATE_RUN = 5'd20;
-  localparam [4:0] STATE_HALT = 5'd21;
-  localparam [4:0] STATE_CTU_END = 5'd22;
-  localparam [4:0] STATE_TERMINATE = 5'd23;
-  localparam [4:0] STATE_TERMINATE_WAIT = 5'd24;
-  localparam [4:0] STATE_DONE = 5'd25;
+  localparam [4:0] STATE_TAIL = 5'd9;
+  localparam [4:0] STATE_PREFIX = 5'd10;
+  localparam [4:0] STATE_SIGN = 5'd11;
+  localparam [4:0] STATE_MVP = 5'd12;
+  localparam [4:0] STATE_MPM_FLAG = 5'd13;
+  localparam [4:0] STATE_MPM_INDEX = 5'd14;
+  localparam [4:0] STATE_CHROMA = 5'd15;
+  localparam [4:0] STATE_CHROMA_FIRST = 5'd16;
+  localparam [4:0] STATE_RUN = 5'd17;
+  localparam [4:0] STATE_HALT = 5'd18;
+  localparam [4:0] STATE_CTU_END = 5'd19;
+  localparam [4:0] STATE_TERMINATE = 5'd20;
+  localparam [4:0] STATE_TERMINATE_WAIT = 5'd21;
+  localparam [4:0] STATE_DONE = 5'd22;
   localparam [4:0] STATE_CU_END = 5'd31;
+
+  // Motion-vector components of the tail, prefix and sign states
+  localparam COMPONENT_X = 1'b0;
+  localparam COMPONENT_Y = 1'b1;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
   reg  [              4:0] state_reg;
   reg  [              4:0] state_next;
+  reg                      component_reg;
+  reg                      component_next;
 
   // Slice
   reg                      length_zero_reg;
@@ -141,6 +144,14 @@ module jk_pe_prediction_issue #(
   end
   wire [3:0] greater_known = greater_known_reg | greater_now;
   wire [3:0] greater_value = (greater_value_reg & ~greater_now) | ({4{result_bin}} & greater_now);
+
+  // Flags and sign of the current component
+  wire component_greater0 = greater_value[{1'b0, component_reg}];
+  wire component_greater1_known = greater_known[{1'b1, component_reg}];
+  wire component_greater1 = greater_value[{1'b1, component_reg}];
+  wire [ELEMENT_W-1:0] component_sign = (component_reg == COMPONENT_Y) ? ELEMENT_SIGN_Y :
+      ELEMENT_SIGN_X;
+  wire [4:0] component_after = (component_reg == COMPONENT_X) ? STATE_TAIL : STATE_MVP;
 
   // ===========================================================================
   // Stop point
@@ -192,15 +203,10 @@ module jk_pe_prediction_issue #(
   reg [          4:0] run_return;
   always @(*) begin
     case (state_reg)
-      STATE_PREFIX_X: begin
+      STATE_PREFIX: begin
         run_source  = prefix_count_reg;
         run_element = ELEMENT_SUFFIX;
-        run_return  = STATE_SIGN_X;
-      end
-      STATE_PREFIX_Y: begin
-        run_source  = prefix_count_reg;
-        run_element = ELEMENT_SUFFIX;
-        run_return  = STATE_SIGN_Y;
+        run_return  = STATE_SIGN;
       end
       STATE_MPM_FLAG: begin
         run_source  = 5'd5;
@@ -272,6 +278,7 @@ module jk_pe_prediction_issue #(
     greater_clear        = 1'b0;
     merge_count_next     = merge_count_reg;
     prefix_count_next    = prefix_count_reg;
+    component_next       = component_reg;
 
     case (state_reg)
       STATE_INIT: begin
@@ -372,37 +379,57 @@ module jk_pe_prediction_issue #(
             request_valid   = tag_room;
             request_context = CONTEXT_GREATER1;
             request_element = ELEMENT_GREATER1_Y;
-            if (request_valid && request_ready) state_next = STATE_TAIL_X;
+            if (request_valid && request_ready) begin
+              state_next     = STATE_TAIL;
+              component_next = COMPONENT_X;
+            end
           end else begin
-            state_next = STATE_TAIL_X;
+            state_next     = STATE_TAIL;
+            component_next = COMPONENT_X;
           end
         end
       end
 
-      STATE_TAIL_X: begin
-        if (!greater_value[0]) begin
-          state_next = STATE_TAIL_Y;
-        end else if (greater_known[2]) begin
+      // A component without a greater-0 flag ends at once. The X component
+      // passes to the Y one, and Y's end issues the MVP flag in this cycle.
+      STATE_TAIL: begin
+        if (!component_greater0) begin
+          if (component_reg == COMPONENT_X) begin
+            state_next     = STATE_TAIL;
+            component_next = COMPONENT_Y;
+          end else begin
+            want               = 1'b1;
+            request_valid      = tag_room;
+            request_context    = CONTEXT_MVP;
+            request_element    = ELEMENT_MVP;
+            request_final_zero = 1'b1;
+            request_final_one  = 1'b1;
+            if (request_valid && request_ready) state_next = STATE_CU_END;
+          end
+        end else if (component_greater1_known) begin
           want          = 1'b1;
           request_valid = tag_room;
           request_kind  = `JK_BIN_BYPASS;
-          if (greater_value[2]) begin
+          if (component_greater1) begin
             request_element      = ELEMENT_PREFIX;
             request_await        = 1'b1;
             request_first_prefix = 1'b1;
             if (request_valid && request_ready) begin
               prefix_count_next = 5'd1;
-              state_next        = STATE_PREFIX_X;
+              state_next        = STATE_PREFIX;
             end
           end else begin
-            request_element = ELEMENT_SIGN_X;
+            request_element = component_sign;
             request_unit    = 1'b1;
-            if (request_valid && request_ready) state_next = STATE_TAIL_Y;
+            if (request_valid && request_ready) begin
+              state_next     = component_after;
+              component_next = COMPONENT_Y;
+            end
           end
         end
       end
 
-      STATE_PREFIX_X, STATE_PREFIX_Y: begin
+      STATE_PREFIX: begin
         if (value_known) begin
           if (value && (prefix_count_reg == PREFIX_LIMIT)) begin
             state_next = STATE_HALT;
@@ -419,49 +446,15 @@ module jk_pe_prediction_issue #(
         end
       end
 
-      STATE_SIGN_X: begin
+      STATE_SIGN: begin
         want            = 1'b1;
         request_valid   = tag_room;
         request_kind    = `JK_BIN_BYPASS;
-        request_element = ELEMENT_SIGN_X;
-        if (request_valid && request_ready) state_next = STATE_TAIL_Y;
-      end
-
-      STATE_TAIL_Y: begin
-        if (!greater_value[1]) begin
-          want               = 1'b1;
-          request_valid      = tag_room;
-          request_context    = CONTEXT_MVP;
-          request_element    = ELEMENT_MVP;
-          request_final_zero = 1'b1;
-          request_final_one  = 1'b1;
-          if (request_valid && request_ready) state_next = STATE_CU_END;
-        end else if (greater_known[3]) begin
-          want          = 1'b1;
-          request_valid = tag_room;
-          request_kind  = `JK_BIN_BYPASS;
-          if (greater_value[3]) begin
-            request_element      = ELEMENT_PREFIX;
-            request_await        = 1'b1;
-            request_first_prefix = 1'b1;
-            if (request_valid && request_ready) begin
-              prefix_count_next = 5'd1;
-              state_next        = STATE_PREFIX_Y;
-            end
-          end else begin
-            request_element = ELEMENT_SIGN_Y;
-            request_unit    = 1'b1;
-            if (request_valid && request_ready) state_next = STATE_MVP;
-          end
+        request_element = component_sign;
+        if (request_valid && request_ready) begin
+          state_next     = component_after;
+          component_next = COMPONENT_Y;
         end
-      end
-
-      STATE_SIGN_Y: begin
-        want            = 1'b1;
-        request_valid   = tag_room;
-        request_kind    = `JK_BIN_BYPASS;
-        request_element = ELEMENT_SIGN_Y;
-        if (request_valid && request_ready) state_next = STATE_MVP;
       end
 
       STATE_MVP: begin
@@ -657,6 +650,14 @@ module jk_pe_prediction_issue #(
       state_reg <= slice_start ? STATE_INIT : STATE_DONE;
     end else begin
       state_reg <= state_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      component_reg <= COMPONENT_X;
+    end else begin
+      component_reg <= component_next;
     end
   end
 
