@@ -3,6 +3,8 @@
 // Context load times and reset coverage at the top level
 // =============================================================================
 
+`include "jk_defs.vh"
+
 module jk_tb_load_monitor #(
     parameter int NUM_ENGINES = 8,
     parameter int LOAD_LIMIT  = 300,
@@ -12,10 +14,6 @@ module jk_tb_load_monitor #(
     input wire clk,
     input wire rst_n
 );
-
-  // A completion entry is written on the ID after the engines' record lanes
-  localparam int COMPLETION_ID = NUM_ENGINES;
-  localparam [1:0] OKAY = 2'b00;
 
   // ===========================================================================
   // Engine and memory interface ports, by hierarchical reference
@@ -51,8 +49,6 @@ module jk_tb_load_monitor #(
 
   wire read_issued = tb_jk_cabac.m_axi_arvalid && tb_jk_cabac.m_axi_arready;
   wire [39:0] read_address = tb_jk_cabac.m_axi_araddr;
-  wire        completion_answered = tb_jk_cabac.m_axi_bvalid && tb_jk_cabac.m_axi_bready
-      && int'(tb_jk_cabac.m_axi_bid) == COMPLETION_ID;
 
   // The limit holds at a fixed read latency of LATENCY cycles or less
   function automatic bit limit_applies();
@@ -65,8 +61,9 @@ module jk_tb_load_monitor #(
   bit reset_busy = 1'b0;
   bit error_when_full = 1'b0;
   bit finish_out_of_order = 1'b0;
+  int reserve_engines_least = 0;
 
-  function automatic bit read_option(string name);
+  function automatic longint read_value(string name);
     int fd;
     string line;
     string key;
@@ -82,12 +79,17 @@ module jk_tb_load_monitor #(
       $fclose(fd);
     end
     void'($value$plusargs({name, "=%d"}, value));
-    return value != 0;
+    return value;
+  endfunction
+
+  function automatic bit read_option(string name);
+    return read_value(name) != 0;
   endfunction
 
   initial begin
     load_check = read_option("load_check");
     reset_busy = read_option("reset_busy");
+    reserve_engines_least = int'(read_value("reset_busy_reserve_engines"));
     error_when_full = read_option("error_when_full");
     finish_out_of_order = read_option("finish_out_of_order");
     #1;
@@ -187,9 +189,43 @@ module jk_tb_load_monitor #(
   // ===========================================================================
   // What a reset in mid-traffic meets
   // ===========================================================================
-  bit retry_pending = 1'b0;
-  bit was_running = 1'b0;
-  int resets_checked = 0;
+  // Completion entries are followed at the scheduler's port to the record
+  // writer, which holds one entry at a time and answers in order. An entry
+  // handed over again after a failed answer is a retry. It is in progress
+  // from the last of its eight words at the memory interface, so that its
+  // line is on its way to memory, to its own answer. The reservation is the
+  // one of the admission unit.
+  wire                       completion_taken = tb_jk_cabac.u_dut.sched.completion_valid
+      && tb_jk_cabac.u_dut.sched.completion_ready;
+  wire                       completion_done = tb_jk_cabac.u_dut.sched.completion_done;
+  wire                       completion_failed = tb_jk_cabac.u_dut.sched.completion_failed;
+  wire [`JK_CHANNEL_W-1:0] completion_channel = tb_jk_cabac.u_dut.sched.completion_channel;
+  wire [               31:0] completion_offset = tb_jk_cabac.u_dut.sched.completion_offset;
+  wire                       line_flushed = tb_jk_cabac.u_dut.rec.m_write_valid[NUM_ENGINES]
+      && tb_jk_cabac.u_dut.rec.m_write_ready[NUM_ENGINES]
+      && tb_jk_cabac.u_dut.rec.m_write_flush[NUM_ENGINES];
+  wire                       reserve_valid = tb_jk_cabac.u_dut.sched.admit.reserve_valid;
+  wire [`JK_CHANNEL_W-1:0] reserve_channel = tb_jk_cabac.u_dut.sched.admit.reserve_channel;
+  wire [`JK_MAX_ENGINES-1:0] reserve_mask = tb_jk_cabac.u_dut.sched.admit.reserve_mask;
+
+  // Entry key: channel above the ring index
+  longint handed_key[$];
+  bit     handed_retry[$];
+  longint failed_key[$];
+  int     retries_handed = 0;
+  bit     retry_flushed = 1'b0;
+  int     retries_answered = 0;
+  bit     reserved_last = 1'b0;
+  logic   [`JK_MAX_ENGINES-1:0] reserved_mask_last = '0;
+  bit     was_running = 1'b0;
+  int     resets_checked = 0;
+
+  // Each condition, and each pair of them, since the last reset
+  localparam int LOAD = 0;
+  localparam int RETRY = 1;
+  localparam int RESERVATION = 2;
+  bit     [2:0] seen_any = '0;
+  longint       first_pair   [3];
 
   function automatic bit load_in_progress();
     for (int first = 0; first < NUM_ENGINES; first++) begin
@@ -198,22 +234,135 @@ module jk_tb_load_monitor #(
     return 1'b0;
   endfunction
 
-  function automatic void watch_reset();
-    if (rst_n && completion_answered) begin
-      if (tb_jk_cabac.m_axi_bresp != OKAY) begin
-        $display("cycle %0d: a completion write failed and is retried", cycle);
-      end
-      retry_pending = tb_jk_cabac.m_axi_bresp != OKAY;
+  function automatic bit retry_in_progress();
+    return retry_flushed;
+  endfunction
+
+  // A failed entry not yet answered again
+  function automatic bit retry_waiting();
+    return retries_handed > 0 || failed_key.size() > 0;
+  endfunction
+
+  // A reservation counts when it holds at least reset_busy_reserve_engines
+  function automatic bit reservation_held();
+    return reserve_valid === 1'b1 && $countones(reserve_mask) >= reserve_engines_least;
+  endfunction
+
+  // Called by the testbench at the falling edge: the state of the loads and
+  // retries is the one left by the rising edge before, and the reservation
+  // is the one of the current cycle, as the reset will sample them
+  function automatic bit busy_point();
+    return load_in_progress() && retry_in_progress() && reservation_held();
+  endfunction
+
+  function automatic string conditions_now();
+    string load = "idle";
+    string retry = "idle";
+    string reservation = "not held";
+    if (load_in_progress()) load = "in progress";
+    if (retry_in_progress()) retry = "in progress";
+    else if (retry_waiting()) retry = "waiting";
+    if (reserve_valid === 1'b1) begin
+      reservation = $sformatf("held for channel %0d on engines %b", reserve_channel, reserve_mask);
     end
+    return $sformatf("context load %s, completion retry %s, head-of-line reservation %s", load,
+                     retry, reservation);
+  endfunction
+
+  function automatic string overlaps_seen();
+    string names[3] = '{"load and retry", "load and reservation", "retry and reservation"};
+    string text = $sformatf("seen: load %0d retry %0d reservation %0d; together:", seen_any[LOAD],
+                            seen_any[RETRY], seen_any[RESERVATION]);
+    for (int k = 0; k < 3; k++) begin
+      if (first_pair[k] < 0) text = {text, " ", names[k], " never"};
+      else text = {text, $sformatf(" %s from cycle %0d", names[k], first_pair[k])};
+    end
+    return text;
+  endfunction
+
+  function automatic void clear_completions();
+    handed_key.delete();
+    handed_retry.delete();
+    failed_key.delete();
+    retries_handed = 0;
+    retry_flushed = 1'b0;
+    retries_answered = 0;
+    reserved_last = 1'b0;
+    reserved_mask_last = '0;
+    seen_any = '0;
+    for (int k = 0; k < 3; k++) first_pair[k] = -1;
+  endfunction
+
+  function automatic void follow_completions();
+    bit [2:0] now;
+    if (completion_done && handed_key.size() != 0) begin
+      longint key = handed_key.pop_front();
+      if (handed_retry.pop_front()) begin
+        retries_handed--;
+        retries_answered++;
+        retry_flushed = 1'b0;
+      end
+      if (completion_failed) begin
+        failed_key.push_back(key);
+        $display("cycle %0d: the completion entry of channel %0d at ring index %08h failed", cycle,
+                 key >> 32, key & 64'hFFFF_FFFF);
+      end
+    end
+    if (completion_taken) begin
+      longint key = longint'(completion_channel) << 32 | longint'(completion_offset);
+      bit retry = 1'b0;
+      foreach (failed_key[k]) begin
+        if (failed_key[k] == key) begin
+          failed_key.delete(k);
+          retry = 1'b1;
+          break;
+        end
+      end
+      if (retry) begin
+        retries_handed++;
+        $display("cycle %0d: the completion entry of channel %0d at ring index %08h is retried",
+                 cycle, completion_channel, completion_offset);
+      end
+      handed_key.push_back(key);
+      handed_retry.push_back(retry);
+    end
+    if (line_flushed && handed_retry.size() != 0 && handed_retry[0] && !retry_flushed) begin
+      retry_flushed = 1'b1;
+      $display("cycle %0d: the retried completion line goes to memory", cycle);
+    end
+
+    // Reservations as they are made and end
+    if (reset_busy && (reserve_valid !== reserved_last || (reserve_valid === 1'b1
+        && reserve_mask !== reserved_mask_last))) begin
+      if (reserve_valid === 1'b1) begin
+        $display("cycle %0d: head-of-line reservation for channel %0d on engines %b", cycle,
+                 reserve_channel, reserve_mask);
+      end else begin
+        $display("cycle %0d: head-of-line reservation ended", cycle);
+      end
+    end
+    reserved_last = reserve_valid === 1'b1;
+    reserved_mask_last = reserve_mask;
+
+    // Overlaps, for the report of a run that never meets all three
+    now = {reservation_held(), retry_in_progress(), load_in_progress()};
+    seen_any |= now;
+    if (now[LOAD] && now[RETRY] && first_pair[0] < 0) first_pair[0] = cycle;
+    if (now[LOAD] && now[RESERVATION] && first_pair[1] < 0) first_pair[1] = cycle;
+    if (now[RETRY] && now[RESERVATION] && first_pair[2] < 0) first_pair[2] = cycle;
+  endfunction
+
+  initial clear_completions();
+
+  function automatic void watch_reset();
     if (!rst_n && was_running) begin
       resets_checked++;
-      $display("reset at cycle %0d: context load %s, completion retry %s", cycle,
-               load_in_progress() ? "in progress" : "idle", retry_pending ? "in progress" : "idle");
-      if (reset_busy && !(load_in_progress() && retry_pending)) begin
-        $error("the reset met no context load and completion retry in progress together");
+      $display("reset at cycle %0d: %s", cycle, conditions_now());
+      if (reset_busy && !busy_point()) begin
+        $error("the reset met no context load, completion retry and head-of-line reservation together");
       end
-      retry_pending = 1'b0;
     end
+    if (!rst_n) clear_completions();
     was_running = rst_n;
   endfunction
 
@@ -291,6 +440,7 @@ module jk_tb_load_monitor #(
   always @(posedge clk) begin
     cycle++;
     watch_reset();
+    if (rst_n) follow_completions();
     if (rst_n) watch_errors();
     if (!rst_n) running = '0;
     else watch_finishes();

@@ -699,10 +699,11 @@ module tb_jk_cabac;
   // Reset, with a register access in the first cycle after it
   // ===========================================================================
   // rst_n and the first transfers change on the falling edge, so that sampled
-  // and current values agree at every rising edge
-  task automatic reset_block(int cycles);
+  // and current values agree at every rising edge. A caller already at a
+  // falling edge passes at_this_edge, so that the reset meets this cycle.
+  task automatic reset_block(int cycles, bit at_this_edge = 1'b0);
     epoch++;
-    @(negedge clk);
+    if (!at_this_edge) @(negedge clk);
     rst_n <= 1'b0;
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid <= 1'b0;
@@ -716,6 +717,30 @@ module tb_jk_cabac;
     write_busy = 1'b0;
     read_busy  = 1'b0;
   endtask
+
+  // Control outputs in the first cycle after reset, by the reset values of
+  // the interface specification; data outputs are free while not valid
+  function automatic void first_cycle_outputs();
+    if (s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0) begin
+      $error("first cycle after reset: bvalid %b rvalid %b, expected 0", s_axil_bvalid,
+             s_axil_rvalid);
+      errors++;
+    end
+    if (m_axi_arvalid !== 1'b0 || m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0) begin
+      $error("first cycle after reset: arvalid %b awvalid %b wvalid %b, expected 0",
+             m_axi_arvalid, m_axi_awvalid, m_axi_wvalid);
+      errors++;
+    end
+    if (m_axi_rready !== 1'b1 || $isunknown(m_axi_bready)) begin
+      $error("first cycle after reset: rready %b bready %b, expected 1 and a known value",
+             m_axi_rready, m_axi_bready);
+      errors++;
+    end
+    if (irq !== 1'b0) begin
+      $error("first cycle after reset: irq %b, expected 0", irq);
+      errors++;
+    end
+  endfunction
 
   // Both transfers are offered as rst_n rises and must be taken at once
   task automatic first_access();
@@ -738,6 +763,7 @@ module tb_jk_cabac;
              s_axil_arready, s_axil_awready, s_axil_wready);
       errors++;
     end
+    first_cycle_outputs();
     while (!(read_done && write_done)) begin
       if (s_axil_arvalid && s_axil_arready) begin
         s_axil_arvalid <= 1'b0;
@@ -1148,6 +1174,45 @@ module tb_jk_cabac;
 `include "jk_tb_system_checks.svh"
 
   // ===========================================================================
+  // Reset at the first cycle that meets a busy block
+  // ===========================================================================
+  // The reset falls in the first cycle with a context load, a completion
+  // retry and a head-of-line reservation in progress together. While it
+  // waits, the next completion write is failed with SLVERR whenever a load
+  // and a reservation are seen together and no retry is open, at most
+  // reset_busy_write_errors times. The retry then succeeds, so the model's
+  // results stand.
+  task automatic reset_when_busy();
+    longint limit = cycle + get("reset_busy_limit");
+    int completion_id = NUM_ENGINES;
+    int armed = 0;
+    int armed_index = -1;
+    forever begin
+      @(negedge clk);
+      if (u_load_monitor.busy_point()) break;
+      if (cycle >= limit) begin
+        $fatal(1, "%0d cycles met no context load, completion retry and reservation together (%s)",
+               get("reset_busy_limit"), u_load_monitor.overlaps_seen());
+      end
+      if (armed < int'(get("reset_busy_write_errors")) && u_load_monitor.load_in_progress()
+          && u_load_monitor.reservation_held() && !u_load_monitor.retry_waiting()
+          && u_memory.writes_of_id[completion_id] > armed_index
+          && u_load_monitor.retries_answered == armed) begin
+        armed_index = u_memory.writes_of_id[completion_id];
+        u_memory.write_error_id = completion_id;
+        u_memory.write_error_index = armed_index;
+        armed++;
+        $display("cycle %0d: SLVERR set for completion write %0d", cycle, armed_index);
+      end
+    end
+    $display("cycle %0d: busy point reached after %0d frames, reset follows", cycle,
+             frames_consumed);
+    reset_block(int'(get("reset_cycles")), 1'b1);
+    u_memory.write_error_id = int'(get("write_error_id"));
+    u_memory.write_error_index = int'(get("write_error_index"));
+  endtask
+
+  // ===========================================================================
   // Static register checks, right after reset
   // ===========================================================================
   task automatic identity_checks();
@@ -1201,7 +1266,11 @@ module tb_jk_cabac;
     identity_checks();
 
     // Reset in mid-traffic, then everything again from a fresh start
-    if (get("reset_after_frames") > 0) begin
+    if (get("reset_busy") != 0) begin
+      start_traffic();
+      reset_when_busy();
+      identity_checks();
+    end else if (get("reset_after_frames") > 0) begin
       start_traffic();
       while (longint'(frames_consumed) < get("reset_after_frames")) @(posedge clk);
       repeat (int'(get("reset_delay"))) @(posedge clk);
