@@ -70,8 +70,12 @@ OPTIONS = {
     "doorbell_delay": 0,            # cycles between doorbells
     "engines_busy_least": 0,        # ENGINE_BUSY must once show this many
     "cycle_limit": 0,               # 0: derived from the case
-    "reset_busy": 0,                # the reset must meet a context load and
-                                    # a completion retry in progress
+    "reset_busy": 0,                # reset in the first cycle with a context
+                                    # load, a completion retry and a
+                                    # head-of-line reservation in progress
+    "reset_busy_limit": 40000,      # cycles allowed to reach that cycle
+    "reset_busy_write_errors": 3,   # completion writes failed on the way
+    "reset_busy_reserve_engines": 0,  # engines the reservation holds at least
     "load_check": 0,                # each context load within 300 cycles
     "error_when_full": 0,           # an engine must report an error while a
                                     # neighbor FIFO is full
@@ -455,21 +459,24 @@ def test_ctx_two_gangs():
 
 
 def test_reset_busy():
-    """Reset while a context load and a completion retry are in progress,
-    then the whole case again from the start.
+    """Reset in the first cycle in which a context load, a completion retry
+    and a reservation of all eight engines are in progress together, then
+    the whole case again from the start.
 
-    The third completion entry fails once, at about cycle 2440 with these
-    frames. The memory then stops answering for 1,500 cycles, which holds
-    the retry and the context loads of the next frames in progress, and the
-    reset falls in that pause. The load monitor fails the test when it finds
-    either one idle at the reset.
+    Eight channels start one-slice frames on every engine at once, so their
+    context loads queue at the staging unit for about 2,000 cycles. The
+    8-slice frame that follows on channel 0 reserves every engine until the
+    long frames end. The short frames finish while later loads still run,
+    and the testbench fails the completion write of one of them with SLVERR
+    once a load and the reservation are seen together.
     """
-    jobs = [ChannelJob([FrameJob(picture(128, 128, 2, 460 + k)) for k in range(4)]),
-            ChannelJob([FrameJob(picture(128, 64, 1, 470 + k)) for k in range(4)])]
+    wide = [FrameJob(picture(64, 64, 1, 460)), FrameJob(picture(128, 512, 8, 461))]
+    narrow = [[FrameJob(picture(*((64, 64) if c <= 3 else (192, 128)), 1, 470 + c))]
+              for c in range(1, 8)]
+    jobs = [ChannelJob(wide, weight=4)] + [ChannelJob(frames) for frames in narrow]
     system = build_system(jobs, seed=43, fast=True)
-    return system, {"write_error_id": system.num_engines, "write_error_index": 2,
-                    "fixed_latency": 200, "stop_at": 2450, "stop_cycles": 1500,
-                    "reset_after_frames": 1, "reset_delay": 400, "reset_busy": 1}
+    assert all(s == OK for c in range(8) for s in statuses(system, c))
+    return system, {"fixed_latency": 200, "reset_busy": 1, "reset_busy_reserve_engines": 8}
 
 
 # =============================================================================
