@@ -381,15 +381,61 @@
   // Isolation: a reference run of clean traffic, then the faulty run
   // ===========================================================================
   bit in_reference = 1'b0;
+  bit consumer_held = 1'b0;
   real reference_rate[int];
+  real reference_load[int];
 
-  // Bins a cycle of one channel, from its first doorbell to its last frame
+  // Cycles from the first doorbell to the channel's last frame seen visible
+  function automatic longint channel_span(int channel);
+    if (!channel_last_visible.exists(channel)) return 0;
+    return channel_last_visible[channel] - first_doorbell_cycle;
+  endfunction
+
+  // Bins a cycle of one channel over its span
   task automatic channel_rate(int channel, output real rate, output longint bin_count);
-    longint span = channel_last_visible.exists(channel) ?
-        channel_last_visible[channel] - first_doorbell_cycle : 0;
+    longint span = channel_span(channel);
     read_counter(channel, CH_BINS_LO, bin_count);
     rate = span > 0 ? real'(bin_count) / real'(span) : 0.0;
   endtask
+
+  // Doorbell cycle of every descriptor, per channel, in ring order
+  longint doorbell_cycles[int][$];
+
+  function automatic void forget_doorbells();
+    doorbell_cycles.delete();
+  endfunction
+
+  function automatic void note_doorbells(int channel, int count);
+    for (int i = 0; i < count; i++) doorbell_cycles[channel].push_back(cycle);
+  endfunction
+
+  // Wait of each frame from its doorbell to its gang start, for the channels
+  // whose frames all run on gangs
+  function automatic void isolation_waits(string run);
+    longint offset = cycle - u_sched_monitor.cycle;
+    for (int c = 0; c < channel_count; c++) begin
+      int k = 0;
+      int frames_seen = 0;
+      longint total = 0;
+      longint most = 0;
+      bit gangs_only = 1'b1;
+      foreach (channel_frames[c][f]) begin
+        if (frame_status(channel_frames[c][f]) == STATUS_DESC) gangs_only = 1'b0;
+      end
+      if (!gangs_only) continue;
+      foreach (u_sched_monitor.gangs[g]) begin
+        longint wait_cycles;
+        if (u_sched_monitor.gangs[g].channel != c || k >= doorbell_cycles[c].size()) continue;
+        wait_cycles = u_sched_monitor.gangs[g].start + offset - doorbell_cycles[c][k];
+        total += wait_cycles;
+        if (wait_cycles > most) most = wait_cycles;
+        frames_seen++;
+        k++;
+      end
+      $display("ISOLATION_WAIT run=%s channel=%0d frames=%0d mean_wait=%0d max_wait=%0d", run, c,
+               frames_seen, frames_seen == 0 ? 0 : total / frames_seen, most);
+    end
+  endfunction
 
   task automatic reference_run();
     case_prefix  = "reference_";
@@ -409,9 +455,14 @@
     for (int c = 0; c < channel_count; c++) begin
       real rate;
       longint bin_count;
+      longint engine_cycles;
+      longint span = channel_span(c);
       channel_rate(c, rate, bin_count);
+      read_counter(c, CH_CYCLES_LO, engine_cycles);
       reference_rate[c] = rate;
+      reference_load[c] = span > 0 ? real'(engine_cycles) / real'(span) : 0.0;
     end
+    isolation_waits("reference");
     $display("reference run: %0d frames checked, %0d errors, cycle %0d", frames_checked, errors,
              cycle);
     case_prefix  = "";
@@ -423,6 +474,7 @@
   task automatic isolation_checks();
     real limit = real'(get("isolation_tolerance_pct")) / 100.0;
     if (get("reference_run") == 0) return;
+    isolation_waits("faulty");
     for (int c = 0; c < channel_count; c++) begin
       real rate;
       real change;
@@ -438,6 +490,45 @@
         report($sformatf("isolation: channel %0d moved %0.2f %% against the clean run", c,
                          100.0 * change));
       end
+      if (get("isolation_conditions") != 0) begin
+        below_share(c);
+        faulty_to_end(c);
+      end
+    end
+    if (get("isolation_conditions") != 0 && !consumer_held) begin
+      report($sformatf("isolation: the stop never held channel %0d back",
+                       get("stop_consumer_channel")));
+    end
+  endtask
+
+  // A checked channel needs fewer engines in the reference run than its
+  // weight's share of all of them, or its rate follows the others' traffic
+  task automatic below_share(int channel);
+    int total_weight = 0;
+    real share;
+    for (int c = 0; c < channel_count; c++) total_weight += channel_weight(c);
+    share = real'(NUM_ENGINES * channel_weight(channel)) / real'(total_weight);
+    $display("ISOLATION_LOAD channel=%0d reference_engines=%0.3f share_engines=%0.3f", channel,
+             reference_load[channel], share);
+    if (reference_load[channel] >= share) begin
+      report($sformatf("isolation: channel %0d needs %0.3f engines, its share is %0.3f", channel,
+                       reference_load[channel], share));
+    end
+  endtask
+
+  // The faulty channel still starts gangs in the last tenth of the interval
+  // of every checked channel, or the run did not measure isolation
+  task automatic faulty_to_end(int channel);
+    int faulty = int'(get("faulty_channel"));
+    longint offset = cycle - u_sched_monitor.cycle;
+    longint last_start = u_sched_monitor.channel_last_start[faulty];
+    longint span = channel_span(channel);
+    longint from = first_doorbell_cycle + span - span / 10;
+    $display("ISOLATION_FAULTY channel=%0d faulty_last_start=%0d from=%0d to=%0d", channel,
+             last_start < 0 ? -1 : last_start + offset, from, first_doorbell_cycle + span);
+    if (last_start < 0 || last_start + offset < from) begin
+      report($sformatf("isolation: channel %0d started no gang late in the interval of channel %0d",
+                       faulty, channel));
     end
   endtask
 
@@ -445,6 +536,8 @@
   bit consumer_paused = 1'b0;
 
   task automatic consumer_pause(int channel, int my_epoch);
+    logic [31:0] producer;
+    logic [31:0] admitted;
     if (in_reference || consumer_paused || longint'(channel) != get("stop_consumer_channel")) return;
     if (first_doorbell_cycle == 0 || cycle - first_doorbell_cycle < get("stop_consumer_at")) return;
     consumer_paused = 1'b1;
@@ -454,6 +547,14 @@
       @(posedge clk);
       if (epoch != my_epoch) return;
     end
+
+    // Descriptors rung but not admitted show that the full ring held the channel
+    register_read(page(channel, CH_DESC_PRODUCER), producer);
+    register_read(page(channel, CH_DESC_CONSUMER), admitted);
+    if (epoch != my_epoch) return;
+    consumer_held = producer[15:0] != admitted[15:0];
+    $display("ISOLATION_STOP channel=%0d end=%0d desc_producer=%0d desc_consumer=%0d", channel,
+             cycle, producer[15:0], admitted[15:0]);
   endtask
 
   // ===========================================================================

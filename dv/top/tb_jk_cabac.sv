@@ -975,6 +975,7 @@ module tb_jk_cabac;
       if (first_doorbell_cycle == 0) first_doorbell_cycle = cycle;
       register_write(page(channel, CH_DESC_PRODUCER), (desc_start[channel] + next) & 32'hFFFF);
       if (epoch != my_epoch) return;
+      note_doorbells(channel, next - submitted);
       submitted = next;
       if (submitted < count) begin
         repeat (int'(get("doorbell_delay"))) @(posedge clk);
@@ -1008,6 +1009,7 @@ module tb_jk_cabac;
     consumers_done = 0;
     frames_checked = 0;
     first_doorbell_cycle = 0;
+    forget_doorbells();
     fork
       host(my_epoch);
       interrupt_handler(my_epoch);
