@@ -95,6 +95,8 @@ OPTIONS = {
     "stop_consumer_at": 0,          # stops once from this cycle
     "stop_consumer_cycles": 0,
     "isolation_tolerance_pct": 5,
+    "isolation_conditions": 0,      # nonzero: the stopped channel must be held
+                                    # back and the faulty one send to the end
     "stop_admission": 0,            # nonzero: RUN = 0 once every engine is owned
 }
 
@@ -614,6 +616,58 @@ def test_isolation():
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 
 
+# Corrupted frames of the paced isolation test. The eight kinds go round five
+# shapes, so every kind meets every shape once in 40 frames. One frame in five
+# is 8-slice, so that the clean channel 0 keeps up with its doorbells and its
+# wide frames do not pile up at the end of the other channels' intervals.
+PACED_FAULTS = ["truncated", "flip", "context_outside", "header_magic", "desc_window",
+                "header_length_past_end", "poison", "extended"]
+PACED_SHAPES = [(64, 128, 8), (128, 64, 1), (128, 64, 2), (128, 64, 1), (128, 64, 2)]
+PACED_FRAMES = 40
+PACED_DELAY = 2000
+PACED_STOP_AT = 2000
+PACED_STOP_CYCLES = 24000
+
+
+def test_isolation_paced():
+    """Isolation with the healthy channels' load below their share.
+
+    Every channel rings one doorbell each 2,000 cycles. Channel 0 sends a
+    corrupted frame at each, of every kind, in 8-slice and narrow gangs, so it
+    keeps failing to the end. The consumer of channel 1 stops for 24,000
+    cycles while its 4 KB ring fills. Channels 2 and 3 need less than a
+    quarter of the engines, so their throughput is set by their own traffic
+    in the clean reference run, and must stay there in the faulty run.
+    """
+    def jobs(faulty):
+        bad = [FrameJob(picture(*PACED_SHAPES[k % len(PACED_SHAPES)], 5100 + k, "coarse"),
+                        PACED_FAULTS[k % len(PACED_FAULTS)] if faulty else "clean")
+               for k in range(PACED_FRAMES)]
+        held = [FrameJob(picture(128, 64, 1, 5200 + k)) for k in range(8)]
+        healthy = [[FrameJob(picture(*shape, 5300 + 100 * c + k)) for k in range(PACED_FRAMES)]
+                   for c, shape in enumerate([(128, 128, 1), (192, 64, 1)])]
+        return ([ChannelJob(bad), ChannelJob(held, out_log2=12)] +
+                [ChannelJob(frames) for frames in healthy])
+
+    system = build_system(jobs(True), seed=30, fast=True)
+    reference = build_system(jobs(False), seed=30, fast=True)
+    assert all(s != OK for s in statuses(system, 0)), statuses(system, 0)
+    assert all(s == OK for c in range(4) for s in statuses(reference, c))
+    assert statuses(system, 0)[-1] != DESC, "the last corrupted frame must run on a gang"
+
+    # The held channel's frames rung in the stop must overfill its ring, not
+    # counting the one its consumer may be waiting on as the stop begins
+    held = system.outcomes[1]
+    first = PACED_STOP_AT // PACED_DELAY + 2
+    last = (PACED_STOP_AT + PACED_STOP_CYCLES) // PACED_DELAY
+    assert sum(o.size for o in held[first:last + 1]) > 1 << 12, "the stopped ring never fills"
+    return system, {"reference_system": reference, "reference_run": 1, "faulty_channel": 0,
+                    "stop_consumer_channel": 1, "stop_consumer_at": PACED_STOP_AT,
+                    "stop_consumer_cycles": PACED_STOP_CYCLES, "doorbell_step": 1,
+                    "doorbell_delay": PACED_DELAY, "isolation_conditions": 1,
+                    "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
+
+
 def uhd_picture(rows, seed):
     """3840-wide picture at about 255 bytes a CTU in four slices."""
     return picture(3840, 64 * rows, 4, seed, "uhd")
@@ -680,6 +734,7 @@ TESTS = {
     "top_credit_fetching": test_credit_fetching,
     "top_disable_reserved": test_disable_reserved,
     "top_isolation": test_isolation,
+    "top_isolation_paced": test_isolation_paced,
     "top_throughput": test_throughput,
     "top_throughput_full": test_throughput_full,
 }
