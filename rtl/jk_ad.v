@@ -54,6 +54,18 @@ module jk_ad (
   localparam [4:0] CONTEXT_LOOKAHEAD = 5'd6;
   localparam [4:0] INIT_BITS = 5'd9;
 
+  // Copies of the bypass select, one per group of multiplexers
+  localparam BYPASS_STATE = 0;
+  localparam BYPASS_ESTIMATE0 = 1;
+  localparam BYPASS_ESTIMATE1 = 2;
+  localparam BYPASS_DECAY0 = 3;
+  localparam BYPASS_DECAY1 = 4;
+  localparam BYPASS_RATE = 5;
+  localparam BYPASS_COPIES = 6;
+
+  (* dont_touch = "true" *)
+  reg [BYPASS_COPIES-1:0] decode_bypass_reg;
+
   // Renormalization shift of rLPS, indexed by {range[7:3], q >> 1}
   function [3*1024-1:0] lps_shift_table;
     input unused;
@@ -81,7 +93,6 @@ module jk_ad (
   reg  [ 3:0] decode_kinds_reg;
   reg  [ 6:0] decode_context_reg;
   reg  [ 2:0] decode_count_reg;
-  reg  [ 3:0] decode_bypass_reg;
   reg         decode_admitted_stopped_reg;
 
   // Arithmetic state, offset before its pending subtraction or shift
@@ -263,16 +274,16 @@ module jk_ad (
 
   // The bank misses the write-back of the bin before, so a bin on the same
   // context takes the state from the bypass
-  wire [14:0] estimate0 = decode_bypass_reg[1] ? estimate0_last :
+  wire [14:0] estimate0 = decode_bypass_reg[BYPASS_ESTIMATE0] ? estimate0_last :
       bank_read_data[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB];
-  wire [14:0] estimate1 = decode_bypass_reg[2] ? estimate1_last :
+  wire [14:0] estimate1 = decode_bypass_reg[BYPASS_ESTIMATE1] ? estimate1_last :
       bank_read_data[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB];
-  wire [ 3:0] rate0 = decode_bypass_reg[3] ? rate0_reg :
+  wire [ 3:0] rate0 = decode_bypass_reg[BYPASS_RATE] ? rate0_reg :
       bank_read_data[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB];
-  wire [ 3:0] rate1 = decode_bypass_reg[3] ? rate1_reg :
+  wire [ 3:0] rate1 = decode_bypass_reg[BYPASS_RATE] ? rate1_reg :
       bank_read_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB];
-  wire mps = decode_bypass_reg[0] ? mps_last : bank_read_data[`JK_STATE_MPS];
-  wire [ 4:0] q_half = decode_bypass_reg[0] ? q_half_last :
+  wire mps = decode_bypass_reg[BYPASS_STATE] ? mps_last : bank_read_data[`JK_STATE_MPS];
+  wire [ 4:0] q_half = decode_bypass_reg[BYPASS_STATE] ? q_half_last :
       bank_read_data[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB];
 
   // ===========================================================================
@@ -322,10 +333,10 @@ module jk_ad (
   // the bypass shift apart, so that the late rate bits of the bank drive
   // only their own shifter.
   localparam [14:0] ESTIMATE_ONES = 15'h7FFF;
-  wire [14:0] decay0 = decode_bypass_reg[1] ? (estimate0_last >> rate0_reg) :
+  wire [14:0] decay0 = decode_bypass_reg[BYPASS_DECAY0] ? (estimate0_last >> rate0_reg) :
       (bank_read_data[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB] >>
        bank_read_data[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB]);
-  wire [14:0] decay1 = decode_bypass_reg[2] ? (estimate1_last >> rate1_reg) :
+  wire [14:0] decay1 = decode_bypass_reg[BYPASS_DECAY1] ? (estimate1_last >> rate1_reg) :
       (bank_read_data[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB] >>
        bank_read_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB]);
   wire [14:0] growth0 = ~decay0 & (ESTIMATE_ONES >> rate0);
@@ -463,39 +474,46 @@ module jk_ad (
   // ===========================================================================
   // Result and consumed bits
   // ===========================================================================
-  reg        result_error;
-  reg  [3:0] result_status;
-  reg  [3:0] result_values;
-  reg  [2:0] result_count;
+  // Every result but that of a context bin is known early. A context bin's
+  // error and status are chosen from its two outcomes by the late LPS
+  // compare, and the early terms are held on their own wires, so that
+  // synthesis does not fold them in behind that compare.
+  reg        other_error;
+  reg  [3:0] other_status;
+  reg  [3:0] other_values;
   always @(*) begin
-    result_error  = 1'b0;
-    result_status = `JK_STATUS_OK;
-    result_values = 4'd0;
-    result_count  = 3'd0;
-    if (decode_context) begin
-      result_values = {3'b000, bin_context};
-      result_count  = 3'd1;
-      result_error  = context_error;
-      result_status = context_error ? bad_status : `JK_STATUS_OK;
-    end else if (decode_bypass) begin
-      result_values = bypass_quotient;
-      result_count  = decode_count_reg;
-      result_error  = bypass_error;
-      result_status = bypass_error ? bad_status : `JK_STATUS_OK;
+    other_error  = 1'b0;
+    other_status = `JK_STATUS_OK;
+    other_values = 4'd0;
+    if (decode_bypass) begin
+      other_values = bypass_quotient;
+      other_error  = bypass_error;
+      other_status = bypass_error ? bad_status : `JK_STATUS_OK;
     end else if (decode_terminate) begin
-      result_values = {3'b000, bin_terminate};
-      result_count  = 3'd1;
-      result_error  = terminate_error;
-      result_status = terminate_error ? `JK_STATUS_TERMINATE : `JK_STATUS_OK;
-    end else begin
-      result_error  = init_bad || init_syntax;
-      result_status = init_bad ? bad_status : init_syntax ? `JK_STATUS_SYNTAX : `JK_STATUS_OK;
+      other_values = {3'b000, bin_terminate};
+      other_error  = terminate_error;
+      other_status = terminate_error ? `JK_STATUS_TERMINATE : `JK_STATUS_OK;
+    end else if (decode_init) begin
+      other_error  = init_bad || init_syntax;
+      other_status = init_bad ? bad_status : init_syntax ? `JK_STATUS_SYNTAX : `JK_STATUS_OK;
     end
     if (bits_length_zero) begin
-      result_error  = 1'b1;
-      result_status = `JK_STATUS_OVERRUN;
+      other_error  = 1'b1;
+      other_status = `JK_STATUS_OVERRUN;
     end
   end
+
+  (* keep = "true" *)
+  wire context_result = decode_context && !bits_length_zero;
+  (* keep = "true" *)
+  wire [3:0] context_bad_status = bad_status;
+
+  wire result_error = context_result ? context_error : other_error;
+  wire [3:0] result_status = !context_result ? other_status :
+      context_error ? context_bad_status : `JK_STATUS_OK;
+  wire [3:0] result_values = decode_context ? {3'b000, bin_context} : other_values;
+  wire [2:0] result_count = decode_context ? 3'd1 : decode_bypass ? decode_count_reg :
+      decode_terminate ? 3'd1 : 3'd0;
 
   // The bits taken follow from the window checks alone. Whether the request
   // decodes now or only lets its pending shift go ahead, the shift is taken
@@ -532,24 +550,26 @@ module jk_ad (
     end
   end
 
-  // A request on the context decoding now takes its state from the bypass.
-  // The select is held in four copies, one per group of multiplexers,
-  // because one register cannot reach them all in time. Each copy is
-  // qualified by another kind that never reads the state, so that the
-  // copies stay apart in synthesis.
-  wire same_context = context_fire && (s_bin_context == decode_context_reg);
   always @(posedge clk) begin
     if (accept) begin
       decode_kinds_reg <= 4'b0001 << s_bin_kind;
       decode_context_reg <= s_bin_context;
       decode_count_reg <= s_bin_count;
-      decode_bypass_reg <= {
-        same_context && (s_bin_kind != `JK_BIN_INIT),
-        same_context && (s_bin_kind != `JK_BIN_TERMINATE),
-        same_context && (s_bin_kind != `JK_BIN_BYPASS),
-        same_context
-      };
       decode_admitted_stopped_reg <= stop_reg;
+    end
+  end
+
+  // A request on the context decoding now takes its state from the bypass.
+  // The select is held in one copy per group of multiplexers, because one
+  // register cannot reach them all in time. The attribute keeps synthesis
+  // from joining the equal copies, which it did where a partition never
+  // issues some kinds of request. The compare is kept as one wire, so that
+  // only the copies themselves are doubled.
+  (* keep = "true" *)
+  wire same_context = context_fire && (s_bin_context == decode_context_reg);
+  always @(posedge clk) begin
+    if (accept) begin
+      decode_bypass_reg <= {BYPASS_COPIES{same_context}};
     end
   end
 
