@@ -74,6 +74,8 @@ module jk_ctx #(
   // Partition 3 holds more than 64 contexts: even and odd halves
   localparam SPLIT_PARTITION = 3;
   localparam ODD_LANE = PARTITIONS;
+  localparam ODD_GROUP_W = 16;
+  localparam ODD_COPIES = (STATE_W + ODD_GROUP_W - 1) / ODD_GROUP_W;
 
   // Bank word of an image word's fields
   function [STATE_W-1:0] image_state;
@@ -203,10 +205,15 @@ module jk_ctx #(
 
         wire read_odd = port_read_address[0];
         wire write_odd = port_write_address[0];
-        reg read_odd_reg;
+
+        // The half select is held in one copy per group of read bits, so
+        // that each reaches only its own multiplexers before the decoder.
+        // The attribute keeps synthesis from joining the equal copies.
+        (* dont_touch = "true" *)
+        reg [ODD_COPIES-1:0] read_odd_reg;
         always @(posedge clk) begin
           if (bank_read_enable[bank]) begin
-            read_odd_reg <= read_odd;
+            read_odd_reg <= {ODD_COPIES{read_odd}};
           end
         end
 
@@ -244,7 +251,14 @@ module jk_ctx #(
             .write_data   (loading_reg ? image_state(image_second) : port_write_data)
         );
 
-        assign bank_read_data[STATE_W*bank+:STATE_W] = read_odd_reg ? odd_read_data : even_read_data;
+        genvar group;
+        for (group = 0; group < ODD_COPIES; group = group + 1) begin : g_select
+          localparam HALF_LOW = ODD_GROUP_W * group;
+          localparam LOW = STATE_W * bank + HALF_LOW;
+          localparam GROUP_W = (STATE_W - HALF_LOW < ODD_GROUP_W) ? STATE_W - HALF_LOW : ODD_GROUP_W;
+          assign bank_read_data[LOW+:GROUP_W] = read_odd_reg[group] ?
+              odd_read_data[HALF_LOW+:GROUP_W] : even_read_data[HALF_LOW+:GROUP_W];
+        end
 
       end else begin : g_single
         // =====================================================================

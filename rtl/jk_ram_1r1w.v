@@ -28,6 +28,8 @@ module jk_ram_1r1w #(
   localparam MACRO_DEPTH = 128;
   localparam USE_MACRO = (WIDTH * DEPTH > 4096) && (DEPTH <= MACRO_DEPTH);
   localparam MACROS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam FORWARD_GROUP_W = 16;
+  localparam FORWARD_COPIES = (WIDTH + FORWARD_GROUP_W - 1) / FORWARD_GROUP_W;
 
   wire same_address = write_enable && (write_address == read_address);
 
@@ -59,14 +61,23 @@ module jk_ram_1r1w #(
       end
 
       // The macro's own read of a word being written is undefined, so the
-      // write data is kept and selected after the macro
-      reg             forward_reg;
+      // write data is kept and selected after the macro. The select is held
+      // in one copy per group of read bits, because the macro's data arrive
+      // late and one register cannot reach all their multiplexers in time.
+      // The attribute keeps synthesis from joining the equal copies.
+      (* dont_touch = "true" *)
+      reg [FORWARD_COPIES-1:0] forward_reg;
       reg [WIDTH-1:0] forward_data_reg;
       always @(posedge clk) begin
         if (read_enable) begin
-          forward_reg <= same_address;
+          forward_reg <= {FORWARD_COPIES{same_address}};
         end
-        if (read_enable && same_address) begin
+      end
+
+      // The data are taken at every read beside a write, whatever its
+      // address, so that the late address compare drives only the selects
+      always @(posedge clk) begin
+        if (read_enable && write_enable) begin
           forward_data_reg <= write_data;
         end
       end
@@ -74,7 +85,14 @@ module jk_ram_1r1w #(
       /* verilator lint_off UNUSEDSIGNAL */  // padding columns of the last macro
       wire [PADDED_W-1:0] macro_data = macro_read_data;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign read_data = forward_reg ? forward_data_reg : macro_data[WIDTH-1:0];
+
+      genvar group;
+      for (group = 0; group < FORWARD_COPIES; group = group + 1) begin : g_forward
+        localparam LOW = group * FORWARD_GROUP_W;
+        localparam GROUP_W = (WIDTH - LOW < FORWARD_GROUP_W) ? WIDTH - LOW : FORWARD_GROUP_W;
+        assign read_data[LOW+:GROUP_W] = forward_reg[group] ? forward_data_reg[LOW+:GROUP_W] :
+            macro_data[LOW+:GROUP_W];
+      end
 
     end else begin : g_flops
       // =======================================================================
