@@ -58,13 +58,15 @@ module jk_ad (
   localparam BYPASS_STATE = 0;
   localparam BYPASS_ESTIMATE0 = 1;
   localparam BYPASS_ESTIMATE1 = 2;
-  localparam BYPASS_DECAY0 = 3;
-  localparam BYPASS_DECAY1 = 4;
-  localparam BYPASS_RATE = 5;
-  localparam BYPASS_COPIES = 6;
+  localparam BYPASS_RATE = 3;
+  localparam BYPASS_COPIES = 4;
 
   (* dont_touch = "true" *)
   reg [BYPASS_COPIES-1:0] decode_bypass_reg;
+
+  // Copy of the pending shift for the consumed count, never joined
+  (* dont_touch = "true" *)
+  reg [2:0] consume_shift_reg;
 
   // Renormalization shift of rLPS, indexed by {range[7:3], q >> 1}
   function [3*1024-1:0] lps_shift_table;
@@ -221,6 +223,8 @@ module jk_ad (
   wire pending_only = decode_live && !decode_fire && !decode_init && (shift_reg != 3'd0) &&
       shift_present;
 
+  // Kept as one wire, or each select copy below gets its own accept logic
+  (* keep = "true" *)
   wire accept = s_bin_valid && decode_free;
   wire decode_ok = decode_fire && !bits_length_zero;
   wire context_fire = decode_ok && decode_context;
@@ -333,10 +337,10 @@ module jk_ad (
   // the bypass shift apart, so that the late rate bits of the bank drive
   // only their own shifter.
   localparam [14:0] ESTIMATE_ONES = 15'h7FFF;
-  wire [14:0] decay0 = decode_bypass_reg[BYPASS_DECAY0] ? (estimate0_last >> rate0_reg) :
+  wire [14:0] decay0 = decode_bypass_reg[BYPASS_ESTIMATE0] ? (estimate0_last >> rate0_reg) :
       (bank_read_data[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB] >>
        bank_read_data[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB]);
-  wire [14:0] decay1 = decode_bypass_reg[BYPASS_DECAY1] ? (estimate1_last >> rate1_reg) :
+  wire [14:0] decay1 = decode_bypass_reg[BYPASS_ESTIMATE1] ? (estimate1_last >> rate1_reg) :
       (bank_read_data[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB] >>
        bank_read_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB]);
   wire [14:0] growth0 = ~decay0 & (ESTIMATE_ONES >> rate0);
@@ -395,7 +399,7 @@ module jk_ad (
   // top ten window bits and n the pending shift plus k, because A << n never
   // loses a bit. The shift is taken in two steps steered by the registers
   // themselves, so that it waits for no sum of the two.
-  wire [3:0] bypass_shift = {1'b0, shift_reg} + {1'b0, decode_count_reg};
+  wire [3:0] bypass_shift = {1'b0, consume_shift_reg} + {1'b0, decode_count_reg};
   wire [17:0] window_offset = {offset_reg[7:0], bits_window[31:22]};
   wire [12:0] offset_window[0:6];
   assign offset_window[0] = {offset_current, bits_window[31:28]};
@@ -518,8 +522,11 @@ module jk_ad (
   // The bits taken follow from the window checks alone. Whether the request
   // decodes now or only lets its pending shift go ahead, the shift is taken
   // once it is in the window, and a bypass adds its bins once they are in
-  // too. This keeps the count off the decode and result logic.
+  // too. This keeps the count off the decode and result logic. The count
+  // reads its own copy of the shift, because the window source behind it
+  // spreads the count over many gates.
   wire consume_live = decode_live && !bits_length_zero;
+  wire consume_shift_present = decode_init || (bits_valid >= {3'b000, consume_shift_reg});
   wire bypass_present = {1'b0, bits_valid} >= {3'b000, bypass_shift};
   wire init_present = bits_valid >= {2'b00, INIT_BITS[3:0]};
 
@@ -529,8 +536,9 @@ module jk_ad (
     if (consume_live) begin
       if (decode_init) begin
         consume = init_present ? {1'b0, INIT_BITS} : 6'd0;
-      end else if (shift_present) begin
-        consume = (decode_bypass && bypass_present) ? {2'b00, bypass_shift} : {3'b000, shift_reg};
+      end else if (consume_shift_present) begin
+        consume = (decode_bypass && bypass_present) ? {2'b00, bypass_shift} :
+            {3'b000, consume_shift_reg};
       end
     end
   end
@@ -564,7 +572,7 @@ module jk_ad (
   // register cannot reach them all in time. The attribute keeps synthesis
   // from joining the equal copies, which it did where a partition never
   // issues some kinds of request. The compare is kept as one wire, so that
-  // only the copies themselves are doubled.
+  // only the registers themselves are copied.
   (* keep = "true" *)
   wire same_context = context_fire && (s_bin_context == decode_context_reg);
   always @(posedge clk) begin
@@ -578,36 +586,41 @@ module jk_ad (
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      range_reg        <= RANGE_INIT;
-      offset_reg       <= 9'd0;
-      subtrahend_reg   <= 9'd0;
-      shift_reg        <= 3'd0;
-      shift_select_reg <= 7'b0000001;
-      stop_reg         <= 1'b0;
+      range_reg         <= RANGE_INIT;
+      offset_reg        <= 9'd0;
+      subtrahend_reg    <= 9'd0;
+      shift_reg         <= 3'd0;
+      consume_shift_reg <= 3'd0;
+      shift_select_reg  <= 7'b0000001;
+      stop_reg          <= 1'b0;
     end else begin
       if (pending_only) begin
-        offset_reg       <= offset_full;
-        subtrahend_reg   <= 9'd0;
-        shift_reg        <= 3'd0;
-        shift_select_reg <= 7'b0000001;
+        offset_reg        <= offset_full;
+        subtrahend_reg    <= 9'd0;
+        shift_reg         <= 3'd0;
+        consume_shift_reg <= 3'd0;
+        shift_select_reg  <= 7'b0000001;
       end else if (decode_ok) begin
         if (decode_context) begin
-          range_reg        <= lps ? range_lps : range_mps_normal;
-          offset_reg       <= lps ? offset_full : offset_mps;
-          subtrahend_reg   <= 9'd0;
-          shift_reg        <= lps ? shift_lps : {2'b00, shift_mps};
-          shift_select_reg <= lps ? shift_lps_select : {5'd0, shift_mps, !shift_mps};
+          range_reg         <= lps ? range_lps : range_mps_normal;
+          offset_reg        <= lps ? offset_full : offset_mps;
+          subtrahend_reg    <= 9'd0;
+          shift_reg         <= lps ? shift_lps : {2'b00, shift_mps};
+          consume_shift_reg <= lps ? shift_lps : {2'b00, shift_mps};
+          shift_select_reg  <= lps ? shift_lps_select : {5'd0, shift_mps, !shift_mps};
         end else if (decode_bypass) begin
-          offset_reg       <= offset_bypass[8:0];
-          subtrahend_reg   <= bypass_subtrahend;
-          shift_reg        <= 3'd0;
-          shift_select_reg <= 7'b0000001;
+          offset_reg        <= offset_bypass[8:0];
+          subtrahend_reg    <= bypass_subtrahend;
+          shift_reg         <= 3'd0;
+          consume_shift_reg <= 3'd0;
+          shift_select_reg  <= 7'b0000001;
         end else if (decode_init && !init_bad && !init_syntax) begin
-          range_reg        <= RANGE_INIT;
-          offset_reg       <= offset_init;
-          subtrahend_reg   <= 9'd0;
-          shift_reg        <= 3'd0;
-          shift_select_reg <= 7'b0000001;
+          range_reg         <= RANGE_INIT;
+          offset_reg        <= offset_init;
+          subtrahend_reg    <= 9'd0;
+          shift_reg         <= 3'd0;
+          consume_shift_reg <= 3'd0;
+          shift_select_reg  <= 7'b0000001;
         end
       end
       if (decode_fire) begin

@@ -27,6 +27,8 @@ module jk_ad_checker (
     input wire [8:0] subtrahend_value,
     input wire [2:0] shift_value,
     input wire [6:0] shift_select_value,
+    input wire [2:0] shift_copy_value,
+    input wire [3:0] bypass_value,
     input wire [8:0] range_bypass_value,
     input wire       stopped,
     input wire       decode_valid,
@@ -133,6 +135,15 @@ module jk_ad_checker (
   assert property (shift_select_value == (7'b0000001 << shift_value))
   else $error("jk_ad: shift select %b with pending shift %0d", shift_select_value, shift_value);
 
+  // The copies of the pending shift and of the bypass select agree
+  consume_shift_copy :
+  assert property (shift_copy_value == shift_value)
+  else $error("jk_ad: consume shift %0d with pending shift %0d", shift_copy_value, shift_value);
+
+  bypass_select_copies :
+  assert property (decode_valid |-> (bypass_value == '0 || &bypass_value))
+  else $error("jk_ad: bypass select copies %b differ", bypass_value);
+
   // A bypass step leaves a subtraction pending, a context bin a shift
   one_pending :
   assert property (subtrahend_value != 9'd0 |-> shift_value == 3'd0)
@@ -174,6 +185,8 @@ bind jk_ad jk_ad_checker u_jk_ad_checker (
     .subtrahend_value  (subtrahend_reg),
     .shift_value       (shift_reg),
     .shift_select_value(shift_select_reg),
+    .shift_copy_value  (consume_shift_reg),
+    .bypass_value      (decode_bypass_reg),
     .range_bypass_value(range_bypass_reg),
     .stopped           (stop_reg),
     .decode_valid      (decode_valid_reg),
