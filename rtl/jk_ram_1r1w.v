@@ -67,7 +67,6 @@ module jk_ram_1r1w #(
       // The attribute keeps synthesis from joining the equal copies.
       (* dont_touch = "true" *)
       reg [FORWARD_COPIES-1:0] forward_reg;
-      reg [WIDTH-1:0] forward_data_reg;
       always @(posedge clk) begin
         if (read_enable) begin
           forward_reg <= {FORWARD_COPIES{same_address}};
@@ -75,12 +74,12 @@ module jk_ram_1r1w #(
       end
 
       // The data are taken at every read beside a write, whatever its
-      // address, so that the late address compare drives only the selects
-      always @(posedge clk) begin
-        if (read_enable && write_enable) begin
-          forward_data_reg <= write_data;
-        end
-      end
+      // address, so that the late address compare drives only the selects.
+      // The late read enable reaches each group through a gate of its own.
+      (* keep = "true" *)
+      wire read_enable_kept = read_enable;
+      (* dont_touch = "true" *)
+      wire [FORWARD_COPIES-1:0] forward_take = {FORWARD_COPIES{read_enable_kept && write_enable}};
 
       /* verilator lint_off UNUSEDSIGNAL */  // padding columns of the last macro
       wire [PADDED_W-1:0] macro_data = macro_read_data;
@@ -90,7 +89,15 @@ module jk_ram_1r1w #(
       for (group = 0; group < FORWARD_COPIES; group = group + 1) begin : g_forward
         localparam LOW = group * FORWARD_GROUP_W;
         localparam GROUP_W = (WIDTH - LOW < FORWARD_GROUP_W) ? WIDTH - LOW : FORWARD_GROUP_W;
-        assign read_data[LOW+:GROUP_W] = forward_reg[group] ? forward_data_reg[LOW+:GROUP_W] :
+
+        reg [GROUP_W-1:0] forward_data_reg;
+        always @(posedge clk) begin
+          if (forward_take[group]) begin
+            forward_data_reg <= write_data[LOW+:GROUP_W];
+          end
+        end
+
+        assign read_data[LOW+:GROUP_W] = forward_reg[group] ? forward_data_reg :
             macro_data[LOW+:GROUP_W];
       end
 
