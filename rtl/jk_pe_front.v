@@ -183,8 +183,10 @@ module jk_pe_front #(
     end
   end
 
+  // The free entry takes the tag every cycle, so that the late request
+  // handshake steers only the pointers
   always @(posedge clk) begin
-    if (request_fire) begin
+    if (tag_room) begin
       tag_queue_reg[tag_write_reg] <= s_bin_tag;
     end
   end
