@@ -28,6 +28,12 @@ VERILATOR_BUILD = [
 ]
 VERILATOR_SEED = 1
 
+# Line and branch coverage of the RTL, with the testbench's own code left out,
+# and the test plan's cover points that only the RTL can show
+COVERAGE_BUILD = ["--coverage-line", "--coverage-user",
+                  str(ROOT / "dv" / "coverage" / "testbench_off.vlt"),
+                  str(ROOT / "dv" / "coverage" / "jk_cover_points.sv")]
+
 # A line that reports an error, after an optional "[time] " stamp
 ERROR_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(%Error|%Fatal|Error|ERROR|FATAL|Fatal)\b")
 PASS_LINE = "TEST PASSED"
@@ -219,9 +225,10 @@ _builds_lock = threading.Lock()
 _builds = {}
 
 
-def shared_build(test, work_dir, filelist, timeout, build_jobs):
+def shared_build(test, work_dir, filelist, timeout, build_jobs, coverage=False):
     """Builds or reuses the model; returns (exit code or None, model folder, log)."""
-    key = hashlib.sha1(f"{test.top}\n{Path(filelist).read_text()}".encode()).hexdigest()[:16]
+    options = COVERAGE_BUILD if coverage else []
+    key = hashlib.sha1(f"{test.top}\n{options}\n{Path(filelist).read_text()}".encode()).hexdigest()[:16]
     with _builds_lock:
         entry = _builds.setdefault(key, {"lock": threading.Lock(), "done": False, "code": None,
                                          "folder": work_dir.parent.parent / "_models" / key})
@@ -230,7 +237,7 @@ def shared_build(test, work_dir, filelist, timeout, build_jobs):
             folder = entry["folder"]
             shutil.rmtree(folder, ignore_errors=True)
             folder.mkdir(parents=True)
-            command = VERILATOR_BUILD + [
+            command = VERILATOR_BUILD + options + [
                 "-f", str(filelist), "--top-module", test.top,
                 "--Mdir", str(folder / "obj"), "-o", "simulation",
                 "--build-jobs", str(max(build_jobs, 4)),
@@ -265,9 +272,10 @@ def prune_work(work_dir):
             item.unlink(missing_ok=True)
 
 
-def run_verilator(test, work_dir, filelist, timeout, build_jobs):
+def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=None):
     start = time.monotonic()
-    code, model, build_log = shared_build(test, work_dir, filelist, timeout, build_jobs)
+    code, model, build_log = shared_build(test, work_dir, filelist, timeout, build_jobs,
+                                          coverage_dir is not None)
     if code is None:
         return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start,
                        model=str(model))
@@ -276,9 +284,14 @@ def run_verilator(test, work_dir, filelist, timeout, build_jobs):
                        seconds=time.monotonic() - start, model=str(model))
     remaining = max(1.0, timeout - (time.monotonic() - start))
     run_log = work_dir / "sim.log"
-    code = run_command([str(model / "obj" / "simulation"),
-                        f"+verilator+seed+{VERILATOR_SEED}", "+verilator+rand+reset+2"],
-                       work_dir, run_log, remaining)
+    command = [str(model / "obj" / "simulation"),
+               f"+verilator+seed+{VERILATOR_SEED}", "+verilator+rand+reset+2"]
+    if coverage_dir is not None:
+        # Kept outside the work folder, which is pruned once the run is judged
+        data = coverage_dir / f"{test.name}.dat"
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
+    code = run_command(command, work_dir, run_log, remaining)
     if code is None:
         outcome = Outcome("timeout", "run timed out", str(run_log))
     else:
@@ -348,6 +361,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds a run")
     parser.add_argument("--keep", action="store_true",
                         help="keep the inputs and models of runs that passed")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build the Verilator models with line and branch coverage and keep"
+                             " each run's data as OUT/coverage/NAME.dat")
     args = parser.parse_args()
 
     tests = read_test_list(ROOT / args.list)
@@ -373,6 +389,10 @@ def main():
 
     out_dir = ROOT / args.out
     out_dir.mkdir(parents=True, exist_ok=True)
+    coverage_dir = None
+    if args.coverage:
+        coverage_dir = out_dir / "coverage"
+        coverage_dir.mkdir(exist_ok=True)
     jobs = max(1, args.jobs)
     build_jobs = max(1, jobs // max(1, min(jobs, len(tests))))
 
@@ -384,7 +404,8 @@ def main():
                 return failure
             filelist = write_filelist(test.filelist, work_dir / "files.f")
             if runner is None:
-                outcome = run_verilator(test, work_dir, filelist, args.timeout, build_jobs)
+                outcome = run_verilator(test, work_dir, filelist, args.timeout, build_jobs,
+                                        coverage_dir)
             else:
                 outcome = run_team_simulator(runner, test, work_dir, filelist, args.timeout)
         except OSError as error:
