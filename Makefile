@@ -92,7 +92,7 @@ mutants:
 # -----------------------------------------------------------------------------
 # Outside CI
 # -----------------------------------------------------------------------------
-.PHONY: synth-unit synth regs clean fairness-full throughput-full
+.PHONY: synth-unit synth regs clean fairness-full throughput-full coverage
 
 # Full-size system runs, hours each in one simulator
 FULL_LIST    := dv/tests_full.list
@@ -101,6 +101,18 @@ FULL_TIMEOUT ?= 172800
 fairness-full throughput-full:
 	$(PYTHON) dv/run_tests.py --list $(FULL_LIST) --only top_$(subst -,_,$@) \
 	  --out $(BUILD)/full --jobs 2 --timeout $(FULL_TIMEOUT) --simulator $(SIM_NAME)=$(SIM_RUNNER)
+
+# Line and branch coverage of the RTL over the Verilator half of the suite,
+# and the test plan's cover points. The report runs even when a test fails,
+# and its last line gives the figures.
+COVERAGE_TIMEOUT ?= 3600
+
+coverage:
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --verilator-only --coverage --out $(BUILD)/coverage \
+	  --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) || status=1; \
+	$(PYTHON) dv/coverage/report.py --run $(BUILD)/coverage || status=1; \
+	exit $$status
 
 # Parameters come from the unit's line in rtl/units.list unless PARAMS is given
 synth-unit:

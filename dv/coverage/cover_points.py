@@ -1,0 +1,172 @@
+# =============================================================================
+# cover_points.py
+# Evidence for each cover point of the test plan
+# =============================================================================
+
+import re
+from pathlib import Path
+
+# Last line of a top-level run that reached its end
+FINISHED = re.compile(r"^\d+ frames checked, \d+ errors, \d+ cycles$", re.M)
+
+
+def run_log(run_dir, test):
+    return Path(run_dir) / test / "verilator" / "sim.log"
+
+
+def cover_counts(run_dir, test):
+    """Hits of each cover property in one test's own coverage data."""
+    counts = {}
+    path = Path(run_dir) / "coverage" / f"{test}.dat"
+    if not path.is_file():
+        return None
+    for raw in path.read_text(errors="replace").splitlines():
+        match = re.fullmatch(r"C '(.*)' (\d+)", raw)
+        if not match:
+            continue
+        fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01") if item)
+        if fields.get("t") == "user":
+            name = fields.get("o", "")
+            counts[name] = counts.get(name, 0) + int(match.group(2))
+    return counts
+
+
+# -----------------------------------------------------------------------------
+# Kinds of evidence
+# -----------------------------------------------------------------------------
+class Cover:
+    """A cover property of jk_cover_points.sv reached in the test's run."""
+
+    def __init__(self, test, *names):
+        self.test = test
+        self.names = names
+
+    def check(self, run_dir):
+        counts = cover_counts(run_dir, self.test)
+        if counts is None:
+            return False, "no coverage data"
+        missing = [n for n in self.names if n not in counts]
+        if missing:
+            return False, f"no cover property {', '.join(missing)} in the data"
+        shown = all(counts[n] > 0 for n in self.names)
+        return shown, ", ".join(f"{n} {counts[n]}" for n in self.names)
+
+
+class Lines:
+    """Log lines that match a pattern; with values, group 1 of the matches
+    must take every one of them, and with least, at least that many lines
+    must match."""
+
+    def __init__(self, test, pattern, least=1, values=None, label=""):
+        self.test = test
+        self.pattern = re.compile(pattern, re.M)
+        self.least = least
+        self.values = values
+        self.label = label or pattern
+
+    def check(self, run_dir):
+        text = run_log(run_dir, self.test).read_text(errors="replace")
+        matches = list(self.pattern.finditer(text))
+        if self.values is not None:
+            seen = {m.group(1) for m in matches}
+            missing = sorted(set(self.values) - seen)
+            if missing:
+                return False, f"{self.label}: {' '.join(missing)} missing"
+            return True, f"{self.label}: {' '.join(sorted(seen & set(self.values)))}"
+        return len(matches) >= self.least, f"{self.label}: {len(matches)} lines"
+
+
+class AllEngines:
+    """Every engine of the build owned in one cycle, as the testbench saw it."""
+
+    def __init__(self, test):
+        self.test = test
+
+    def check(self, run_dir):
+        text = run_log(run_dir, self.test).read_text(errors="replace")
+        engines = re.search(r"NUM_ENGINES (\d+)$", text, re.M)
+        busy = re.search(r"^engines seen busy: [0-9a-f]+, at most (\d+) at once$", text, re.M)
+        owned = re.search(r"^admission stopped at cycle \d+, every engine owned from cycle \d+$",
+                          text, re.M)
+        if not (engines and busy and owned):
+            return False, "engine figures missing"
+        shown = busy.group(1) == engines.group(1)
+        return shown, f"at most {busy.group(1)} of {engines.group(1)} engines busy at once"
+
+
+# -----------------------------------------------------------------------------
+# Points
+# -----------------------------------------------------------------------------
+class Point:
+    def __init__(self, name, *evidence):
+        self.name = name
+        self.evidence = evidence
+
+    def check(self, run_dir, outcomes):
+        """Shown when every piece of evidence is, in runs that reached their end."""
+        shown = True
+        lines = []
+        for item in self.evidence:
+            status = outcomes.get(item.test, "not listed")
+            log = run_log(run_dir, item.test)
+            if not log.is_file() or not FINISHED.search(log.read_text(errors="replace")):
+                shown = False
+                lines.append(f"{item.test} ({status}): the run did not reach its end")
+                continue
+            ok, detail = item.check(run_dir)
+            shown = shown and ok
+            lines.append(f"{item.test} ({status}): {detail}{'' if ok else '  <- not shown'}")
+        return shown, lines
+
+
+STREAM_STATUSES = ("WINDOW", "READ", "SYNTAX", "OVERRUN", "TERMINATE", "BUDGET", "BINCAP")
+
+POINTS = [
+    Point("gangs of 1, 2, 4 and 8 engines running together",
+          Cover("top_fairness", "gang_of_1_started", "gang_of_2_started", "gang_of_4_started",
+                "gang_of_8_started"),
+          Lines("top_fairness", r"^FAIRNESS channel=(\d+) weight=\d+ windows=[1-9]",
+                values=("0", "1", "2", "3"), label="channels with whole windows while backlogged")),
+    Point("every engine owned at once",
+          AllEngines("top_throughput")),
+    Point("a frame retiring before an older one",
+          Lines("top_e8_frames", r"^cycle \d+: gang \d+ finished ahead of gang \d+, which started",
+                label="gangs finished ahead of older ones")),
+    Point("an 8-slice frame waiting behind running gangs",
+          Lines("top_wait_wide", r"^WAIT_WORST slices=8 frames=[1-9]", label="8-slice frames timed"),
+          Lines("top_wait_wide", r"^WAIT channel=\d+ .* wait=[1-9]\d* longest_running=[1-9]",
+                label="waits behind a running gang")),
+    Point("an 8-slice frame failing in its header",
+          Cover("top_wide_header_errors", "gang_of_8_started"),
+          Lines("top_wide_header_errors", r"^RETIRE channel=0 .*status=HEADER ",
+                label="HEADER retires of the 8-slice channel")),
+    Point("8-slice streams waiting on the wavefront",
+          Cover("top_wide_long_streams", "gang_of_8_started", "wavefront_wait")),
+    Point("a descriptor fetch in flight at a disable",
+          Cover("top_disable_reserved", "fetch_in_flight_at_disable"),
+          Lines("top_disable_reserved", r"^DISABLE phase=0 channel=", label="first disable")),
+    Point("a head slot discarded at a disable",
+          Cover("top_disable_reserved", "head_discarded_at_disable"),
+          Lines("top_disable_reserved", r"^DISABLE_FETCH tag=\S+ returns=([2-9]|\d\d)",
+                least=2, label="disabled descriptors fetched again")),
+    Point("every stream status and HEADER",
+          Lines("top_status_stream", r"^RETIRE .*status=(\w+) ", values=STREAM_STATUSES,
+                label="stream statuses"),
+          Lines("top_status_header", r"^RETIRE .*status=(\w+) ", values=("HEADER",),
+                label="header statuses")),
+    Point("WRITE from a record line and a completion line",
+          Lines("top_write_error", r"^RETIRE channel=(\d) .*status=WRITE ", values=("0", "1"),
+                label="WRITE retires of the record (0) and completion (1) channels")),
+    Point("WATCHDOG with a held read",
+          Lines("top_watchdog", r"^RETIRE .*status=WATCHDOG ", label="WATCHDOG retires"),
+          Lines("top_watchdog", r"^memory: .*, [1-9]\d* held$", label="held reads")),
+    Point("an output ring that fills",
+          Cover("top_ring_wrap", "output_ring_full"),
+          Cover("top_isolation", "output_ring_full")),
+    Point("a consumer that stops while others run",
+          Lines("top_isolation", r"^consumer of channel \d+ stops at cycle", label="consumer stop"),
+          Lines("top_isolation",
+                r"^ISOLATION channel=\d+ reference_bins_per_cycle=\S+ bins_per_cycle=(?!0(\.0*)? )\d\S* "
+                r"change_pct=\S+ limit_pct=\S+$",
+                least=2, label="other channels decoding")),
+]
