@@ -33,6 +33,7 @@ VERILATOR_SEED = 1
 COVERAGE_BUILD = ["--coverage-line", "--coverage-user",
                   str(ROOT / "dv" / "coverage" / "testbench_off.vlt"),
                   str(ROOT / "dv" / "coverage" / "jk_cover_points.sv")]
+COVERAGE_ERROR_LIMIT = 10000
 
 # A line that reports an error, after an optional "[time] " stamp
 ERROR_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(%Error|%Fatal|Error|ERROR|FATAL|Fatal)\b")
@@ -287,10 +288,13 @@ def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=No
     command = [str(model / "obj" / "simulation"),
                f"+verilator+seed+{VERILATOR_SEED}", "+verilator+rand+reset+2"]
     if coverage_dir is not None:
-        # Kept outside the work folder, which is pruned once the run is judged
+        # Kept outside the work folder, which is pruned once the run is judged.
+        # A failed check would stop the model before it writes its data, so the
+        # run goes on to its end; the error lines still fail it.
         data = coverage_dir / f"{test.name}.dat"
         data.unlink(missing_ok=True)
-        command.append(f"+verilator+coverage+file+{data}")
+        command += [f"+verilator+coverage+file+{data}",
+                    f"+verilator+error+limit+{COVERAGE_ERROR_LIMIT}"]
     code = run_command(command, work_dir, run_log, remaining)
     if code is None:
         outcome = Outcome("timeout", "run timed out", str(run_log))

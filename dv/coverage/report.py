@@ -276,7 +276,8 @@ def main():
         data = data_dir / f"{test.name}.dat"
         expected = "failed" if test.xfail else "passed"
         if status == "passed" and test.xfail:
-            problems.append(f"{test.name} passed although listed as a known failure")
+            # As in the suite's own summary, an unexpected pass is told, not failed
+            print(f"note: {test.name} passed although listed as a known failure")
         elif status != "passed" and not (test.xfail and status == "failed"):
             problems.append(f"{test.name}: {status} (expected {expected})")
         if data.is_file():
