@@ -94,6 +94,31 @@ class AllEngines:
         return shown, f"at most {busy.group(1)} of {engines.group(1)} engines busy at once"
 
 
+class BackloggedGangs:
+    """A gang of every size started before the first channel ran dry, from
+    the context-load lines of the load monitor and the fairness span."""
+
+    def __init__(self, test, sizes=(1, 2, 4, 8)):
+        self.test = test
+        self.sizes = sizes
+
+    def check(self, run_dir):
+        text = run_log(run_dir, self.test).read_text(errors="replace")
+        span = re.search(r"^FAIRNESS_SPAN backlog_end=(\d+) ", text, re.M)
+        if not span:
+            return False, "no fairness span"
+        end = int(span.group(1))
+        starts = {}
+        for mask, cycle in re.findall(r"^context load: gang ([01]+) started at cycle (\d+)",
+                                      text, re.M):
+            if int(cycle) <= end:
+                size = mask.count("1")
+                starts[size] = starts.get(size, 0) + 1
+        shown = all(starts.get(size, 0) > 0 for size in self.sizes)
+        counts = ", ".join(f"{starts.get(size, 0)} of {size}" for size in self.sizes)
+        return shown, f"gang starts up to cycle {end}, while every channel was backlogged: {counts}"
+
+
 # -----------------------------------------------------------------------------
 # Points
 # -----------------------------------------------------------------------------
@@ -125,8 +150,7 @@ POINTS = [
     Point("gangs of 1, 2, 4 and 8 engines running together",
           Cover("top_fairness", "gang_of_1_started", "gang_of_2_started", "gang_of_4_started",
                 "gang_of_8_started"),
-          Lines("top_fairness", r"^FAIRNESS channel=(\d+) weight=\d+ windows=[1-9]",
-                values=("0", "1", "2", "3"), label="channels with whole windows while backlogged")),
+          BackloggedGangs("top_fairness")),
     Point("every engine owned at once",
           AllEngines("top_throughput")),
     Point("a frame retiring before an older one",
@@ -167,6 +191,6 @@ POINTS = [
           Lines("top_isolation", r"^consumer of channel \d+ stops at cycle", label="consumer stop"),
           Lines("top_isolation",
                 r"^ISOLATION channel=\d+ reference_bins_per_cycle=\S+ bins_per_cycle=(?!0(\.0*)? )\d\S* "
-                r"change_pct=\S+ limit_pct=\S+$",
+                r"change_pct=\S+ limit_pct=\S+ *$",
                 least=2, label="other channels decoding")),
 ]
