@@ -330,8 +330,15 @@ module jk_pe_prediction (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      ones_reg <= 5'd0;
+    end else if (record_store && (head_element == ELEMENT_PREFIX)) begin
+      ones_reg <= prefix_ones + {4'd0, result_bin};
+    end
+  end
+
+  always @(posedge clk) begin
     if (record_store && (head_element == ELEMENT_PREFIX)) begin
-      ones_reg      <= prefix_ones + {4'd0, result_bin};
       magnitude_reg <= 16'd1;
     end else if (record_store && (head_element == ELEMENT_SUFFIX)) begin
       magnitude_reg <= magnitude_shifted;

@@ -662,12 +662,29 @@ module jk_pe_prediction_issue #(
   end
 
   always @(posedge clk) begin
-    if (start_taken) begin
+    if (!rst_n) begin
+      unit_reg <= {`JK_CU_DESC_W{1'b0}};
+    end else if (start_taken) begin
       unit_reg <= s_cu_data;
     end
-    merge_count_reg  <= merge_count_next;
-    prefix_count_reg <= prefix_count_next;
-    if (run_begin) begin
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_count_reg  <= 2'd0;
+      prefix_count_reg <= 5'd0;
+    end else begin
+      merge_count_reg  <= merge_count_next;
+      prefix_count_reg <= prefix_count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_left_reg    <= 5'd0;
+      run_element_reg <= {ELEMENT_W{1'b0}};
+      run_return_reg  <= STATE_IDLE;
+    end else if (run_begin) begin
       run_left_reg    <= request_fire ? run_after : run_source;
       run_element_reg <= run_element;
       run_return_reg  <= run_return;
@@ -685,7 +702,9 @@ module jk_pe_prediction_issue #(
   end
 
   always @(posedge clk) begin
-    if (await_now) begin
+    if (!rst_n) begin
+      await_value_reg <= 1'b0;
+    end else if (await_now) begin
       await_value_reg <= result_bin;
     end
   end
@@ -699,14 +718,20 @@ module jk_pe_prediction_issue #(
   end
 
   always @(posedge clk) begin
-    greater_value_reg <= greater_value;
+    if (!rst_n) begin
+      greater_value_reg <= 4'd0;
+    end else begin
+      greater_value_reg <= greater_value;
+    end
   end
 
   // ===========================================================================
   // Slice registers
   // ===========================================================================
   always @(posedge clk) begin
-    if (slice_start) begin
+    if (!rst_n) begin
+      length_zero_reg <= 1'b0;
+    end else if (slice_start) begin
       length_zero_reg <= bits_length_zero;
     end
   end
