@@ -170,9 +170,17 @@ module jk_pe_lvl_emit (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_map_reg   <= 16'd0;
+      walk_index_reg <= 4'd0;
+    end else if (push_level) begin
+      walk_map_reg   <= map_left;
+      walk_index_reg <= index_now + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (push_level) begin
-      walk_map_reg          <= map_left;
-      walk_index_reg        <= index_now + 4'd1;
       previous_position_reg <= position;
     end
   end

@@ -661,14 +661,23 @@ module jk_pe_lvl_run (
   end
 
   always @(posedge clk) begin
-    raise_always_reg <= raise_always_next;
-    raise_compare_reg <= raise_compare_next;
-    raise_bound_reg <= raise_bound;
-    level_base_reg <= level_base_next;
-    suffix_sum_reg <= suffix_sum_next;
-    stage_bank_reg <= bank_reg;
-    stage_index_reg <= current_reg;
-    stage_base_reg <= done_base;
+    if (!rst_n) begin
+      raise_always_reg  <= 1'b0;
+      raise_compare_reg <= 1'b0;
+      raise_bound_reg   <= 5'd0;
+    end else begin
+      raise_always_reg  <= raise_always_next;
+      raise_compare_reg <= raise_compare_next;
+      raise_bound_reg   <= raise_bound;
+    end
+  end
+
+  always @(posedge clk) begin
+    level_base_reg   <= level_base_next;
+    suffix_sum_reg   <= suffix_sum_next;
+    stage_bank_reg   <= bank_reg;
+    stage_index_reg  <= current_reg;
+    stage_base_reg   <= done_base;
     stage_suffix_reg <= done_suffix;
   end
 

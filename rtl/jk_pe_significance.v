@@ -328,10 +328,17 @@ module jk_pe_significance (
   wire follow_neighbor = follow_right || follow_below;
 
   always @(posedge clk) begin
-    next_group_reg    <= follow_group;
-    next_x_reg        <= follow_x;
-    next_y_reg        <= follow_y;
-    next_neighbor_reg <= follow_neighbor;
+    if (!rst_n) begin
+      next_group_reg    <= 6'd0;
+      next_x_reg        <= 3'd0;
+      next_y_reg        <= 3'd0;
+      next_neighbor_reg <= 1'b0;
+    end else begin
+      next_group_reg    <= follow_group;
+      next_x_reg        <= follow_x;
+      next_y_reg        <= follow_y;
+      next_neighbor_reg <= follow_neighbor;
+    end
   end
 
   // CTU progress and bin cap
