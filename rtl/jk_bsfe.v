@@ -144,11 +144,21 @@ module jk_bsfe #(
   end
 
   always @(posedge clk) begin
-    return_kind_reg          <= return_kind;
-    return_mine_reg          <= return_mine;
-    return_data_reg          <= return_data;
-    return_poison_reg        <= return_poison;
-    return_poison_window_reg <= return_poison_window;
+    if (!rst_n) begin
+      return_kind_reg          <= 3'd0;
+      return_mine_reg          <= 1'b0;
+      return_poison_reg        <= 1'b0;
+      return_poison_window_reg <= 1'b0;
+    end else begin
+      return_kind_reg          <= return_kind;
+      return_mine_reg          <= return_mine;
+      return_poison_reg        <= return_poison;
+      return_poison_window_reg <= return_poison_window;
+    end
+  end
+
+  always @(posedge clk) begin
+    return_data_reg <= return_data;
   end
 
   // ===========================================================================
@@ -316,14 +326,26 @@ module jk_bsfe #(
     end
   end
 
+  wire frame_capture = start && ((state_reg == STATE_IDLE) || (state_reg == STATE_DONE));
+
   always @(posedge clk) begin
-    if (start && ((state_reg == STATE_IDLE) || (state_reg == STATE_DONE))) begin
+    if (!rst_n) begin
+      channel_reg     <= 4'd0;
+      slice_index_reg <= 3'd0;
+      slices_log2_reg <= 2'd0;
+      rows_reg        <= 7'd0;
+    end else if (frame_capture) begin
+      channel_reg     <= channel;
+      slice_index_reg <= slice_index;
+      slices_log2_reg <= slices_log2;
+      rows_reg        <= rows;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frame_capture) begin
       frame_line_reg   <= frame_address[39:6];
       frame_length_reg <= frame_length;
-      channel_reg      <= channel;
-      slice_index_reg  <= slice_index;
-      slices_log2_reg  <= slices_log2;
-      rows_reg         <= rows;
     end
   end
 
@@ -363,16 +385,11 @@ module jk_bsfe #(
   integer sum_index;
   always @(posedge clk) begin
     if (state_reg == STATE_SUM) begin
-      header_bad_reg <= header_bad;
-      idle_slice_reg <= {4'd0, slice_index_reg} >= rows_field;
       for (sum_index = 0; sum_index < STREAMS; sum_index = sum_index + 1) begin
         entry_end_low_reg[sum_index] <= {1'b0, entry_reg[sum_index][15:0]} +
             {1'b0, entry_reg[sum_index][47:32]};
         entry_address_low_reg[sum_index] <= {1'b0, frame_line_reg[21:6]} +
             {1'b0, entry_reg[sum_index][21:6]};
-        entry_nonempty_reg[sum_index] <= entry_reg[sum_index][63:32] != 32'd0;
-        entry_placement_bad_reg[sum_index] <= (entry_reg[sum_index][5:0] != 6'd0) ||
-            (entry_reg[sum_index][31:0] < {22'd0, table_end});
       end
     end
     if (state_reg == STATE_CARRY) begin
@@ -391,7 +408,31 @@ module jk_bsfe #(
             {27'd0, |entry_reg[sum_index][36:32]};
       end
     end
-    if (state_reg == STATE_COMPARE) begin
+  end
+
+  // Check flags
+  integer flag_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      header_bad_reg          <= 1'b0;
+      idle_slice_reg          <= 1'b0;
+      entry_nonempty_reg      <= {STREAMS{1'b0}};
+      entry_placement_bad_reg <= {STREAMS{1'b0}};
+    end else if (state_reg == STATE_SUM) begin
+      header_bad_reg <= header_bad;
+      idle_slice_reg <= {4'd0, slice_index_reg} >= rows_field;
+      for (flag_index = 0; flag_index < STREAMS; flag_index = flag_index + 1) begin
+        entry_nonempty_reg[flag_index] <= entry_reg[flag_index][63:32] != 32'd0;
+        entry_placement_bad_reg[flag_index] <= (entry_reg[flag_index][5:0] != 6'd0) ||
+            (entry_reg[flag_index][31:0] < {22'd0, table_end});
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_error_reg <= 1'b0;
+    end else if (state_reg == STATE_COMPARE) begin
       check_error_reg <= check_error;
     end
   end

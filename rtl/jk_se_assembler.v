@@ -310,9 +310,17 @@ module jk_se_assembler (
   end
 
   always @(posedge clk) begin
-    lane_data_reg     <= lane_data_next;
-    commit_row_reg    <= commit_row_next;
-    commit_column_reg <= commit_column_next;
+    if (!rst_n) begin
+      commit_row_reg    <= {`JK_ROW_W{1'b0}};
+      commit_column_reg <= {`JK_COLUMN_W{1'b0}};
+    end else begin
+      commit_row_reg    <= commit_row_next;
+      commit_column_reg <= commit_column_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    lane_data_reg <= lane_data_next;
   end
 
   // Counts before the frame's error: rows above the error row count whole,

@@ -491,20 +491,39 @@ module jk_se_control (
     end
   end
 
-  // Data registers, qualified by the control state above
+  // Slice settings
   always @(posedge clk) begin
-    slices_log2_reg    <= slices_log2_next;
-    slice_index_reg    <= slice_index_next;
-    rows_reg           <= rows_next;
-    first_reg          <= first_next;
-    bin_cap_reg        <= bin_cap_next;
-    region_bytes_reg   <= region_bytes_next;
-    watchdog_limit_reg <= watchdog_limit_next;
-    slice_rows_reg     <= slice_rows_next;
-    frame_columns_reg  <= frame_columns_next;
-    slice_ctus_reg     <= slice_ctus_next;
-    frame_width8_reg   <= frame_width8_next;
-    frame_height8_reg  <= frame_height8_next;
+    if (!rst_n) begin
+      slices_log2_reg    <= 2'd0;
+      slice_index_reg    <= 3'd0;
+      rows_reg           <= {`JK_ROW_W{1'b0}};
+      first_reg          <= 1'b0;
+      bin_cap_reg        <= {`JK_BIN_CAP_W{1'b0}};
+      region_bytes_reg   <= 32'd0;
+      watchdog_limit_reg <= 32'd0;
+      slice_rows_reg     <= {`JK_ROW_W{1'b0}};
+      frame_columns_reg  <= 8'd0;
+      slice_ctus_reg     <= 14'd0;
+      frame_width8_reg   <= 11'd0;
+      frame_height8_reg  <= 10'd0;
+    end else begin
+      slices_log2_reg    <= slices_log2_next;
+      slice_index_reg    <= slice_index_next;
+      rows_reg           <= rows_next;
+      first_reg          <= first_next;
+      bin_cap_reg        <= bin_cap_next;
+      region_bytes_reg   <= region_bytes_next;
+      watchdog_limit_reg <= watchdog_limit_next;
+      slice_rows_reg     <= slice_rows_next;
+      frame_columns_reg  <= frame_columns_next;
+      slice_ctus_reg     <= slice_ctus_next;
+      frame_width8_reg   <= frame_width8_next;
+      frame_height8_reg  <= frame_height8_next;
+    end
+  end
+
+  // Error data, qualified by the valid flags above
+  always @(posedge clk) begin
     pending_status_reg <= pending_status_next;
     pending_row_reg    <= pending_row_next;
     pending_column_reg <= pending_column_next;
