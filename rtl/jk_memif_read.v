@@ -488,11 +488,20 @@ module jk_memif_read #(
   end
 
   always @(posedge clk) begin
-    if (m_axi_rvalid) begin
+    if (!rst_n) begin
+      beat_id_reg    <= {ID_W{1'b0}};
+      beat_error_reg <= 1'b0;
+      beat_last_reg  <= 1'b0;
+    end else if (m_axi_rvalid) begin
       beat_id_reg    <= m_axi_rid;
-      beat_data_reg  <= m_axi_rdata;
       beat_error_reg <= |(m_axi_rresp & RESP_ERROR_BIT);
       beat_last_reg  <= m_axi_rlast;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid) begin
+      beat_data_reg <= m_axi_rdata;
     end
   end
 
@@ -610,7 +619,10 @@ module jk_memif_read #(
   end
 
   always @(posedge clk) begin
-    if (drain_start) begin
+    if (!rst_n) begin
+      drain_slot_reg <= {SLOT_W{1'b0}};
+      drain_pick_reg <= {SLOTS{1'b0}};
+    end else if (drain_start) begin
       drain_slot_reg <= drain_pick_slot;
       drain_pick_reg <= drain_pick;
     end
@@ -632,7 +644,12 @@ module jk_memif_read #(
   end
 
   always @(posedge clk) begin
-    if (read_enable) begin
+    if (!rst_n) begin
+      return_kind_reg   <= {KIND_W{1'b0}};
+      return_mask_reg   <= {NE{1'b0}};
+      return_poison_reg <= 1'b0;
+      return_window_reg <= 1'b0;
+    end else if (read_enable) begin
       return_kind_reg <= slot_kind_reg[drain_slot];
       return_mask_reg <= slot_mask_reg[drain_slot];
       return_poison_reg <= slot_window_reg[drain_slot] ||
@@ -715,27 +732,51 @@ module jk_memif_read #(
     end
   end
 
+  // Slot tables and pointers
   always @(posedge clk) begin
-    free_slot_reg <= free_slot;
-    if (grant_valid) begin
-      request_slot_reg    <= grant_slot;
-      request_address_reg <= grant_address;
-      request_beats_reg   <= grant_beats;
-      request_channel_reg <= grant_channel;
-      request_kind_reg    <= grant_kind;
-      request_mask_reg    <= grant_mask;
-      request_group_reg   <= grant_group;
-    end
-    if (request_valid_reg) begin
-      slot_two_beats_reg[request_slot_reg]  <= request_beats_reg;
-      slot_waiting_on_reg[request_slot_reg] <= request_waiting_on;
-      slot_kind_reg[request_slot_reg]       <= request_kind_reg;
-      slot_mask_reg[request_slot_reg]       <= request_mask_reg;
-    end
-    for (i = 0; i < GROUPS; i = i + 1) begin
-      if (request_valid_reg && request_group_reg[i]) begin
-        tail_slot_reg[i] <= request_slot_reg;
+    if (!rst_n) begin
+      free_slot_reg      <= {SLOT_W{1'b0}};
+      request_slot_reg   <= {SLOT_W{1'b0}};
+      request_beats_reg  <= 1'b0;
+      request_kind_reg   <= {KIND_W{1'b0}};
+      request_mask_reg   <= {NE{1'b0}};
+      request_group_reg  <= {GROUPS{1'b0}};
+      slot_two_beats_reg <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_waiting_on_reg[i] <= {SLOT_W{1'b0}};
+        slot_kind_reg[i]       <= {KIND_W{1'b0}};
+        slot_mask_reg[i]       <= {NE{1'b0}};
       end
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        tail_slot_reg[i] <= {SLOT_W{1'b0}};
+      end
+    end else begin
+      free_slot_reg <= free_slot;
+      if (grant_valid) begin
+        request_slot_reg  <= grant_slot;
+        request_beats_reg <= grant_beats;
+        request_kind_reg  <= grant_kind;
+        request_mask_reg  <= grant_mask;
+        request_group_reg <= grant_group;
+      end
+      if (request_valid_reg) begin
+        slot_two_beats_reg[request_slot_reg]  <= request_beats_reg;
+        slot_waiting_on_reg[request_slot_reg] <= request_waiting_on;
+        slot_kind_reg[request_slot_reg]       <= request_kind_reg;
+        slot_mask_reg[request_slot_reg]       <= request_mask_reg;
+      end
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        if (request_valid_reg && request_group_reg[i]) begin
+          tail_slot_reg[i] <= request_slot_reg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_valid) begin
+      request_address_reg <= grant_address;
+      request_channel_reg <= grant_channel;
     end
   end
 

@@ -149,21 +149,36 @@ module jk_memif_write #(
       end
 
       always @(posedge clk) begin
+        if (!rst_n) begin
+          in_flush_reg  <= 1'b0;
+          line_next_reg <= {WORD_INDEX_W{1'b0}};
+          line_mask_reg <= {WORDS{1'b0}};
+        end else begin
+          if (accept) begin
+            in_flush_reg <= write_flush[l];
+          end
+          if (in_take) begin
+            line_next_reg <= in_word + 1'b1;
+            if (buffer_free) begin
+              line_mask_reg <= WORD_ONE << in_word;
+            end else begin
+              line_mask_reg <= line_mask_reg | (WORD_ONE << in_word);
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
         if (accept) begin
           in_address_reg <= write_address[l*`JK_ADDR_W+WORD_OFFSET_W+:WORD_ADDRESS_W];
           in_data_reg    <= write_data[l*WORD_W+:WORD_W];
           in_channel_reg <= write_channel[l*`JK_CHANNEL_W+:`JK_CHANNEL_W];
-          in_flush_reg   <= write_flush[l];
         end
         if (in_take) begin
-          line_next_reg                         <= in_word + 1'b1;
           line_data_reg[in_word*WORD_W+:WORD_W] <= in_data_reg;
           if (buffer_free) begin
             line_address_reg <= in_address_reg[WORD_ADDRESS_W-1:WORD_INDEX_W];
             line_channel_reg <= in_channel_reg;
-            line_mask_reg    <= WORD_ONE << in_word;
-          end else begin
-            line_mask_reg <= line_mask_reg | (WORD_ONE << in_word);
           end
         end
       end
@@ -394,7 +409,10 @@ module jk_memif_write #(
   end
 
   always @(posedge clk) begin
-    if (m_axi_bvalid) begin
+    if (!rst_n) begin
+      response_id_reg    <= {ID_W{1'b0}};
+      response_error_reg <= 1'b0;
+    end else if (m_axi_bvalid) begin
       response_id_reg    <= m_axi_bid;
       response_error_reg <= |(m_axi_bresp & RESP_ERROR_BIT);
     end

@@ -166,15 +166,25 @@ module jk_rec #(
 
       // Region start and record positions
       always @(posedge clk) begin
-        if (region_valid[e]) begin
+        if (!rst_n) begin
+          channel_reg       <= {`JK_CHANNEL_W{1'b0}};
+          last_position_reg <= {POSITION_W{1'b0}};
+          position_reg      <= {POSITION_W{1'b0}};
+          remaining_reg     <= 32'd0;
+        end else if (region_valid[e]) begin
           channel_reg       <= start_channel;
-          base_reg          <= ring_base[start_channel*ADDRESS_W+WORD_OFFSET_W+:WORD_ADDRESS_W];
           last_position_reg <= start_position_mask;
           position_reg      <= start_position;
           remaining_reg     <= region_bytes[e*32+:32];
         end else if (store) begin
           position_reg  <= ring_end ? {POSITION_W{1'b0}} : position_reg + 1'b1;
           remaining_reg <= remaining_reg - RECORD_STEP;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (region_valid[e]) begin
+          base_reg <= ring_base[start_channel*ADDRESS_W+WORD_OFFSET_W+:WORD_ADDRESS_W];
         end
 
         if (start_low_reg) begin
@@ -305,7 +315,12 @@ module jk_rec #(
     if (entry_state_reg == ENTRY_HIGH) begin
       entry_line_reg[LINE_ADDRESS_W-1:ENTRY_LOW_W] <= entry_high_sum;
     end
-    if (entry_answer) begin
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_failed_reg <= 1'b0;
+    end else if (entry_answer) begin
       entry_failed_reg <= write_lane_failed[NE];
     end
   end
