@@ -72,6 +72,11 @@ synchronous active-low reset. Reset disables every channel, frees every
 engine and clears all control state. RAM contents are not cleared, so every
 RAM word is qualified by reset state before it is read.
 
+Control state covers states, valid and pending flags, counters, pointers,
+indices, kinds, masks and the slice settings. Data registers have no reset
+when they are written before the valid flag that qualifies them is set, as
+with bitstream words, coefficients, addresses and bus payloads.
+
 3. Partition Pipeline
 =====================
 
