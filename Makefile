@@ -90,6 +90,34 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --joined --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+.PHONY: formal
+
+# Proofs of formal/proofs.list, each a SymbiYosys task with its own time limit
+FORMAL_LIST    := formal/proofs.list
+FORMAL_TIMEOUT ?= 400
+
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@passed=0; failed=0; start=$$(date +%s); \
+	while read -r name file task; do \
+	  log=$(BUILD)/formal/$$name.log; \
+	  status=0; \
+	  ( cd formal && timeout -k 10 $(FORMAL_TIMEOUT) sby -f $$file $$task \
+	    -d $(abspath $(BUILD))/formal/$$name ) < /dev/null > $$log 2>&1 || status=1; \
+	  grep -q 'DONE (PASS, rc=0)' $$log || status=1; \
+	  if [ $$status -eq 0 ]; then \
+	    echo "formal passed  $$name"; passed=$$((passed + 1)); \
+	  else \
+	    tail -n 20 $$log; echo "formal FAILED  $$name (log in $$log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done < <($(strip_comments) $(FORMAL_LIST)); \
+	echo "formal: $$passed passed, $$failed failed in $$(( $$(date +%s) - start )) s"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# -----------------------------------------------------------------------------
 # Outside CI
 # -----------------------------------------------------------------------------
 .PHONY: synth-unit synth regs clean fairness-full throughput-full

@@ -1,0 +1,56 @@
+# =============================================================================
+# jk_sched.sby
+# Proofs of scheduler gang ownership and reservation
+# =============================================================================
+
+[tasks]
+exclusive
+progress
+reach
+
+[options]
+exclusive: mode prove
+exclusive: depth 6
+progress: mode prove
+progress: depth 18
+reach: mode cover
+reach: depth 26
+
+[engines]
+exclusive: smtbmc yices
+progress: smtbmc yices
+reach: smtbmc yices
+
+[script]
+exclusive: read_slang -I include --top jk_sched_formal -f sources.f
+progress: read_slang -D JK_FORMAL_PROGRESS -I include --top jk_sched_formal -f sources.f
+reach: read_slang -D JK_FORMAL_COVER -I include --top jk_sched_formal -f sources.f
+prep -top jk_sched_formal
+memory_map
+opt -fast
+setundef -anyseq
+
+[file sources.f]
+jk_sched_fetch.v
+jk_sched_admit.v
+jk_sched_frame.v
+jk_sched_retire.v
+jk_sched_share.v
+jk_sched.v
+jk_fifo.v
+jk_ram_1r1w.v
+jk_sched_proof.sv
+jk_sched_formal.sv
+
+[files]
+include/jk_defs.vh ../rtl/include/jk_defs.vh
+../rtl/jk_sched_fetch.v
+../rtl/jk_sched_admit.v
+../rtl/jk_sched_frame.v
+../rtl/jk_sched_retire.v
+../rtl/jk_sched_share.v
+../rtl/jk_sched.v
+../rtl/jk_fifo.v
+../rtl/jk_ram_1r1w.v
+jk_sched_proof.sv
+jk_sched_formal.sv

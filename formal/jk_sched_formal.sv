@@ -1,0 +1,343 @@
+// =============================================================================
+// jk_sched_formal.sv
+// Proof harness of jk_sched at a small size
+// =============================================================================
+
+`include "jk_defs.vh"
+
+module jk_sched_formal #(
+    parameter NUM_ENGINES  = 4,
+    parameter NUM_CHANNELS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                                  run,
+    input wire [              NUM_CHANNELS-1:0] channel_enable,
+    input wire [                          31:0] watchdog_limit,
+    input wire [ NUM_CHANNELS*`JK_WEIGHT_W-1:0] weight,
+    input wire [NUM_CHANNELS*`JK_BIN_CAP_W-1:0] bin_cap,
+    input wire [           NUM_CHANNELS*40-1:0] desc_base,
+    input wire [            NUM_CHANNELS*4-1:0] desc_size_log2,
+    input wire [           NUM_CHANNELS*16-1:0] desc_producer,
+    input wire [           NUM_CHANNELS*32-1:0] out_consumer,
+    input wire [              NUM_CHANNELS-1:0] desc_consumer_write,
+    input wire [              NUM_CHANNELS-1:0] out_producer_write,
+    input wire [                          31:0] config_write_value,
+    input wire [       `JK_MAX_CHANNELS*28-1:0] window_base,
+    input wire [       `JK_MAX_CHANNELS*28-1:0] window_limit,
+    input wire [        `JK_MAX_CHANNELS*5-1:0] ring_size_log2,
+
+    input wire                       m_read_ready,
+    input wire                       return_valid,
+    input wire [`JK_READ_KIND_W-1:0] return_kind,
+    input wire [ `JK_AXI_DATA_W-1:0] return_data,
+    input wire                       return_poison,
+    input wire [    NUM_ENGINES-1:0] engine_reads_idle,
+
+    input wire [                NUM_ENGINES-1:0] header_error,
+    input wire [                NUM_ENGINES-1:0] error_valid,
+    input wire [   NUM_ENGINES*`JK_STATUS_W-1:0] error_status,
+    input wire [      NUM_ENGINES*`JK_ROW_W-1:0] error_row,
+    input wire [   NUM_ENGINES*`JK_COLUMN_W-1:0] error_column,
+    input wire [NUM_ENGINES*`JK_PARTITION_W-1:0] error_rank,
+    input wire [                NUM_ENGINES-1:0] slice_done,
+    input wire [             NUM_ENGINES*32-1:0] committed_bytes,
+    input wire [             NUM_ENGINES*16-1:0] committed_ctus,
+    input wire [              NUM_ENGINES*6-1:0] bins_decoded,
+
+    input wire [NUM_ENGINES-1:0] lane_done,
+    input wire [NUM_ENGINES-1:0] lane_failed,
+    input wire                   completion_ready,
+    input wire                   completion_done,
+    input wire                   completion_failed
+);
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  wire [NUM_CHANNELS*32-1:0] out_producer;
+  wire [   NUM_CHANNELS-1:0] channel_busy;
+
+  jk_sched #(
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .run                  (run),
+      .channel_enable       (channel_enable),
+      .watchdog_limit       (watchdog_limit),
+      .weight               (weight),
+      .bin_cap              (bin_cap),
+      .desc_base            (desc_base),
+      .desc_size_log2       (desc_size_log2),
+      .desc_producer        (desc_producer),
+      .out_consumer         (out_consumer),
+      .desc_consumer_write  (desc_consumer_write),
+      .out_producer_write   (out_producer_write),
+      .config_write_value   (config_write_value),
+      .window_base          (window_base),
+      .window_limit         (window_limit),
+      .ring_size_log2       (ring_size_log2),
+      .desc_consumer        (),
+      .out_producer         (out_producer),
+      .channel_busy         (channel_busy),
+      .channel_stopped      (),
+      .engine_busy          (),
+      .retire_valid         (),
+      .retire_channel       (),
+      .retire_failed        (),
+      .visible_valid        (),
+      .visible_channel      (),
+      .visible_tag          (),
+      .visible_status       (),
+      .stop_valid           (),
+      .stop_channel         (),
+      .stop_tag             (),
+      .stop_status          (),
+      .count_bins           (),
+      .count_engines        (),
+      .m_read_valid         (),
+      .m_read_ready         (m_read_ready),
+      .m_read_address       (),
+      .m_read_beats         (),
+      .m_read_channel       (),
+      .return_valid         (return_valid),
+      .return_kind          (return_kind),
+      .return_data          (return_data),
+      .return_poison        (return_poison),
+      .engine_reads_idle    (engine_reads_idle),
+      .start_valid          (),
+      .start_channel        (),
+      .start_frame_address  (),
+      .start_frame_length   (),
+      .start_slices_log2    (),
+      .start_slice_index    (),
+      .start_rows           (),
+      .start_bin_cap        (),
+      .start_region_bytes   (),
+      .start_first          (),
+      .start_gang_mask      (),
+      .start_gang_base      (),
+      .start_watchdog_limit (),
+      .frame_abort          (),
+      .frame_stop_valid     (),
+      .frame_stop_row       (),
+      .frame_stop_column    (),
+      .frame_stop_rank      (),
+      .header_error         (header_error),
+      .error_valid          (error_valid),
+      .error_status         (error_status),
+      .error_row            (error_row),
+      .error_column         (error_column),
+      .error_rank           (error_rank),
+      .slice_done           (slice_done),
+      .committed_bytes      (committed_bytes),
+      .committed_ctus       (committed_ctus),
+      .bins_decoded         (bins_decoded),
+      .engine_owned         (),
+      .engine_gang_base     (),
+      .engine_gang_size_log2(),
+      .region_valid         (),
+      .region_channel       (),
+      .region_offset        (),
+      .region_bytes         (),
+      .lane_done            (lane_done),
+      .lane_failed          (lane_failed),
+      .completion_valid     (),
+      .completion_ready     (completion_ready),
+      .completion_channel   (),
+      .completion_offset    (),
+      .completion_data      (),
+      .completion_done      (completion_done),
+      .completion_failed    (completion_failed)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assumptions: what the registers and the host promise
+  // ---------------------------------------------------------------------------
+  reg initial_reg = 1'b1;
+  always @(posedge clk) initial_reg <= 1'b0;
+
+  reg [NUM_CHANNELS*32-1:0] out_consumer_last;
+  reg [NUM_CHANNELS*32-1:0] out_producer_last;
+  reg [NUM_CHANNELS*5-1:0] ring_size_last;
+  reg [NUM_CHANNELS-1:0] enable_last;
+  always @(posedge clk) begin
+    out_consumer_last <= out_consumer;
+    out_producer_last <= out_producer;
+    ring_size_last    <= ring_size_log2[NUM_CHANNELS*5-1:0];
+    enable_last       <= channel_enable;
+  end
+
+  // The first cycle is in reset
+  always @(*) begin
+    if (initial_reg) assume (!rst_n);
+  end
+
+  integer c;
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      // Configuration writes reach only a disabled, idle channel
+      assume (!(out_producer_write[c] || desc_consumer_write[c]) ||
+              (!channel_enable[c] && !channel_busy[c]));
+      if (!initial_reg && channel_enable[c] && enable_last[c]) begin
+        // The ring size is locked while the channel is enabled
+        assume (ring_size_log2[c*5+:5] == ring_size_last[c*5+:5]);
+        // The host moves its consumer index forward, never past the producer
+        assume (out_consumer[c*32+:32] - out_consumer_last[c*32+:32] <=
+                out_producer_last[c*32+:32] - out_consumer_last[c*32+:32]);
+      end
+    end
+  end
+
+`ifdef JK_FORMAL_PROGRESS
+  // The memory interface returns a descriptor only for a read it accepted
+  reg [3:0] descriptor_reads_reg;
+  wire descriptor_request = dut.m_read_valid && m_read_ready;
+  wire descriptor_return = return_valid && return_kind == `JK_READ_DESCRIPTOR;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      descriptor_reads_reg <= 4'd0;
+    end else begin
+      descriptor_reads_reg <= descriptor_reads_reg + {3'd0, descriptor_request} -
+          {3'd0, descriptor_return};
+    end
+  end
+  always @(*) begin
+    if (descriptor_return) assume (descriptor_reads_reg != 4'd0);
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Lemmas: the owner table, the admission and the gang controllers agree
+  // ---------------------------------------------------------------------------
+  // These hold in every reachable state and let the induction step discard
+  // unreachable ones. They are checked like the properties.
+  localparam [2:0] STATE_REGIONS = 3'd3;
+  localparam [2:0] STATE_START = 3'd4;
+  localparam [2:0] PHASE_IDLE = 3'd0;
+  localparam [2:0] PHASE_RETIRE = 3'd5;
+  localparam GANG_LOG2_MAX = (NUM_ENGINES >= 8) ? 3 : (NUM_ENGINES >= 4) ? 2 :
+      (NUM_ENGINES >= 2) ? 1 : 0;
+
+  function automatic [7:0] lemma_block;
+    input [2:0] base;
+    input [1:0] size_log2;
+    begin
+      lemma_block = ((9'd1 << (4'd1 << size_log2)) - 9'd1) << base;
+    end
+  endfunction
+
+  reg lemma_started = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) lemma_started <= 1'b1;
+  end
+
+  wire [2:0] admit_state = dut.admit.state_reg;
+  wire admit_placing = admit_state == STATE_REGIONS || admit_state == STATE_START;
+  wire [2:0] admit_base = dut.admit.frame_base_reg;
+  wire [1:0] admit_size = dut.admit.frame_slices_reg;
+
+  genvar b;
+  generate
+    for (b = 0; b < NUM_ENGINES; b = b + 1) begin : gen_lemma_base
+      wire [2:0] phase = dut.frame.phase_reg[b];
+      wire [1:0] size = dut.frame.gang_size_reg[b];
+      wire owned = dut.admit.owned_reg[b];
+      wire [2:0] owner_base = dut.admit.owner_base_reg[b];
+      wire [1:0] owner_size = dut.admit.owner_size_reg[b];
+      always @(posedge clk) begin
+        if (lemma_started && rst_n) begin
+          lemma_phase_legal : assert (phase <= PHASE_RETIRE);
+          lemma_phase_owned :
+          assert (phase == PHASE_IDLE || (owned && owner_base == b && owner_size == size));
+          lemma_owned_live :
+          assert (!owned || dut.frame.phase_reg[owner_base] != PHASE_IDLE ||
+                                     (admit_placing && admit_base == owner_base));
+        end
+      end
+    end
+  endgenerate
+
+  genvar h;
+  generate
+    for (h = 0; h < NUM_CHANNELS; h = h + 1) begin : gen_lemma_head
+      always @(posedge clk) begin
+        if (lemma_started && rst_n) begin
+          lemma_head_size :
+          assert (!dut.fetch.head_valid_reg[h] || dut.fetch.head_error_reg[h] ||
+                                    dut.fetch.head_slices_reg[h] <= GANG_LOG2_MAX);
+        end
+      end
+    end
+  endgenerate
+
+  // Descriptor checks pass only legal gang sizes down the fetch pipeline
+  genvar k;
+  generate
+    for (k = 1; k <= 7; k = k + 1) begin : gen_lemma_stage
+      always @(posedge clk) begin
+        if (lemma_started && rst_n) begin
+          lemma_stage_size :
+          assert (!dut.fetch.side_ok_reg[k] || dut.fetch.side_slices_reg[k] <= GANG_LOG2_MAX);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (lemma_started && rst_n) begin
+      lemma_decode_size :
+      assert (!dut.fetch.decode_fields_ok_reg || dut.fetch.decode_slices_reg <= GANG_LOG2_MAX);
+    end
+  end
+
+`ifdef JK_FORMAL_PROGRESS
+  // The reservation has the size of its holder's head
+  wire [3:0] holder = dut.admit.reserve_channel_reg;
+  wire holder_valid = dut.fetch.head_valid_reg[holder];
+  wire holder_ready = holder_valid && dut.fetch.head_age_reg[holder] == 2'd3;
+  wire [1:0] holder_size = dut.fetch.head_slices_reg[holder];
+  reg reserve_sized;
+  integer base;
+  always @(*) begin
+    reserve_sized = 1'b0;
+    for (base = 0; base < 8; base = base + 1) begin
+      if (dut.admit.reserve_mask_reg == lemma_block(base[2:0], holder_size)) reserve_sized = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lemma_started && rst_n) begin
+      lemma_reserve_size : assert (!dut.admit.reserve_valid_reg || !holder_ready || reserve_sized);
+      lemma_claim_size :
+      assert (!dut.admit.claim_reg || !holder_valid ||
+                                 (holder_ready && holder_size == dut.admit.claim_size_reg));
+    end
+  end
+`endif
+
+  always @(posedge clk) begin
+    if (lemma_started && rst_n) begin
+      lemma_state_legal : assert (admit_state <= STATE_START);
+      lemma_placing :
+      assert (!admit_placing || ((lemma_block(
+          admit_base, admit_size
+      ) >> NUM_ENGINES) == 8'd0 && (admit_base & ((3'd1 << admit_size) - 3'd1)) == 3'd0 &&
+          (admit_state != STATE_REGIONS || dut.admit.slice_reg <= (3'd1 << admit_size) - 3'd1) &&
+          dut.admit.frame_mask_reg == lemma_block(
+          admit_base, admit_size
+      ) && dut.admit.owned_reg[admit_base] && dut.admit.owner_base_reg[admit_base] == admit_base &&
+          dut.admit.owner_size_reg[admit_base] == admit_size && dut.frame.phase_reg[admit_base] ==
+          PHASE_IDLE && dut.frame.pending_size_reg == admit_size));
+      lemma_claim :
+      assert (!dut.admit.claim_reg ||
+                            (!dut.admit.reserve_valid_reg &&
+                             dut.admit.claim_size_reg <= GANG_LOG2_MAX &&
+                             dut.admit.reserve_channel_reg < NUM_CHANNELS));
+    end
+  end
+
+endmodule
