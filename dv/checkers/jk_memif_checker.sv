@@ -95,7 +95,12 @@ module jk_memif_checker #(
 
     // Line queue
     input wire line_push,
-    input wire line_push_ready
+    input wire line_push_ready,
+
+    // Read path occupancy
+    input wire [1+(2+5)*NUM_ENGINES-1:0] held_valid,
+    input wire                           request_valid,
+    input wire [                    1:0] drain_busy
 );
 
   localparam int NE = NUM_ENGINES;
@@ -359,6 +364,152 @@ module jk_memif_checker #(
     end
   end
 
+  // ===========================================================================
+  // Returns owed to each requester, shared with the formal proofs
+  // ===========================================================================
+  // Context beats are counted together, because their return carries the
+  // gang mask and not the requesting engine
+  int owed_descriptor;
+  int owed_header[NE];
+  int owed_context;
+  int owed_stream[STREAMS];
+
+  function automatic int beats(input bit two);
+    return two ? 2 : 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_descriptor <= 0;
+      owed_context    <= 0;
+      for (int e = 0; e < NE; e++) owed_header[e] <= 0;
+      for (int i = 0; i < STREAMS; i++) owed_stream[i] <= 0;
+    end else begin
+      int context_change;
+      owed_descriptor <= owed_descriptor +
+          ((descriptor_read_valid && descriptor_read_ready) ? beats(
+          descriptor_read_beats
+      ) : 0) - int'(return_valid && return_kind == `JK_READ_DESCRIPTOR);
+      context_change = -int'(return_valid && return_kind == `JK_READ_CONTEXT);
+      for (int e = 0; e < NE; e++) begin
+        owed_header[e] <= owed_header[e] + ((header_read_valid[e] && header_read_ready[e]) ? beats(
+            header_read_beats[e]
+        ) : 0) - int'(return_valid && return_kind == `JK_READ_HEADER && return_engine_mask[e]);
+        if (context_read_valid[e] && context_read_ready[e]) begin
+          context_change += beats(context_read_beats[e]);
+        end
+      end
+      owed_context <= owed_context + context_change;
+      for (int i = 0; i < STREAMS; i++) begin
+        owed_stream[i] <= owed_stream[i] +
+            ((stream_read_valid[i] && stream_read_ready[i]) ? beats(stream_read_beats[i]) : 0) -
+            int'(return_valid && return_kind == 3'(`JK_READ_STREAM_0 + i % 5) &&
+                 return_engine_mask[i/5]);
+      end
+    end
+  end
+
+  // Owed beats of the requester that the return bus names
+  int owed_returned;
+  int owed_total;
+  always @(*) begin
+    owed_returned = 0;
+    owed_total = owed_descriptor + owed_context;
+    for (int e = 0; e < NE; e++) owed_total += owed_header[e];
+    for (int i = 0; i < STREAMS; i++) owed_total += owed_stream[i];
+    case (return_kind)
+      `JK_READ_DESCRIPTOR: owed_returned = owed_descriptor;
+      `JK_READ_CONTEXT: owed_returned = owed_context;
+      `JK_READ_HEADER: begin
+        for (int e = 0; e < NE; e++) if (return_engine_mask[e]) owed_returned = owed_header[e];
+      end
+      default: begin
+        for (int i = 0; i < STREAMS; i++) begin
+          if (return_kind == 3'(`JK_READ_STREAM_0 + i % 5) && return_engine_mask[i/5]) begin
+            owed_returned = owed_stream[i];
+          end
+        end
+      end
+    endcase
+  end
+
+  // Slots of each ID in issue order, as the data path sees them
+  reg [1:0] formal_queue_count[IDS];
+  reg [4:0] formal_queue_slot [IDS] [2];
+  reg       formal_queue_beat [IDS];
+  always @(posedge clk) begin
+    for (int i = 0; i < IDS; i++) begin
+      if (!rst_n) begin
+        formal_queue_count[i] <= 2'd0;
+        formal_queue_beat[i]  <= 1'b0;
+      end else begin
+        if (beat_valid && beat_id == 4'(i)) formal_queue_beat[i] <= !beat_last;
+        case ({
+          request_issue && issue_id == 4'(i), beat_valid && beat_last && beat_id == 4'(i)
+        })
+          2'b10: begin
+            formal_queue_count[i] <= formal_queue_count[i] + 2'd1;
+            formal_queue_slot[i][formal_queue_count[i][0]] <= request_slot;
+          end
+          2'b01: begin
+            formal_queue_count[i]   <= formal_queue_count[i] - 2'd1;
+            formal_queue_slot[i][0] <= formal_queue_slot[i][1];
+          end
+          2'b11: begin
+            if (formal_queue_count[i] == 2'd1) begin
+              formal_queue_slot[i][0] <= request_slot;
+            end else begin
+              formal_queue_slot[i][0] <= formal_queue_slot[i][1];
+              formal_queue_slot[i][1] <= request_slot;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  wire [1:0] formal_beat_count = formal_queue_count[beat_id];
+  wire [4:0] formal_beat_slot = formal_queue_slot[beat_id][0];
+  wire       formal_beat_index = formal_queue_beat[beat_id];
+
+  formal_id_reuse :
+  assert property (request_issue |-> formal_queue_count[issue_id] != 2'd2)
+  else $error("jk_memif: ID %0d given a third read", issue_id);
+
+  formal_beat_known :
+  assert property (beat_valid |-> formal_beat_count != 2'd0)
+  else $error("jk_memif: beat on ID %0d with no read issued", beat_id);
+
+  formal_beat_steered :
+  assert property (beat_valid |-> beat_slot == formal_beat_slot)
+  else
+    $error(
+        "jk_memif: beat of ID %0d in slot %0d, issued to %0d", beat_id, beat_slot, formal_beat_slot
+    );
+
+  formal_beat_reserved :
+  assert property (beat_valid |-> slot_busy[beat_slot] && !slot_complete[beat_slot])
+  else $error("jk_memif: beat for slot %0d that awaits no data", beat_slot);
+
+  formal_beat_in_order :
+  assert property (beat_valid |-> beat_index == formal_beat_index)
+  else $error("jk_memif: beat %0d of ID %0d out of order", beat_index, beat_id);
+
+  formal_beat_within :
+  assert property (beat_valid |-> beat_last == (beat_index == slot_two_beats[beat_slot]))
+  else $error("jk_memif: slot %0d given a beat past its reservation", beat_slot);
+
+  formal_return_owed :
+  assert property (return_valid |-> owed_returned > 0)
+  else $error("jk_memif: beat of kind %0d returned with none owed", return_kind);
+
+  formal_nothing_lost :
+  assert property (held_valid != '0 || request_valid || slot_busy != 32'd0 || return_valid ||
+                   drain_busy != 2'd0 ||
+                   owed_total == 0)
+  else $error("jk_memif: read path empty with %0d beats owed", owed_total);
+
 endmodule
 
 bind jk_memif jk_memif_checker #(
@@ -439,5 +590,8 @@ bind jk_memif jk_memif_checker #(
     .beat_index             (u_read.beat_index),
     .beat_last              (u_read.beat_last_reg),
     .line_push              (u_write.push_valid),
-    .line_push_ready        (u_write.queue_ready)
+    .line_push_ready        (u_write.queue_ready),
+    .held_valid             (u_read.held_valid_reg),
+    .request_valid          (u_read.request_valid_reg),
+    .drain_busy             ({u_read.drain_second_reg, u_read.drain_single_reg})
 );

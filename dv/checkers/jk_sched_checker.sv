@@ -43,7 +43,10 @@ module jk_sched_checker #(
     input wire [                       2:0] slot_allocate_base,
     input wire [                       1:0] slot_allocate_slices_log2,
     input wire [NUM_CHANNELS*DEFICIT_W-1:0] deficit,
-    input wire [          NUM_CHANNELS-1:0] backlogged
+    input wire [          NUM_CHANNELS-1:0] backlogged,
+
+    // Admission of the reservation holder
+    input wire holder_ready
 );
 
   localparam QUANTUM = 512;
@@ -198,6 +201,74 @@ module jk_sched_checker #(
   else $error("reservation of channel %0d dropped", reserve_channel_last);
 
   // ---------------------------------------------------------------------------
+  // Properties shared with the formal proofs
+  // ---------------------------------------------------------------------------
+  // Same expressions as the proof harness, so a simulation failure and a
+  // proof failure point at the same rule
+  localparam FORMAL_START_LIMIT = 16;
+
+  function automatic [7:0] gang_block(input [2:0] base, input [1:0] size_log2);
+    gang_block = 8'(((9'd1 << (4'd1 << size_log2)) - 9'd1) << base);
+  endfunction
+
+  generate
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_formal_engine
+      wire [2:0] base = engine_gang_base[e*3+:3];
+      wire [1:0] size = engine_gang_size_log2[e*2+:2];
+      wire [7:0] block = gang_block(base, size);
+      reg        block_whole;
+      always @(*) begin
+        block_whole = (block >> NUM_ENGINES) == 8'd0;
+        for (int j = 0; j < NUM_ENGINES; j++) begin
+          if (block[j] && (!engine_owned[j] || engine_gang_base[j*3+:3] != base ||
+                           engine_gang_size_log2[j*2+:2] != size)) begin
+            block_whole = 1'b0;
+          end
+        end
+      end
+      formal_gang_whole :
+      assert property (@(posedge clk) disable iff (!rst_n) engine_owned[e] |-> block_whole)
+      else $error("engine %0d is in a gang that is not whole", e);
+    end
+  endgenerate
+
+  formal_placed_on_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_allocate && !slot_allocate_desc |-> (placed_mask & owned_wide) == 8'd0 &&
+      (placed_mask >> NUM_ENGINES) == 8'd0)
+  else $error("frame of channel %0d placed on owned engines", slot_allocate_channel);
+
+  formal_reserve_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_valid |-> reserve_channel < NUM_CHANNELS)
+  else $error("reservation held by channel %0d", reserve_channel);
+
+  formal_reserve_single :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid && $past(
+      reserve_valid
+  ) |-> $stable(
+      reserve_channel
+  ) && $stable(
+      reserve_mask
+  ))
+  else $error("reservation replaced while it stands");
+
+  // Consecutive cycles in which the reserved block is free and the holder
+  // may be admitted
+  reg [4:0] formal_free_wait_reg;
+  always @(posedge clk) begin
+    if (!rst_n || !reserve_valid || holder_placed || !holder_ready ||
+        (reserve_mask & owned_wide) != 8'd0) begin
+      formal_free_wait_reg <= 5'd0;
+    end else if (formal_free_wait_reg != 5'd31) begin
+      formal_free_wait_reg <= formal_free_wait_reg + 5'd1;
+    end
+  end
+  formal_reserve_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) formal_free_wait_reg <= FORMAL_START_LIMIT)
+  else $error("reserved head of channel %0d waits on a free block", reserve_channel);
+
+  // ---------------------------------------------------------------------------
   // Deficits
   // ---------------------------------------------------------------------------
   reg [NUM_CHANNELS*DEFICIT_W-1:0] deficit_last;
@@ -269,5 +340,6 @@ bind jk_sched jk_sched_checker #(
     .slot_allocate_base       (slot_allocate_base),
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
     .deficit                  (deficit),
-    .backlogged               (backlogged)
+    .backlogged               (backlogged),
+    .holder_ready             (admit.channel_ready[reserve_channel])
 );
