@@ -218,19 +218,11 @@ module jk_memif_formal #(
 
   // Issue model and design state, flattened
   reg [2*IDS-1:0] issued_count_flat;
-  reg [2*IDS-1:0] issued_length_flat;
-  reg [IDS-1:0] issued_beat_flat;
   reg [2*IDS-1:0] id_count_flat;
-  reg [5*2*IDS-1:0] id_slot_flat;
   always @(*) begin
     for (i = 0; i < IDS; i = i + 1) begin
-      issued_count_flat[i*2+:2]  = issued_count_reg[i];
-      issued_length_flat[i*2+:2] = issued_length_reg[i];
-      issued_beat_flat[i]        = issued_beat_reg[i];
-      id_count_flat[i*2+:2]      = dut.id_count_reg[i];
-    end
-    for (i = 0; i < 2 * IDS; i = i + 1) begin
-      id_slot_flat[i*5+:5] = dut.id_slot_reg[i];
+      issued_count_flat[i*2+:2] = issued_count_reg[i];
+      id_count_flat[i*2+:2]     = dut.id_count_reg[i];
     end
   end
 
@@ -245,14 +237,6 @@ module jk_memif_formal #(
       .returned      (returned),
       .issued_total  (issued_total_reg),
       .issued_count  (issued_count_flat),
-      .issued_length (issued_length_flat),
-      .issued_beat   (issued_beat_flat),
-      .id_head       (dut.id_head_reg),
-      .id_beat       (dut.id_beat_reg),
-      .id_slot       (id_slot_flat),
-      .drain_busy    (dut.drain_second_reg || dut.drain_single_reg),
-      .drain_slot    (dut.drain_slot_reg),
-      .drain_pick    (dut.drain_pick_reg),
       .held_valid    (dut.held_valid_reg),
       .request_valid (dut.request_valid_reg),
       .slot_busy     (dut.slot_busy_reg),

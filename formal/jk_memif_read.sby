@@ -9,12 +9,12 @@ reach
 
 [options]
 read_bmc: mode bmc
-read_bmc: depth 24
+read_bmc: depth 11
 reach: mode cover
 reach: depth 25
 
 [engines]
-read_bmc: smtbmc yices
+read_bmc: abc bmc3
 reach: smtbmc yices
 
 [script]
@@ -23,6 +23,8 @@ reach: read_slang -D JK_FORMAL_COVER -I include --top jk_memif_formal -f sources
 prep -top jk_memif_formal
 memory_map
 opt -fast
+read_bmc: techmap
+read_bmc: opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 

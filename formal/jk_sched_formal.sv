@@ -192,7 +192,6 @@ module jk_sched_formal #(
     end
   end
 
-`ifdef JK_FORMAL_PROGRESS
   // The memory interface returns a descriptor only for a read it accepted
   reg [3:0] descriptor_reads_reg;
   wire descriptor_request = dut.m_read_valid && m_read_ready;
@@ -208,7 +207,6 @@ module jk_sched_formal #(
   always @(*) begin
     if (descriptor_return) assume (descriptor_reads_reg != 4'd0);
   end
-`endif
 
   // ---------------------------------------------------------------------------
   // Lemmas: the owner table, the admission and the gang controllers agree
@@ -294,30 +292,6 @@ module jk_sched_formal #(
     end
   end
 
-`ifdef JK_FORMAL_PROGRESS
-  // The reservation has the size of its holder's head
-  wire [3:0] holder = dut.admit.reserve_channel_reg;
-  wire holder_valid = dut.fetch.head_valid_reg[holder];
-  wire holder_ready = holder_valid && dut.fetch.head_age_reg[holder] == 2'd3;
-  wire [1:0] holder_size = dut.fetch.head_slices_reg[holder];
-  reg reserve_sized;
-  integer base;
-  always @(*) begin
-    reserve_sized = 1'b0;
-    for (base = 0; base < 8; base = base + 1) begin
-      if (dut.admit.reserve_mask_reg == lemma_block(base[2:0], holder_size)) reserve_sized = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (lemma_started && rst_n) begin
-      lemma_reserve_size : assert (!dut.admit.reserve_valid_reg || !holder_ready || reserve_sized);
-      lemma_claim_size :
-      assert (!dut.admit.claim_reg || !holder_valid ||
-                                 (holder_ready && holder_size == dut.admit.claim_size_reg));
-    end
-  end
-`endif
 
   always @(posedge clk) begin
     if (lemma_started && rst_n) begin

@@ -23,7 +23,8 @@ module jk_sched_proof #(
     input wire [              3:0] slot_allocate_channel,
     input wire [              2:0] slot_allocate_base,
     input wire [              1:0] slot_allocate_slices_log2,
-    input wire                     holder_ready
+    input wire                     holder_ready,
+    input wire [              1:0] holder_size
 );
 
   // Cycles from a free reserved block to the head's commit
@@ -129,13 +130,27 @@ module jk_sched_proof #(
   end
 
   // ---------------------------------------------------------------------------
-  // Progress: consecutive cycles in which the reserved block is free and the
-  // holder may be admitted
+  // Progress: consecutive cycles in which the holder may be admitted and an
+  // aligned block of its size is free
   // ---------------------------------------------------------------------------
+  // A free aligned block of the holder's size below NUM_ENGINES
+  reg holder_fits;
+  integer block_base;
+  always @(*) begin
+    holder_fits = 1'b0;
+    for (block_base = 0; block_base < NUM_ENGINES; block_base = block_base + 1) begin
+      if ((block_base & ((1 << holder_size) - 1)) == 0 && (block_mask(
+              block_base[2:0], holder_size
+          ) >> NUM_ENGINES) == 8'd0 && (block_mask(
+              block_base[2:0], holder_size
+          ) & owned_wide) == 8'd0)
+        holder_fits = 1'b1;
+    end
+  end
+
   reg [4:0] free_wait_reg = 5'd0;
   always @(posedge clk) begin
-    if (!rst_n || !reserve_valid || holder_placed || !holder_ready ||
-        (reserve_mask & owned_wide) != 8'd0) begin
+    if (!rst_n || !reserve_valid || holder_placed || !holder_ready || !holder_fits) begin
       free_wait_reg <= 5'd0;
     end else if (free_wait_reg != 5'd31) begin
       free_wait_reg <= free_wait_reg + 5'd1;
@@ -183,5 +198,6 @@ bind jk_sched jk_sched_proof #(
     .slot_allocate_channel    (slot_allocate_channel),
     .slot_allocate_base       (slot_allocate_base),
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
-    .holder_ready             (admit.channel_ready[reserve_channel])
+    .holder_ready             (admit.channel_ready[reserve_channel]),
+    .holder_size              (head_slices_log2[reserve_channel*2+:2])
 );
