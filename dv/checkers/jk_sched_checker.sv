@@ -46,7 +46,8 @@ module jk_sched_checker #(
     input wire [          NUM_CHANNELS-1:0] backlogged,
 
     // Admission of the reservation holder
-    input wire holder_ready
+    input wire       holder_ready,
+    input wire [1:0] holder_size
 );
 
   localparam QUANTUM = 512;
@@ -253,12 +254,25 @@ module jk_sched_checker #(
   ))
   else $error("reservation replaced while it stands");
 
-  // Consecutive cycles in which the reserved block is free and the holder
-  // may be admitted
+  // A free aligned block of the holder's size below NUM_ENGINES
+  reg       holder_fits;
+  reg [7:0] holder_block;
+  always @(*) begin
+    holder_fits = 1'b0;
+    for (int base = 0; base < NUM_ENGINES; base++) begin
+      holder_block = gang_block(3'(base), holder_size);
+      if ((base & ((1 << holder_size) - 1)) == 0 && (holder_block >> NUM_ENGINES) == 8'd0 &&
+          (holder_block & owned_wide) == 8'd0) begin
+        holder_fits = 1'b1;
+      end
+    end
+  end
+
+  // Consecutive cycles in which the holder may be admitted and an aligned
+  // block of its size is free
   reg [4:0] formal_free_wait_reg;
   always @(posedge clk) begin
-    if (!rst_n || !reserve_valid || holder_placed || !holder_ready ||
-        (reserve_mask & owned_wide) != 8'd0) begin
+    if (!rst_n || !reserve_valid || holder_placed || !holder_ready || !holder_fits) begin
       formal_free_wait_reg <= 5'd0;
     end else if (formal_free_wait_reg != 5'd31) begin
       formal_free_wait_reg <= formal_free_wait_reg + 5'd1;
@@ -341,5 +355,6 @@ bind jk_sched jk_sched_checker #(
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
     .deficit                  (deficit),
     .backlogged               (backlogged),
-    .holder_ready             (admit.channel_ready[reserve_channel])
+    .holder_ready             (admit.channel_ready[reserve_channel]),
+    .holder_size              (head_slices_log2[reserve_channel*2+:2])
 );
