@@ -102,7 +102,7 @@ module jk_memif_proof #(
 
   always @(posedge clk) begin
     if (reset_seen_reg && rst_n) begin
-      id_counted : assert (&count_match);
+      lemma_id_counted : assert (&count_match);
       if (beat_valid) begin
         // A beat lands in the slot reserved at issue, in order, within the
         // beats that the slot was reserved for
