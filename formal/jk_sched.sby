@@ -14,7 +14,7 @@ exclusive: depth 6
 progress: mode prove
 progress: depth 18
 reach: mode cover
-reach: depth 26
+reach: depth 40
 
 [engines]
 exclusive: smtbmc yices

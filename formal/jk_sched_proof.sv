@@ -10,8 +10,6 @@ module jk_sched_proof #(
     input wire clk,
     input wire rst_n,
 
-    input wire                     run,
-    input wire [ NUM_CHANNELS-1:0] channel_enable,
     input wire [  NUM_ENGINES-1:0] engine_owned,
     input wire [NUM_ENGINES*3-1:0] engine_gang_base,
     input wire [NUM_ENGINES*2-1:0] engine_gang_size_log2,
@@ -27,7 +25,7 @@ module jk_sched_proof #(
     input wire [              1:0] holder_size
 );
 
-  // Cycles from a free reserved block to the head's commit
+  // Cycles from a free block to the reserved head's commit
   localparam START_LIMIT = 16;
 
   reg reset_seen_reg = 1'b0;
@@ -185,8 +183,6 @@ bind jk_sched jk_sched_proof #(
 ) proof (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .run                      (run),
-    .channel_enable           (channel_enable),
     .engine_owned             (engine_owned),
     .engine_gang_base         (engine_gang_base),
     .engine_gang_size_log2    (engine_gang_size_log2),
