@@ -66,7 +66,18 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 
 read_sdc -read_dir [file dirname $sdc] $sdc
-synthesize
+
+# Inputs of the equivalence check, when asked for. The stages do not change
+# the netlist, so the timing results stay those of a plain run.
+set synthesize_options {}
+if {[info exists ::env(SYNTH_EQUIV_DIR)] && $::env(SYNTH_EQUIV_DIR) ne ""} {
+  set equiv_dir $::env(SYNTH_EQUIV_DIR)
+  file delete -force $equiv_dir/stages
+  file mkdir $equiv_dir
+  write_reference -findings $equiv_dir/findings.txt $equiv_dir/reference.v
+  lappend synthesize_options -stages $equiv_dir/stages
+}
+synthesize {*}$synthesize_options
 
 report_results > $out_dir/results.txt
 report_worst_slack -max -digits 1 > $out_dir/worst_slack.txt

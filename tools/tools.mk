@@ -13,6 +13,10 @@ ELAB := $(PYTHON) tools/elab.py
 # One unit, or the top, at the ASAP7 slow corner
 SYNTH_UNIT := tools/synth.sh
 
+# Proof of each synthesized unit against its RTL
+EQUIV_UNIT  := tools/equiv.sh
+EQUIV_UNITS := jk_ad jk_sched jk_memif jk_gang jk_ctx jk_pe_lvl
+
 .PHONY: tool-versions
 tool-versions:
 	@gatesyn --version
