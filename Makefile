@@ -92,7 +92,7 @@ mutants:
 # -----------------------------------------------------------------------------
 # Outside CI
 # -----------------------------------------------------------------------------
-.PHONY: synth-unit synth regs clean fairness-full throughput-full
+.PHONY: synth-unit synth equiv-unit equiv regs clean fairness-full throughput-full
 
 # Full-size system runs, hours each in one simulator
 FULL_LIST    := dv/tests_full.list
@@ -117,6 +117,14 @@ synth:
 	  awk '$$1 == "default" { $$1 = ""; print }') || true; \
 	if [ -z "$$top" ]; then echo "synth: no default build in $(BUILD_LIST)"; exit 1; fi; \
 	$(SYNTH_UNIT) $$top $(RTL_LIST) $(BUILD)/synth/$$top $$parameters
+
+# Each synthesized unit proved equal to its RTL, with the unit's parameters
+equiv-unit:
+	@if [ -z "$(UNIT)" ]; then echo "usage: make equiv-unit UNIT=jk_ad"; exit 2; fi
+	$(EQUIV_UNIT) $(RTL_LIST) $(UNIT_LIST) $(BUILD)/equiv $(UNIT)
+
+equiv:
+	$(EQUIV_UNIT) $(RTL_LIST) $(UNIT_LIST) $(BUILD)/equiv $(EQUIV_UNITS)
 
 regs:
 	$(PYTHON) sw/gen_regs.py
