@@ -105,24 +105,50 @@ log_file: eqcheck.log
 JOB
 }
 
-# A copy of the job whose netlist has its first inverter turned into a
-# buffer. The check must find this difference, or its proof says nothing.
+# A copy of the job in which the first output bit driven by a cell passes
+# through an added inverter. The check must find this difference, or its
+# proof says nothing.
 prepare_control() {
   local run=$1
   local control=$run/control
-  local line
 
   rm -rf "$control"
   mkdir -p "$control"
   cp -r "$run/in" "$control/in"
   cp "$run/job.yaml" "$control/job.yaml"
-  line=$(grep -n -m 1 -E '^[[:space:]]*INVx[0-9p]+_ASAP7_75t_R[[:space:]]' "$control/in/netlist.v" |
-    cut -d: -f1)
-  if [ -z "$line" ]; then
-    echo "equiv.sh: no inverter in $run/in/netlist.v to plant a difference on" >&2
-    return 1
-  fi
-  sed -i -E "${line}s/INVx[0-9p]+_ASAP7_75t_R/BUFx2_ASAP7_75t_R/" "$control/in/netlist.v"
+  python3 - "$control/in/netlist.v" > "$control/planted.txt" <<'PYTHON'
+import re
+import sys
+
+path = sys.argv[1]
+text = open(path).read()
+outputs = []
+for width, names in re.findall(r"^\s*output\s+(\[\d+:\d+\]\s+)?([^;]+);", text, re.M):
+    for name in names.split(","):
+        name = name.strip()
+        if width:
+            high, low = (int(v) for v in re.findall(r"\d+", width))
+            for index in range(min(high, low), max(high, low) + 1):
+                outputs.append(f"{name}[{index}]")
+        else:
+            outputs.append(name)
+for port in outputs:
+    pin = re.compile(r"\.(Y|QN|CON|SN)\(" + re.escape(port) + r"\)")
+    match = pin.search(text)
+    if match:
+        break
+else:
+    print(f"equiv.sh: no output of {path} is driven by a cell", file=sys.stderr)
+    sys.exit(1)
+text = text[:match.start()] + f".{match.group(1)}(planted_net)" + text[match.end():]
+first_wire = text.index("\n  wire ") + 1
+body_end = text.rindex("endmodule")
+text = (text[:first_wire] + "  wire planted_net;\n" + text[first_wire:body_end]
+        + f"  INVx1_ASAP7_75t_R planted_inverter (\n    .A(planted_net),\n    .Y({port})\n  );\n"
+        + text[body_end:])
+open(path, "w").write(text)
+print(f"planted an inverter on {port}")
+PYTHON
 }
 
 for unit in "$@"; do
