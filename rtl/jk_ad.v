@@ -559,7 +559,12 @@ module jk_ad (
   end
 
   always @(posedge clk) begin
-    if (accept) begin
+    if (!rst_n) begin
+      decode_kinds_reg <= 4'd0;
+      decode_context_reg <= 7'd0;
+      decode_count_reg <= 3'd0;
+      decode_admitted_stopped_reg <= 1'b0;
+    end else if (accept) begin
       decode_kinds_reg <= 4'b0001 << s_bin_kind;
       decode_context_reg <= s_bin_context;
       decode_count_reg <= s_bin_count;
@@ -576,7 +581,9 @@ module jk_ad (
   (* keep = "true" *)
   wire same_context = context_fire && (s_bin_context == decode_context_reg);
   always @(posedge clk) begin
-    if (accept) begin
+    if (!rst_n) begin
+      decode_bypass_reg <= {BYPASS_COPIES{1'b0}};
+    end else if (accept) begin
       decode_bypass_reg <= {BYPASS_COPIES{same_context}};
     end
   end

@@ -212,7 +212,9 @@ module jk_ctx #(
         (* dont_touch = "true" *)
         reg [ODD_COPIES-1:0] read_odd_reg;
         always @(posedge clk) begin
-          if (bank_read_enable[bank]) begin
+          if (!rst_n) begin
+            read_odd_reg <= {ODD_COPIES{1'b0}};
+          end else if (bank_read_enable[bank]) begin
             read_odd_reg <= {ODD_COPIES{read_odd}};
           end
         end
