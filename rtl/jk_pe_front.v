@@ -265,7 +265,11 @@ module jk_pe_front #(
   // CTU position
   // ===========================================================================
   always @(posedge clk) begin
-    if (slice_start) begin
+    if (!rst_n) begin
+      columns_last_reg <= 8'd0;
+      row_step_reg     <= 4'd0;
+      bin_cap_reg      <= {`JK_BIN_CAP_W{1'b0}};
+    end else if (slice_start) begin
       columns_last_reg <= frame_columns - 8'd1;
       row_step_reg     <= slice_row_step;
       bin_cap_reg      <= bin_cap;

@@ -585,7 +585,12 @@ module jk_pe_modes (
   end
 
   always @(posedge clk) begin
-    if (slice_start) begin
+    if (!rst_n) begin
+      last_row_reg    <= {`JK_ROW_W{1'b0}};
+      width8_reg      <= 11'd0;
+      height8_reg     <= 10'd0;
+      length_zero_reg <= 1'b0;
+    end else if (slice_start) begin
       last_row_reg    <= frame_rows - {{(`JK_ROW_W - 1) {1'b0}}, 1'b1};
       width8_reg      <= frame_width8;
       height8_reg     <= frame_height8;
@@ -594,7 +599,11 @@ module jk_pe_modes (
   end
 
   always @(posedge clk) begin
-    if (ctu_begin) begin
+    if (!rst_n) begin
+      width_left_reg  <= 4'd0;
+      height_left_reg <= 4'd0;
+      z_last_reg      <= 6'd0;
+    end else if (ctu_begin) begin
       width_left_reg  <= width_left;
       height_left_reg <= height_left;
       z_last_reg      <= z_last;

@@ -202,15 +202,25 @@ module jk_pe_modes_context (
   wire follow_above_skip = !follow_above_in_unit && follow_above_grid[2];
 
   always @(posedge clk) begin
-    follow_z_reg <= follow_z;
-    follow_depth_reg <= follow_depth;
-    follow_kind_reg <= follow_kind;
-    follow_end_reg <= follow_end;
-    follow_split_context_reg <= split_context(follow_depth, follow_left_depth, follow_above_depth);
-    follow_skip_context_reg  <= CONTEXT_SKIP +
-        {6'd0, follow_left_skip || follow_left_in_unit} +
-        {6'd0, follow_above_skip || follow_above_in_unit};
-    follow_coded_context_reg <= CONTEXT_SKIP + {6'd0, follow_left_skip} + {6'd0, follow_above_skip};
+    if (!rst_n) begin
+      follow_z_reg             <= 6'd0;
+      follow_depth_reg         <= 2'd0;
+      follow_kind_reg          <= 2'd0;
+      follow_end_reg           <= 1'b0;
+      follow_split_context_reg <= {`JK_CONTEXT_INDEX_W{1'b0}};
+      follow_skip_context_reg  <= {`JK_CONTEXT_INDEX_W{1'b0}};
+      follow_coded_context_reg <= {`JK_CONTEXT_INDEX_W{1'b0}};
+    end else begin
+      follow_z_reg <= follow_z;
+      follow_depth_reg <= follow_depth;
+      follow_kind_reg <= follow_kind;
+      follow_end_reg <= follow_end;
+      follow_split_context_reg <= split_context(follow_depth, follow_left_depth, follow_above_depth);
+      follow_skip_context_reg  <= CONTEXT_SKIP +
+          {6'd0, follow_left_skip || follow_left_in_unit} +
+          {6'd0, follow_above_skip || follow_above_in_unit};
+      follow_coded_context_reg <= CONTEXT_SKIP + {6'd0, follow_left_skip} + {6'd0, follow_above_skip};
+    end
   end
 
   assign held_z = follow_z_reg;
