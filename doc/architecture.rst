@@ -75,7 +75,9 @@ RAM word is qualified by reset state before it is read.
 Control state covers states, valid and pending flags, counters, pointers,
 indices, kinds, masks and the slice settings. Data registers have no reset
 when they are written before the valid flag that qualifies them is set, as
-with bitstream words, coefficients, addresses and bus payloads.
+with bitstream words, coefficients, addresses and bus payloads. The RAM
+wrapper has no reset input, so its write-forward select is not reset either.
+Its readers qualify the read data with their own valid flags.
 
 3. Partition Pipeline
 =====================

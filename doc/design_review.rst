@@ -84,7 +84,9 @@ The faults of the first review are given below.
      - Every top-level test with bad frames checks the 2,000 cycles from
        the final error and reports the interval from the first flag.
        ``top_isolation`` adds corrupted 8-slice and narrow frames beside a
-       stopped consumer.
+       stopped consumer, and ``top_isolation_paced`` holds 35 bad frames
+       of every kind, sent to the end of the run, to the bound while a
+       consumer is stopped.
    * - 6
      - Update, mean, product and compare on one context in one cycle take
        about twice the clock period.
