@@ -99,7 +99,7 @@ Item  Kind            Reason
                       through the context index it forms in the request cycle, into
                       the forwarding select of partition 3's bank. By unit (``make
                       synth-unit``), jk_se misses by 101.7 ps, jk_pe_tree by 57.2 ps
-                      and jk_pe_lvl by 15.8 ps, while jk_ad (+53.0 ps), jk_pe_tu
+                      and jk_pe_lvl by 15.8 ps, while jk_ad (+9.0 ps), jk_pe_tu
                       (+15.2 ps), jk_pe_modes (+11.0 ps), jk_ctx (+119.8 ps),
                       jk_sched (+4.7 ps) and jk_ctx_stage (+40.0 ps) meet. The
                       ideal-clock report leaves nets of high fan-out unbuffered, and
