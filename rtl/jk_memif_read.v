@@ -6,8 +6,11 @@
 `include "jk_defs.vh"
 
 module jk_memif_read #(
-    parameter NUM_ENGINES  = 8,
-    parameter NUM_CHANNELS = 16
+    parameter NUM_ENGINES        = 8,
+    parameter NUM_CHANNELS       = 16,
+    parameter READ_ID_W          = `JK_AXI_ID_W,
+    parameter READ_SLOTS         = `JK_READ_SLOTS,
+    parameter READ_CONTEXT_SLOTS = `JK_READ_SLOTS_CONTEXT
 ) (
     input wire clk,
     input wire rst_n,
@@ -65,7 +68,7 @@ module jk_memif_read #(
     // AXI4 read address and data
     output wire                      m_axi_arvalid,
     input  wire                      m_axi_arready,
-    output wire [  `JK_AXI_ID_W-1:0] m_axi_arid,
+    output wire [     READ_ID_W-1:0] m_axi_arid,
     output wire [    `JK_ADDR_W-1:0] m_axi_araddr,
     output wire [               7:0] m_axi_arlen,
     output wire [               2:0] m_axi_arsize,
@@ -74,7 +77,7 @@ module jk_memif_read #(
     output wire [               2:0] m_axi_arprot,
     input  wire                      m_axi_rvalid,
     output wire                      m_axi_rready,
-    input  wire [  `JK_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [     READ_ID_W-1:0] m_axi_rid,
     input  wire [`JK_AXI_DATA_W-1:0] m_axi_rdata,
     input  wire [               1:0] m_axi_rresp,
     input  wire                      m_axi_rlast
@@ -95,8 +98,8 @@ module jk_memif_read #(
   // 1, header e is group 2 + e and stream i is group 2 + NE + i
   localparam GROUPS = 1 + HEADER_CLASS + STREAMS;
 
-  localparam SLOTS = `JK_READ_SLOTS;
-  localparam CONTEXT_SLOTS = `JK_READ_SLOTS_CONTEXT;
+  localparam SLOTS = READ_SLOTS;
+  localparam CONTEXT_SLOTS = READ_CONTEXT_SLOTS;
   localparam SHARED_SLOTS = SLOTS - CONTEXT_SLOTS;
   localparam SLOT_W = $clog2(SLOTS);
   localparam LOAD_READS = 16;
@@ -104,8 +107,8 @@ module jk_memif_read #(
   localparam [31:0] LOAD_LAST_VALUE = LOAD_READS - 1;
   localparam [LOAD_COUNT_W-1:0] LOAD_LAST = LOAD_LAST_VALUE[LOAD_COUNT_W-1:0];
 
-  localparam IDS = 1 << `JK_AXI_ID_W;
-  localparam ID_W = `JK_AXI_ID_W;
+  localparam IDS = 1 << READ_ID_W;
+  localparam ID_W = READ_ID_W;
   localparam BEAT_OFFSET_W = 5;
   localparam BEAT_ADDRESS_W = `JK_ADDR_W - BEAT_OFFSET_W;
   localparam GRANULE_W = `JK_ADDR_W - 12;
