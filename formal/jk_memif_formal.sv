@@ -6,8 +6,11 @@
 `include "jk_defs.vh"
 
 module jk_memif_formal #(
-    parameter NUM_ENGINES  = 1,
-    parameter NUM_CHANNELS = 1
+    parameter NUM_ENGINES        = 1,
+    parameter NUM_CHANNELS       = 1,
+    parameter READ_ID_W          = `JK_AXI_ID_W,
+    parameter READ_SLOTS         = `JK_READ_SLOTS,
+    parameter READ_CONTEXT_SLOTS = `JK_READ_SLOTS_CONTEXT
 ) (
     input wire clk,
     input wire rst_n,
@@ -35,16 +38,17 @@ module jk_memif_formal #(
     input wire [`JK_MAX_CHANNELS*(`JK_ADDR_W-12)-1:0] window_base,
     input wire [`JK_MAX_CHANNELS*(`JK_ADDR_W-12)-1:0] window_limit,
 
-    input wire                    m_axi_arready,
-    input wire                    m_axi_rvalid,
-    input wire [`JK_AXI_ID_W-1:0] m_axi_rid,
-    input wire [             1:0] m_axi_rresp,
-    input wire                    m_axi_rlast
+    input wire                 m_axi_arready,
+    input wire                 m_axi_rvalid,
+    input wire [READ_ID_W-1:0] m_axi_rid,
+    input wire [          1:0] m_axi_rresp,
+    input wire                 m_axi_rlast
 );
 
   localparam NE = NUM_ENGINES;
   localparam REQUESTERS = 1 + 2 * NE + `JK_PARTITIONS * NE;
-  localparam IDS = 1 << `JK_AXI_ID_W;
+  localparam IDS = 1 << READ_ID_W;
+  localparam SLOT_W = $clog2(READ_SLOTS);
 
   // ---------------------------------------------------------------------------
   // Design
@@ -57,14 +61,17 @@ module jk_memif_formal #(
   wire [  `JK_READ_KIND_W-1:0] return_kind;
   wire [      NUM_ENGINES-1:0] return_engine_mask;
   wire                         m_axi_arvalid;
-  wire [     `JK_AXI_ID_W-1:0] m_axi_arid;
+  wire [        READ_ID_W-1:0] m_axi_arid;
   wire [       `JK_ADDR_W-1:0] m_axi_araddr;
   wire [                  7:0] m_axi_arlen;
   wire                         m_axi_rready;
 
   jk_memif_read #(
-      .NUM_ENGINES (NUM_ENGINES),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_ENGINES       (NUM_ENGINES),
+      .NUM_CHANNELS      (NUM_CHANNELS),
+      .READ_ID_W         (READ_ID_W),
+      .READ_SLOTS        (READ_SLOTS),
+      .READ_CONTEXT_SLOTS(READ_CONTEXT_SLOTS)
   ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -127,18 +134,18 @@ module jk_memif_formal #(
   // The memory may answer a read from the cycle after its issue, before its
   // address leaves the address queue. That allows more than any AXI4
   // subordinate does, and keeps the address queue out of the proof.
-  reg     [             1:0] issued_count_reg                              [0:IDS-1];
-  reg     [             1:0] issued_length_reg                             [0:IDS-1];
-  reg                        issued_beat_reg                               [0:IDS-1];
-  reg     [             5:0] issued_total_reg;
+  reg     [          1:0] issued_count_reg                              [0:IDS-1];
+  reg     [          1:0] issued_length_reg                             [0:IDS-1];
+  reg                     issued_beat_reg                               [0:IDS-1];
+  reg     [          5:0] issued_total_reg;
 
-  wire                       issue = dut.request_issue;
-  wire    [`JK_AXI_ID_W-1:0] issue_id = dut.issue_id;
-  wire                       issue_length = dut.request_beats_reg;
-  wire                       r_take = m_axi_rvalid && m_axi_rready;
-  wire                       head_length = issued_length_reg[m_axi_rid][0];
+  wire                    issue = dut.request_issue;
+  wire    [READ_ID_W-1:0] issue_id = dut.issue_id;
+  wire                    issue_length = dut.request_beats_reg;
+  wire                    r_take = m_axi_rvalid && m_axi_rready;
+  wire                    head_length = issued_length_reg[m_axi_rid][0];
 
-  integer                    i;
+  integer                 i;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < IDS; i = i + 1) begin
@@ -216,19 +223,32 @@ module jk_memif_formal #(
     end
   end
 
-  // Issue model and design state, flattened
-  reg [2*IDS-1:0] issued_count_flat;
-  reg [2*IDS-1:0] id_count_flat;
+  // Memory model and design state, flattened
+  reg [       2*IDS-1:0] issued_count_flat;
+  reg [       2*IDS-1:0] issued_length_flat;
+  reg [         IDS-1:0] issued_beat_flat;
+  reg [       2*IDS-1:0] id_count_flat;
+  reg [         IDS-1:0] id_head_flat;
+  reg [         IDS-1:0] id_beat_flat;
+  reg [2*IDS*SLOT_W-1:0] id_slot_flat;
   always @(*) begin
     for (i = 0; i < IDS; i = i + 1) begin
-      issued_count_flat[i*2+:2] = issued_count_reg[i];
-      id_count_flat[i*2+:2]     = dut.id_count_reg[i];
+      issued_count_flat[i*2+:2]  = issued_count_reg[i];
+      issued_length_flat[i*2+:2] = issued_length_reg[i];
+      issued_beat_flat[i]        = issued_beat_reg[i];
+      id_count_flat[i*2+:2]      = dut.id_count_reg[i];
+      id_head_flat[i]            = dut.id_head_reg[i];
+      id_beat_flat[i]            = dut.id_beat_reg[i];
+    end
+    for (i = 0; i < 2 * IDS; i = i + 1) begin
+      id_slot_flat[i*SLOT_W+:SLOT_W] = dut.id_slot_reg[i];
     end
   end
 
   jk_memif_proof #(
       .REQUESTERS(REQUESTERS),
-      .IDS       (IDS)
+      .ID_W      (READ_ID_W),
+      .SLOTS     (READ_SLOTS)
   ) proof (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -237,6 +257,8 @@ module jk_memif_formal #(
       .returned      (returned),
       .issued_total  (issued_total_reg),
       .issued_count  (issued_count_flat),
+      .issued_length (issued_length_flat),
+      .issued_beat   (issued_beat_flat),
       .held_valid    (dut.held_valid_reg),
       .request_valid (dut.request_valid_reg),
       .slot_busy     (dut.slot_busy_reg),
@@ -251,7 +273,14 @@ module jk_memif_formal #(
       .beat_slot     (dut.beat_slot),
       .beat_index    (dut.beat_index),
       .beat_last     (dut.beat_last_reg),
-      .id_count      (id_count_flat)
+      .drain_second  (dut.drain_second_reg),
+      .drain_single  (dut.drain_single_reg),
+      .drain_slot    (dut.drain_slot_reg),
+      .drain_pick    (dut.drain_pick_reg),
+      .id_count      (id_count_flat),
+      .id_head       (id_head_flat),
+      .id_beat       (id_beat_flat),
+      .id_slot       (id_slot_flat)
   );
 
   wire unused = &{1'b0, m_axi_arvalid, m_axi_arid, m_axi_araddr, m_axi_arlen, return_engine_mask};

@@ -4,27 +4,32 @@
 # =============================================================================
 
 [tasks]
-read_bmc
+ids
+returns
 reach
 
 [options]
-read_bmc: mode bmc
-read_bmc: depth 11
+ids: mode prove
+ids: depth 4
+returns: mode bmc
+returns: depth 12
 reach: mode cover
-reach: depth 25
+reach: depth 20
 
 [engines]
-read_bmc: abc bmc3
+ids: smtbmc yices
+returns: abc bmc3
 reach: smtbmc yices
 
 [script]
-read_bmc: read_slang -I include --top jk_memif_formal -f sources.f
-reach: read_slang -D JK_FORMAL_COVER -I include --top jk_memif_formal -f sources.f
+ids: read_slang -I include -I checkers --top jk_memif_formal -G READ_ID_W=1 -G READ_SLOTS=4 -G READ_CONTEXT_SLOTS=2 -f sources.f
+returns: read_slang -D JK_FORMAL_RETURNS -I include -I checkers --top jk_memif_formal -G READ_ID_W=1 -G READ_SLOTS=4 -G READ_CONTEXT_SLOTS=2 -f sources.f
+reach: read_slang -D JK_FORMAL_COVER -I include -I checkers --top jk_memif_formal -G READ_ID_W=1 -G READ_SLOTS=4 -G READ_CONTEXT_SLOTS=2 -f sources.f
 prep -top jk_memif_formal
 memory_map
 opt -fast
-read_bmc: techmap
-read_bmc: opt -fast
+returns: techmap
+returns: opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 
@@ -37,6 +42,7 @@ jk_memif_formal.sv
 
 [files]
 include/jk_defs.vh ../rtl/include/jk_defs.vh
+checkers/jk_memif_read_reference.svh ../dv/checkers/jk_memif_read_reference.svh
 ../rtl/jk_fifo.v
 ../rtl/jk_ram_1r1w.v
 ../rtl/jk_memif_read.v

@@ -105,7 +105,9 @@ module jk_memif_checker #(
 
   localparam int NE = NUM_ENGINES;
   localparam int STREAMS = 5 * NE;
-  localparam int IDS = 16;
+  localparam int ID_W = `JK_AXI_ID_W;
+  localparam int IDS = 1 << ID_W;
+  localparam int SLOT_W = $clog2(`JK_READ_SLOTS);
 
   default clocking @(posedge clk);
   endclocking
@@ -287,6 +289,43 @@ module jk_memif_checker #(
   // ===========================================================================
   // Slots and the read-ID bookkeeping
   // ===========================================================================
+  // Slots of each ID in issue order, and the rules on them
+  `include "jk_memif_read_reference.svh"
+
+formal_id_open :
+  assert property (rule_id_open)
+  else $error("jk_memif: read issued with every ID holding two reads");
+
+  formal_id_reuse :
+  assert property (rule_id_reuse)
+  else $error("jk_memif: ID %0d given a third read", issue_id);
+
+  formal_beat_known :
+  assert property (rule_beat_known)
+  else $error("jk_memif: beat on ID %0d with no read issued", beat_id);
+
+  formal_beat_steered :
+  assert property (rule_beat_steered)
+  else
+    $error(
+        "jk_memif: beat of ID %0d in slot %0d, issued to %0d",
+        beat_id,
+        beat_slot,
+        reference_beat_slot
+    );
+
+  formal_beat_reserved :
+  assert property (rule_beat_reserved)
+  else $error("jk_memif: beat for slot %0d that awaits no data", beat_slot);
+
+  formal_beat_in_order :
+  assert property (rule_beat_in_order)
+  else $error("jk_memif: beat %0d of ID %0d out of order", beat_index, beat_id);
+
+  formal_beat_within :
+  assert property (rule_beat_within)
+  else $error("jk_memif: slot %0d given a beat past its reservation", beat_slot);
+
   grant_free :
   assert property (grant_valid |-> !slot_busy[grant_slot] &&
                    (grant_context == (grant_slot < 5'd16)))
@@ -309,8 +348,7 @@ module jk_memif_checker #(
     );
 
   issue_or_refuse :
-  assert property (request_issue |-> !request_refuse && slot_busy[request_slot] &&
-                   !slot_complete[request_slot])
+  assert property (rule_issue_reserved && !(request_issue && request_refuse))
   else $error("jk_memif: read issued on slot %0d in a bad state", request_slot);
 
   address_queue_room :
@@ -320,49 +358,6 @@ module jk_memif_checker #(
   line_queue_room :
   assert property (line_push |-> line_push_ready)
   else $error("jk_memif: line queue pushed while full");
-
-  // Slot numbers per ID, in issue order
-  int id_slots [IDS] [$];
-  bit beat_seen[ 32];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < IDS; i++) id_slots[i].delete();
-      for (int s = 0; s < 32; s++) beat_seen[s] = 1'b0;
-    end else begin
-      if (beat_valid) begin
-        if (id_slots[beat_id].size() == 0) begin
-          $error("jk_memif: beat on ID %0d with no slot queued", beat_id);
-        end else begin
-          int slot;
-          slot = id_slots[beat_id][0];
-          if (beat_slot != 5'(slot)) begin
-            $error("jk_memif: beat of ID %0d steered to slot %0d, expected %0d", beat_id,
-                   beat_slot, slot);
-          end
-          if (!slot_busy[slot] || slot_complete[slot]) begin
-            $error("jk_memif: beat for slot %0d that is not waiting for data", slot);
-          end
-          if (beat_index != beat_seen[slot]) begin
-            $error("jk_memif: slot %0d got beat %0d out of order", slot, beat_index);
-          end
-          if (beat_last != (beat_seen[slot] == slot_two_beats[slot])) begin
-            $error("jk_memif: slot %0d got %0d beats with last %b, expects %0d", slot,
-                   int'(beat_seen[slot]) + 1, beat_last, int'(slot_two_beats[slot]) + 1);
-          end
-          beat_seen[slot] = !beat_last;
-          if (beat_last) void'(id_slots[beat_id].pop_front());
-        end
-      end
-      if (request_issue) begin
-        id_slots[issue_id].push_back(int'(request_slot));
-        beat_seen[request_slot] = 1'b0;
-        if (id_slots[issue_id].size() > 2) begin
-          $error("jk_memif: ID %0d given a third read", issue_id);
-        end
-      end
-    end
-  end
 
   // ===========================================================================
   // Returns owed to each requester, shared with the formal proofs
@@ -432,73 +427,6 @@ module jk_memif_checker #(
       end
     endcase
   end
-
-  // Slots of each ID in issue order, as the data path sees them
-  reg [1:0] formal_queue_count[IDS];
-  reg [4:0] formal_queue_slot [IDS] [2];
-  reg       formal_queue_beat [IDS];
-  always @(posedge clk) begin
-    for (int i = 0; i < IDS; i++) begin
-      if (!rst_n) begin
-        formal_queue_count[i] <= 2'd0;
-        formal_queue_beat[i]  <= 1'b0;
-      end else begin
-        if (beat_valid && beat_id == 4'(i)) formal_queue_beat[i] <= !beat_last;
-        case ({
-          request_issue && issue_id == 4'(i), beat_valid && beat_last && beat_id == 4'(i)
-        })
-          2'b10: begin
-            formal_queue_count[i] <= formal_queue_count[i] + 2'd1;
-            formal_queue_slot[i][formal_queue_count[i][0]] <= request_slot;
-          end
-          2'b01: begin
-            formal_queue_count[i]   <= formal_queue_count[i] - 2'd1;
-            formal_queue_slot[i][0] <= formal_queue_slot[i][1];
-          end
-          2'b11: begin
-            if (formal_queue_count[i] == 2'd1) begin
-              formal_queue_slot[i][0] <= request_slot;
-            end else begin
-              formal_queue_slot[i][0] <= formal_queue_slot[i][1];
-              formal_queue_slot[i][1] <= request_slot;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  wire [1:0] formal_beat_count = formal_queue_count[beat_id];
-  wire [4:0] formal_beat_slot = formal_queue_slot[beat_id][0];
-  wire       formal_beat_index = formal_queue_beat[beat_id];
-
-  formal_id_reuse :
-  assert property (request_issue |-> formal_queue_count[issue_id] != 2'd2)
-  else $error("jk_memif: ID %0d given a third read", issue_id);
-
-  formal_beat_known :
-  assert property (beat_valid |-> formal_beat_count != 2'd0)
-  else $error("jk_memif: beat on ID %0d with no read issued", beat_id);
-
-  formal_beat_steered :
-  assert property (beat_valid |-> beat_slot == formal_beat_slot)
-  else
-    $error(
-        "jk_memif: beat of ID %0d in slot %0d, issued to %0d", beat_id, beat_slot, formal_beat_slot
-    );
-
-  formal_beat_reserved :
-  assert property (beat_valid |-> slot_busy[beat_slot] && !slot_complete[beat_slot])
-  else $error("jk_memif: beat for slot %0d that awaits no data", beat_slot);
-
-  formal_beat_in_order :
-  assert property (beat_valid |-> beat_index == formal_beat_index)
-  else $error("jk_memif: beat %0d of ID %0d out of order", beat_index, beat_id);
-
-  formal_beat_within :
-  assert property (beat_valid |-> beat_last == (beat_index == slot_two_beats[beat_slot]))
-  else $error("jk_memif: slot %0d given a beat past its reservation", beat_slot);
 
   formal_return_owed :
   assert property (return_valid |-> owed_returned > 0)

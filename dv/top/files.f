@@ -3,6 +3,7 @@
 // Sources of the top-level test
 // =============================================================================
 +incdir+rtl/include
++incdir+dv/checkers
 +incdir+dv/top
 -f rtl/jk_cabac.f
 dv/checkers/jk_ad_checker.sv

@@ -3,6 +3,7 @@
 // Sources of the memory interface unit test
 // =============================================================================
 +incdir+rtl/include
++incdir+dv/checkers
 rtl/jk_rf_128x64.v
 rtl/jk_ram_1r1w.v
 rtl/jk_fifo.v

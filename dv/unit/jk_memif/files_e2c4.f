@@ -3,6 +3,7 @@
 // Sources of the memory interface test with two engines
 // =============================================================================
 +incdir+rtl/include
++incdir+dv/checkers
 +define+JK_TB_ENGINES=2
 +define+JK_TB_CHANNELS=4
 rtl/jk_rf_128x64.v
