@@ -45,6 +45,10 @@ CHECK_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?%(Error|Fatal): .*Assertion failed
 
 DEFAULT_TIMEOUT = int(os.environ.get("JK_TEST_TIMEOUT", "900"))
 
+# A model's build has its own limit, so that the run that builds a shared
+# model has the same time to simulate as the runs that reuse it
+BUILD_TIMEOUT = int(os.environ.get("JK_BUILD_TIMEOUT", "3600"))
+
 
 # -----------------------------------------------------------------------------
 # Test list
@@ -163,19 +167,37 @@ class Outcome:
     checked: bool = False  # a check or watchdog of the testbench failed
     seconds: float = 0.0
     model: str = ""        # Verilator model folder the run used
+    cpu: float = 0.0       # processor seconds of the simulation, without the build
 
 
-def run_command(command, cwd, log_path, timeout):
-    """Runs a command in its own process group. Returns the exit code or None on time-out."""
+def run_command(command, cwd, log_path, timeout, usage=None):
+    """Runs a command in its own process group. Returns the exit code or None on time-out.
+
+    With usage, its cpu entry receives the processor seconds of the command
+    and of every process under it.
+    """
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+    deadline = time.monotonic() + timeout
+    pause = 0.02
+    code = None
+    while True:
+        pid, status, resources = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if time.monotonic() > deadline:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+            _, status, resources = os.wait4(process.pid, 0)
+            break
+        time.sleep(pause)
+        pause = min(2 * pause, 0.5)
+    # Reaped here, so Popen must not wait for it again
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if usage is not None:
+        usage["cpu"] = resources.ru_utime + resources.ru_stime
+    return code
 
 
 def judge(exit_code, log_path):
@@ -226,13 +248,13 @@ _builds_lock = threading.Lock()
 _builds = {}
 
 
-def shared_build(test, work_dir, filelist, timeout, build_jobs, coverage=False):
+def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False):
     """Builds or reuses the model; returns (exit code or None, model folder, log)."""
     options = COVERAGE_BUILD if coverage else []
     key = hashlib.sha1(f"{test.top}\n{options}\n{Path(filelist).read_text()}".encode()).hexdigest()[:16]
     with _builds_lock:
         entry = _builds.setdefault(key, {"lock": threading.Lock(), "done": False, "code": None,
-                                         "folder": work_dir.parent.parent / "_models" / key})
+                                         "folder": models_dir / key})
     with entry["lock"]:
         if not entry["done"]:
             folder = entry["folder"]
@@ -243,7 +265,10 @@ def shared_build(test, work_dir, filelist, timeout, build_jobs, coverage=False):
                 "--Mdir", str(folder / "obj"), "-o", "simulation",
                 "--build-jobs", str(max(build_jobs, 4)),
             ]
-            entry["code"] = run_command(command, folder, folder / "build.log", timeout)
+            start = time.monotonic()
+            entry["code"] = run_command(command, folder, folder / "build.log", timeout, entry)
+            entry["seconds"] = time.monotonic() - start
+            entry["label"] = f"{test.top} {Path(test.filelist)}"
             entry["done"] = True
             if entry["code"] == 0:
                 prune_model(folder / "obj")
@@ -273,17 +298,17 @@ def prune_work(work_dir):
             item.unlink(missing_ok=True)
 
 
-def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=None):
+def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=None,
+                  build_timeout=BUILD_TIMEOUT):
     start = time.monotonic()
-    code, model, build_log = shared_build(test, work_dir, filelist, timeout, build_jobs,
-                                          coverage_dir is not None)
+    code, model, build_log = shared_build(test, work_dir.parent.parent / "_models", filelist,
+                                          build_timeout, build_jobs, coverage_dir is not None)
     if code is None:
         return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start,
                        model=str(model))
     if code != 0:
         return Outcome("build_error", f"build exit {code}", str(build_log),
                        seconds=time.monotonic() - start, model=str(model))
-    remaining = max(1.0, timeout - (time.monotonic() - start))
     run_log = work_dir / "sim.log"
     command = [str(model / "obj" / "simulation"),
                f"+verilator+seed+{VERILATOR_SEED}", "+verilator+rand+reset+2"]
@@ -295,12 +320,14 @@ def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=No
         data.unlink(missing_ok=True)
         command += [f"+verilator+coverage+file+{data}",
                     f"+verilator+error+limit+{COVERAGE_ERROR_LIMIT}"]
-    code = run_command(command, work_dir, run_log, remaining)
+    usage = {}
+    code = run_command(command, work_dir, run_log, timeout, usage)
     if code is None:
         outcome = Outcome("timeout", "run timed out", str(run_log))
     else:
         outcome = judge(code, run_log)
     outcome.seconds = time.monotonic() - start
+    outcome.cpu = usage["cpu"]
     outcome.model = str(model)
     return outcome
 
@@ -312,8 +339,9 @@ def run_team_simulator(runner, test, work_dir, filelist, timeout):
     options = []
     if "random_init" in test.options:
         options += ["--random-init", test.options["random_init"]]
+    usage = {}
     code = run_command([str(ROOT / runner)] + options + [test.top, str(filelist), str(work_dir)],
-                       work_dir, runner_log, timeout)
+                       work_dir, runner_log, timeout, usage)
     seconds = time.monotonic() - start
     log = work_dir / "sim.log"
     if code is None:
@@ -324,6 +352,7 @@ def run_team_simulator(runner, test, work_dir, filelist, timeout):
         return Outcome("failed", f"runner exit {code}", str(runner_log), seconds=seconds)
     outcome = judge(code, log)
     outcome.seconds = seconds
+    outcome.cpu = usage["cpu"]
     return outcome
 
 
@@ -351,6 +380,69 @@ def run_pytest(out_dir, timeout):
 
 
 # -----------------------------------------------------------------------------
+# Scheduling
+# -----------------------------------------------------------------------------
+class Scheduler:
+    """Worker threads that take, of the jobs whose inputs are done, the one
+    of the lowest rank first."""
+
+    def __init__(self, workers):
+        self._changed = threading.Condition()
+        self._jobs = []
+        self._count = 0
+        self._closed = False
+        self._threads = [threading.Thread(target=self._work, daemon=True) for _ in range(workers)]
+        for thread in self._threads:
+            thread.start()
+
+    def submit(self, rank, function, *arguments, needs=()):
+        future = concurrent.futures.Future()
+        with self._changed:
+            self._jobs.append((rank, self._count, function, arguments, tuple(needs), future))
+            self._count += 1
+            self._changed.notify_all()
+        for need in needs:
+            need.add_done_callback(self._wake)
+        return future
+
+    def close(self):
+        with self._changed:
+            self._closed = True
+            self._changed.notify_all()
+        for thread in self._threads:
+            thread.join()
+
+    def _wake(self, _future=None):
+        with self._changed:
+            self._changed.notify_all()
+
+    def _next(self):
+        with self._changed:
+            while True:
+                ready = [job for job in self._jobs if all(need.done() for need in job[4])]
+                if ready:
+                    job = min(ready, key=lambda job: job[:2])
+                    self._jobs.remove(job)
+                    return job
+                if self._closed and not self._jobs:
+                    return None
+                self._changed.wait()
+
+    def _work(self):
+        while True:
+            job = self._next()
+            if job is None:
+                return
+            _, _, function, arguments, _, future = job
+            if future.set_running_or_notify_cancel():
+                try:
+                    future.set_result(function(*arguments))
+                except BaseException as error:
+                    future.set_exception(error)
+            self._wake()
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
@@ -363,6 +455,8 @@ def main():
                         help="the team simulator and its runner script")
     parser.add_argument("--verilator-only", action="store_true")
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds a run")
+    parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT,
+                        help="seconds a Verilator build")
     parser.add_argument("--keep", action="store_true",
                         help="keep the inputs and models of runs that passed")
     parser.add_argument("--coverage", action="store_true",
@@ -395,8 +489,10 @@ def main():
     out_dir.mkdir(parents=True, exist_ok=True)
     coverage_dir = None
     if args.coverage:
+        # Data of an earlier run would mix into this run's report
         coverage_dir = out_dir / "coverage"
-        coverage_dir.mkdir(exist_ok=True)
+        shutil.rmtree(coverage_dir, ignore_errors=True)
+        coverage_dir.mkdir()
     jobs = max(1, args.jobs)
     build_jobs = max(1, jobs // max(1, min(jobs, len(tests))))
 
@@ -409,7 +505,7 @@ def main():
             filelist = write_filelist(test.filelist, work_dir / "files.f")
             if runner is None:
                 outcome = run_verilator(test, work_dir, filelist, args.timeout, build_jobs,
-                                        coverage_dir)
+                                        coverage_dir, args.build_timeout)
             else:
                 outcome = run_team_simulator(runner, test, work_dir, filelist, args.timeout)
         except OSError as error:
@@ -419,98 +515,132 @@ def main():
             prune_work(work_dir)
         return outcome
 
-    # Vectors once a test, copied into each simulator's folder
-    vectors = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    def build_model(test):
+        """Builds a model ahead of its runs, while the vectors are generated."""
+        lists = out_dir / "_models" / "lists"
+        lists.mkdir(parents=True, exist_ok=True)
+        filelist = write_filelist(test.filelist, lists / f"{test.name}.f")
+        return shared_build(test, out_dir / "_models", filelist, args.build_timeout, build_jobs,
+                            coverage_dir is not None)
+
+    def run_after_vectors(test, simulator, runner, generation):
+        failure = generation.result() if generation else None
+        if failure:
+            return failure
+        return run_one(test, simulator, runner, vectors.get(test.name))
+
+    # Work goes by the size of the model it serves, largest first, because
+    # the top-level builds and runs take the longest: for each size the
+    # builds, then the vectors (once a test, copied into each simulator's
+    # folder), then the runs, each as soon as its vectors and model are
+    # ready. Of models of one size, the one that the most tests share builds
+    # first.
+    models = {}
+    for test in tests:
+        try:
+            words = filelist_words(test.filelist, [])
+        except OSError:
+            continue  # run_one reports the missing list
+        model = models.setdefault((test.top, tuple(words)), {
+            "sources": sum(1 for word in words if not word.startswith(("-", "+"))),
+            "tests": [],
+        })
+        model["tests"].append(test)
+
+    scheduler = Scheduler(jobs)
+    try:
+        builds = {}
+        for model in models.values():
+            future = scheduler.submit((-model["sources"], 0, -len(model["tests"])),
+                                      build_model, model["tests"][0])
+            for test in model["tests"]:
+                builds[test.name] = (model["sources"], future)
+
+        vectors = {}
         generated = {}
         for test in tests:
+            sources = builds.get(test.name, (0, None))[0]
             if test.generator:
-                gen_dir = out_dir / test.name / "vectors"
-                generated[test.name] = (gen_dir, pool.submit(prepare, test, gen_dir, args.timeout))
-        gen_failures = {}
-        for name, (gen_dir, future) in generated.items():
-            failure = future.result()
-            if failure:
-                gen_failures[name] = failure
-            vectors[name] = gen_dir
-
-        # The first Verilator run of every model goes first, so that the
-        # models build side by side instead of holding workers that wait on
-        # one another's build
-        runs = [(test, simulator, runner) for test in tests for simulator, runner in simulators
-                if test.name not in gen_failures]
-        first_of_model = set()
-        for test, simulator, runner in runs:
-            if runner is None:
-                try:
-                    key = (test.top, tuple(filelist_words(test.filelist, [])))
-                except OSError:
-                    continue  # run_one reports the missing list
-                if key not in first_of_model:
-                    first_of_model.add(key)
-                    first_of_model.add((test.name, simulator))
-        runs.sort(key=lambda run: (run[0].name, run[1]) not in first_of_model)
+                vectors[test.name] = out_dir / test.name / "vectors"
+                generated[test.name] = scheduler.submit((-sources, 1), prepare, test,
+                                                        vectors[test.name], args.timeout)
+        largest = max([model["sources"] for model in models.values()] + [0])
+        pytest_future = scheduler.submit((-largest, 1), run_pytest, out_dir, args.timeout)
 
         futures = {}
-        pytest_future = pool.submit(run_pytest, out_dir, args.timeout)
-        for test, simulator, runner in runs:
-            future = pool.submit(run_one, test, simulator, runner, vectors.get(test.name))
-            futures[(test.name, simulator)] = future
-
-        passed = failed = known = unexpected = 0
-        rows = []
         for test in tests:
-            for simulator, _ in simulators:
-                key = (test.name, simulator)
-                outcome = gen_failures.get(test.name) or futures[key].result()
-                label = f"{test.name}/{simulator}"
-                took = f"{outcome.seconds:6.1f} s" if outcome.seconds else "       "
-                if test.xfail:
-                    if outcome.status == "passed":
-                        unexpected += 1
-                        print(f"XPASS {took}  {label}  unexpectedly passed (known issue: {test.xfail})")
-                    else:
-                        known += 1
-                        print(f"XFAIL {took}  {label}  {outcome.detail}  [{test.xfail}]")
-                elif outcome.status == "passed":
-                    passed += 1
-                    print(f"PASS  {took}  {label}")
-                else:
-                    failed += 1
-                    print(f"FAIL  {took}  {label}  {outcome.status}: {outcome.detail}  ({outcome.log})")
-                rows.append((test.name, simulator, outcome.status, outcome.detail))
+            sources, build = builds.get(test.name, (0, None))
+            generation = generated.get(test.name)
+            for simulator, runner in simulators:
+                needs = [future for future in (generation, build if runner is None else None)
+                         if future]
+                futures[(test.name, simulator)] = scheduler.submit(
+                    (-sources, 2), run_after_vectors, test, simulator, runner, generation,
+                    needs=needs)
+    finally:
+        scheduler.close()
 
-        # Vectors and models of tests that behaved as listed
-        if not args.keep:
-            kept_models = set()
-            for test in tests:
-                outcomes = [gen_failures.get(test.name) or futures[(test.name, simulator)].result()
-                            for simulator, _ in simulators]
-                if all((o.status == "passed") != bool(test.xfail) for o in outcomes):
-                    prune_work(out_dir / test.name / "vectors")
+    passed = failed = known = unexpected = 0
+    rows = []
+    for test in tests:
+        for simulator, _ in simulators:
+            key = (test.name, simulator)
+            outcome = futures[key].result()
+            label = f"{test.name}/{simulator}"
+            took = f"{outcome.seconds:6.1f} s" if outcome.seconds else "       "
+            if test.xfail:
+                if outcome.status == "passed":
+                    unexpected += 1
+                    print(f"XPASS {took}  {label}  unexpectedly passed (known issue: {test.xfail})")
                 else:
-                    kept_models.update(o.model for o in outcomes if o.model)
-            models = out_dir / "_models"
-            if models.is_dir():
-                for folder in models.iterdir():
-                    if str(folder) not in kept_models:
-                        shutil.rmtree(folder, ignore_errors=True)
+                    known += 1
+                    print(f"XFAIL {took}  {label}  {outcome.detail}  [{test.xfail}]")
+            elif outcome.status == "passed":
+                passed += 1
+                print(f"PASS  {took}  {label}")
+            else:
+                failed += 1
+                print(f"FAIL  {took}  {label}  {outcome.status}: {outcome.detail}  ({outcome.log})")
+            rows.append((test.name, simulator, outcome.status, outcome.detail,
+                         f"{outcome.seconds:.1f}", f"{outcome.cpu:.1f}"))
 
-        pytest_result = pytest_future.result()
-        if pytest_result is not None:
-            counts, log, code = pytest_result
-            model_passed = counts.get("passed", 0)
-            model_failed = counts.get("failed", 0) + counts.get("error", 0)
-            known += counts.get("xfailed", 0)
-            unexpected += counts.get("xpassed", 0)
-            passed += model_passed
-            failed += model_failed
-            verdict = "PASS " if model_failed == 0 else "FAIL "
-            print(f"{verdict}          model/pytest  {model_passed} passed, {model_failed} failed"
-                  f"{'' if code == 0 else f' (exit {code}, log in {log})'}")
+    # Vectors and models of tests that behaved as listed
+    if not args.keep:
+        kept_models = set()
+        for test in tests:
+            outcomes = [futures[(test.name, simulator)].result()
+                        for simulator, _ in simulators]
+            if all((o.status == "passed") != bool(test.xfail) for o in outcomes):
+                prune_work(out_dir / test.name / "vectors")
+            else:
+                kept_models.update(o.model for o in outcomes if o.model)
+        models_dir = out_dir / "_models"
+        if models_dir.is_dir():
+            for folder in models_dir.iterdir():
+                if str(folder) not in kept_models:
+                    shutil.rmtree(folder, ignore_errors=True)
+
+    # Build times, for a look at what the run waited on
+    for entry in sorted(_builds.values(), key=lambda entry: -entry.get("seconds", 0)):
+        if "seconds" in entry:
+            print(f"built {entry['seconds']:7.1f} s, {entry['cpu']:7.1f} s of processor time  "
+                  f"{entry['label']}{'' if entry['code'] == 0 else '  (failed)'}")
+
+    pytest_result = pytest_future.result()
+    if pytest_result is not None:
+        counts, log, code = pytest_result
+        model_passed = counts.get("passed", 0)
+        model_failed = counts.get("failed", 0) + counts.get("error", 0)
+        known += counts.get("xfailed", 0)
+        unexpected += counts.get("xpassed", 0)
+        passed += model_passed
+        failed += model_failed
+        verdict = "PASS " if model_failed == 0 else "FAIL "
+        print(f"{verdict}          model/pytest  {model_passed} passed, {model_failed} failed"
+              f"{'' if code == 0 else f' (exit {code}, log in {log})'}")
 
     with open(out_dir / "results.csv", "w") as table:
-        table.write("test,simulator,status,detail\n")
+        table.write("test,simulator,status,detail,seconds,cpu_seconds\n")
         for row in rows:
             table.write(",".join('"' + str(field).replace('"', '""') + '"' for field in row) + "\n")
 
