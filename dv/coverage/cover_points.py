@@ -14,13 +14,10 @@ def run_log(run_dir, test):
     return Path(run_dir) / test / "verilator" / "sim.log"
 
 
-def cover_counts(run_dir, test):
-    """Hits of each cover property in one test's own coverage data."""
+def cover_counts(path):
+    """Hits of each cover property in one coverage file."""
     counts = {}
-    path = Path(run_dir) / "coverage" / f"{test}.dat"
-    if not path.is_file():
-        return None
-    for raw in path.read_text(errors="replace").splitlines():
+    for raw in Path(path).read_text(errors="replace").splitlines():
         match = re.fullmatch(r"C '(.*)' (\d+)", raw)
         if not match:
             continue
@@ -41,8 +38,8 @@ class Cover:
         self.test = test
         self.names = names
 
-    def check(self, run_dir):
-        counts = cover_counts(run_dir, self.test)
+    def check(self, run_dir, counts):
+        counts = counts.get(self.test)
         if counts is None:
             return False, "no coverage data"
         missing = [n for n in self.names if n not in counts]
@@ -64,7 +61,7 @@ class Lines:
         self.values = values
         self.label = label or pattern
 
-    def check(self, run_dir):
+    def check(self, run_dir, counts):
         text = run_log(run_dir, self.test).read_text(errors="replace")
         matches = list(self.pattern.finditer(text))
         if self.values is not None:
@@ -82,7 +79,7 @@ class AllEngines:
     def __init__(self, test):
         self.test = test
 
-    def check(self, run_dir):
+    def check(self, run_dir, counts):
         text = run_log(run_dir, self.test).read_text(errors="replace")
         engines = re.search(r"NUM_ENGINES (\d+)$", text, re.M)
         busy = re.search(r"^engines seen busy: [0-9a-f]+, at most (\d+) at once$", text, re.M)
@@ -102,7 +99,7 @@ class BackloggedGangs:
         self.test = test
         self.sizes = sizes
 
-    def check(self, run_dir):
+    def check(self, run_dir, counts):
         text = run_log(run_dir, self.test).read_text(errors="replace")
         span = re.search(r"^FAIRNESS_SPAN backlog_end=(\d+) ", text, re.M)
         if not span:
@@ -119,6 +116,24 @@ class BackloggedGangs:
         return shown, f"gang starts up to cycle {end}, while every channel was backlogged: {counts}"
 
 
+class LateFaultyStarts:
+    """The faulty channel started a gang in the last tenth of the interval of
+    every checked channel, so corrupted frames ran until the interval ended."""
+
+    def __init__(self, test, least=2):
+        self.test = test
+        self.least = least
+
+    def check(self, run_dir, counts):
+        text = run_log(run_dir, self.test).read_text(errors="replace")
+        lines = re.findall(r"^ISOLATION_FAULTY channel=(\d+) faulty_last_start=(-?\d+) "
+                           r"from=(\d+) to=(\d+)$", text, re.M)
+        late = [channel for channel, start, first, _ in lines if int(start) >= int(first)]
+        shown = len(lines) >= self.least and len(late) == len(lines)
+        return shown, (f"faulty gang starts late in {len(late)} of {len(lines)} checked "
+                       f"channel intervals")
+
+
 # -----------------------------------------------------------------------------
 # Points
 # -----------------------------------------------------------------------------
@@ -127,8 +142,11 @@ class Point:
         self.name = name
         self.evidence = evidence
 
-    def check(self, run_dir, outcomes):
-        """Shown when every piece of evidence is, in runs that reached their end."""
+    def check(self, run_dir, outcomes, counts):
+        """Shown when every piece of evidence is, in runs that reached their end.
+
+        counts holds the cover property hits of each test that wrote data.
+        """
         shown = True
         lines = []
         for item in self.evidence:
@@ -138,7 +156,7 @@ class Point:
                 shown = False
                 lines.append(f"{item.test} ({status}): the run did not reach its end")
                 continue
-            ok, detail = item.check(run_dir)
+            ok, detail = item.check(run_dir, counts)
             shown = shown and ok
             lines.append(f"{item.test} ({status}): {detail}{'' if ok else '  <- not shown'}")
         return shown, lines
@@ -188,9 +206,18 @@ POINTS = [
           Cover("top_ring_wrap", "output_ring_full"),
           Cover("top_isolation", "output_ring_full")),
     Point("a consumer that stops while others run",
-          Lines("top_isolation", r"^consumer of channel \d+ stops at cycle", label="consumer stop"),
-          Lines("top_isolation",
-                r"^ISOLATION channel=\d+ reference_bins_per_cycle=\S+ bins_per_cycle=(?!0(\.0*)? )\d\S* "
-                r"change_pct=\S+ limit_pct=\S+ *$",
-                least=2, label="other channels decoding")),
+          *[evidence for test in ("top_isolation", "top_isolation_paced") for evidence in (
+              Lines(test, r"^consumer of channel \d+ stops at cycle", label="consumer stop"),
+              Lines(test,
+                    r"^ISOLATION channel=\d+ reference_bins_per_cycle=\S+ "
+                    r"bins_per_cycle=(?!0(\.0*)? )\d\S* change_pct=\S+ limit_pct=\S+ *$",
+                    least=2, label="other channels decoding"))]),
+    Point("corrupted frames until the interval ends",
+          LateFaultyStarts("top_isolation_paced")),
+    Point("a reset with a context load, a completion retry and a head-of-line "
+          "reservation in progress",
+          Lines("top_reset_busy",
+                r"^reset at cycle \d+: context load in progress, completion retry in progress, "
+                r"head-of-line reservation held for channel \d+ on engines 1{8}$",
+                label="resets at the busy point")),
 ]

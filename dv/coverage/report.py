@@ -7,6 +7,8 @@
 import argparse
 import csv
 import dataclasses
+import json
+import os
 import re
 import shutil
 import subprocess
@@ -251,12 +253,39 @@ def read_results(run_dir, tests):
     return {test.name: outcomes.get(test.name, "not run") for test in tests}
 
 
+def gather(data_dir, tests):
+    """Merged data of the run and the cover property hits of each test.
+
+    The files of the single runs are merged once and then deleted, because
+    the top-level ones are large. The merged file and the
+    hits of each test stay beside them, so the report can be written again.
+    """
+    merged = data_dir / "merged.dat"
+    hits = data_dir / "cover_hits.json"
+    data_files = [data_dir / f"{test.name}.dat" for test in tests
+                  if (data_dir / f"{test.name}.dat").is_file()]
+    if shutil.which("verilator_coverage") is None:
+        raise SystemExit("verilator_coverage is not on PATH")
+    if data_files:
+        partial = data_dir / "merged.dat.partial"
+        subprocess.run(["verilator_coverage", "--write", str(partial)] + [str(d) for d in data_files],
+                       check=True, stdout=subprocess.DEVNULL)
+        counts = {data.stem: cover_points.cover_counts(data) for data in data_files}
+        hits.write_text(json.dumps(counts, indent=1, sort_keys=True) + "\n")
+        os.replace(partial, merged)
+        for data in data_files:
+            data.unlink()
+    elif not (merged.is_file() and hits.is_file()):
+        raise SystemExit(f"no coverage data in {data_dir}")
+    return merged, json.loads(hits.read_text())
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Reports the coverage of a run_tests.py --coverage run.")
-    parser.add_argument("--run", default="build/coverage", help="output folder of the run")
+    parser.add_argument("--run", default="build/test", help="output folder of the run")
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--uncovered", type=int, default=0, metavar="N",
@@ -270,33 +299,26 @@ def main():
     problems = []
 
     # Runs and their data
-    data_files = []
+    merged, counts = gather(data_dir, tests)
     for test in tests:
         status = outcomes[test.name]
-        data = data_dir / f"{test.name}.dat"
         expected = "failed" if test.xfail else "passed"
         if status == "passed" and test.xfail:
             # As in the suite's own summary, an unexpected pass is told, not failed
             print(f"note: {test.name} passed although listed as a known failure")
         elif status != "passed" and not (test.xfail and status == "failed"):
             problems.append(f"{test.name}: {status} (expected {expected})")
-        if data.is_file():
-            data_files.append(data)
-        elif status == "passed":
-            problems.append(f"{test.name}: passed but wrote no coverage data")
+        if test.name in counts:
+            continue
+        if status == "passed" or (test.xfail and status == "failed"):
+            # A known failure fails on a measured figure and still writes its data
+            problems.append(f"{test.name}: {status} but wrote no coverage data")
         else:
             print(f"note: {test.name} ({status}) wrote no coverage data")
-    if not data_files:
-        raise SystemExit("no coverage data")
-    if shutil.which("verilator_coverage") is None:
-        raise SystemExit("verilator_coverage is not on PATH")
 
-    # Merge, and annotate the sources for a look at the misses
-    merged = run_dir / "merged.dat"
+    # Annotated sources for a look at the misses
     annotated = run_dir / "annotated"
     shutil.rmtree(annotated, ignore_errors=True)
-    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data_files],
-                   check=True, stdout=subprocess.DEVNULL)
     subprocess.run(["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1",
                     str(merged)], check=True, stdout=subprocess.DEVNULL)
 
@@ -317,7 +339,7 @@ def main():
     # Per file
     total = Figures()
     print("Line and branch coverage of rtl/, merged over "
-          f"{len(data_files)} runs ({len(exclusions)} exclusions)")
+          f"{len(counts)} runs ({len(exclusions)} exclusions)")
     print()
     def row(name, figures):
         lines = f"{figures.lines_hit}/{figures.lines}"
@@ -361,7 +383,7 @@ def main():
     print("Cover points of the test plan:")
     missed_points = 0
     for point in cover_points.POINTS:
-        shown, evidence = point.check(run_dir, outcomes)
+        shown, evidence = point.check(run_dir, outcomes, counts)
         if not shown:
             missed_points += 1
         print(f"  {'hit ' if shown else 'MISS'}  {point.name}")
