@@ -46,14 +46,37 @@ check-lists: | $(BUILD)/checks
 # -----------------------------------------------------------------------------
 # CI targets
 # -----------------------------------------------------------------------------
-.PHONY: ci lint test elab formal mutants
+.PHONY: ci lint test coverage elab formal mutants
+
+# Lint, elaboration and the proofs run one check at a time, so they run
+# beside the tests, which keep the other cores busy. The coverage report and
+# the mutants follow the tests. Each target writes its own log, shown when
+# the target ends with its time, and every target runs even when another
+# fails.
+CI_LOGS := $(BUILD)/ci
 
 ci:
-	$(MAKE) lint
-	$(MAKE) test
-	$(MAKE) elab
-	$(MAKE) formal
-	$(MAKE) mutants
+	@mkdir -p $(CI_LOGS)
+	@: > $(BUILD)/ci_times.txt
+	@step() { \
+	  local start=$$(date +%s) status=0 verdict=passed; \
+	  $(MAKE) $$1 > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
+	  [ $$status -eq 0 ] || verdict=FAILED; \
+	  local line="ci: $$1 $$verdict in $$(( $$(date +%s) - start )) s"; \
+	  echo "$$line" >> $(BUILD)/ci_times.txt; \
+	  cat $(CI_LOGS)/$$1.log; \
+	  echo "$$line"; \
+	  return $$status; \
+	}; \
+	failed=0; \
+	{ status=0; step lint || status=1; step elab || status=1; step formal || status=1; \
+	  exit $$status; } & checks=$$!; \
+	step test || failed=1; \
+	step coverage || failed=1; \
+	step mutants || failed=1; \
+	wait $$checks || failed=1; \
+	echo "ci: $$([ $$failed -eq 0 ] && echo passed || echo FAILED) in $$SECONDS s"; \
+	exit $$failed
 
 lint: check-lists
 	@mkdir -p $(BUILD)/lint
@@ -81,8 +104,16 @@ lint: check-lists
 	echo "lint: $$clean clean, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# The Verilator models are built with coverage, so the same runs give the
+# verdict and the data of the coverage target
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --simulator $(SIM_NAME)=$(SIM_RUNNER)
+	$(PYTHON) dv/run_tests.py --coverage --jobs $(JOBS) --simulator $(SIM_NAME)=$(SIM_RUNNER)
+
+# Line and branch coverage of the RTL and the test plan's cover points over
+# the Verilator runs of the last make test. The report is kept beside the
+# run, and its last line gives the figures.
+coverage:
+	$(PYTHON) dv/coverage/report.py --run $(BUILD)/test | tee $(BUILD)/test/coverage.txt
 
 elab: check-lists
 	$(ELAB) --checks $(BUILD)/checks/elab.txt --sources $(RTL_LIST) --out $(BUILD)/elab
@@ -121,7 +152,7 @@ formal:
 # -----------------------------------------------------------------------------
 # Outside CI
 # -----------------------------------------------------------------------------
-.PHONY: synth-unit synth equiv-unit equiv regs clean fairness-full throughput-full coverage
+.PHONY: synth-unit synth equiv-unit equiv regs clean fairness-full throughput-full
 
 # Full-size system runs, hours each in one simulator
 FULL_LIST    := dv/tests_full.list
@@ -130,18 +161,6 @@ FULL_TIMEOUT ?= 172800
 fairness-full throughput-full:
 	$(PYTHON) dv/run_tests.py --list $(FULL_LIST) --only top_$(subst -,_,$@) \
 	  --out $(BUILD)/full --jobs 2 --timeout $(FULL_TIMEOUT) --simulator $(SIM_NAME)=$(SIM_RUNNER)
-
-# Line and branch coverage of the RTL over the Verilator half of the suite,
-# and the test plan's cover points. The report runs even when a test fails,
-# and its last line gives the figures.
-COVERAGE_TIMEOUT ?= 3600
-
-coverage:
-	@status=0; \
-	$(PYTHON) dv/run_tests.py --verilator-only --coverage --out $(BUILD)/coverage \
-	  --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) || status=1; \
-	$(PYTHON) dv/coverage/report.py --run $(BUILD)/coverage || status=1; \
-	exit $$status
 
 # Parameters come from the unit's line in rtl/units.list unless PARAMS is given
 synth-unit:
