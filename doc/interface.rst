@@ -712,6 +712,35 @@ for the idle engines. A head is chosen only after its descriptor check, so a
 DESC frame never holds a reservation. Disabling the holder's channel cancels
 the reservation (section 10.6).
 
+jk_sched shows the head and the reservation on the outputs below, which the
+block leaves unconnected and the testbench reads. All are registered.
+
+.. table:: Head and reservation outputs of jk_sched
+
+   ================  ===============  ==================================================
+   Output            Width            Meaning
+   ================  ===============  ==================================================
+   head_valid        1                a frame that uses engines is the head and has not
+                                      started
+   head_channel      4                channel of the head, held while head_valid is 0
+   head_slices_log2  2                gang size of the head as log2 of its slices
+   reserve_valid     1                the head-of-line reservation exists
+   reserve_channel   4                holder of the reservation
+   reserve_engines   NUM_ENGINES      the aligned block of engines it reserves, 0 while
+                                      reserve_valid is 0
+   ================  ===============  ==================================================
+
+A frame first shows as the head in the cycle after the cycle in which the
+scheduler selects it, which is also the cycle in which a frame that finds no
+free block claims its reservation. reserve_valid rises one cycle later, with
+reserve_channel and reserve_engines. head_valid stays 1, with the same channel
+and size, until the frame's admission commits, and falls in the cycle in which
+engine_busy shows its gang, together with reserve_valid when the frame holds
+the reservation. It also falls when the reservation is cancelled, or in the
+cycle after an admission that does not commit for a frame without a
+reservation. A frame selected while another channel holds the reservation is
+not shown, because the holder remains the head. DESC frames are never shown.
+
 10.3 Gangs
 ----------
 

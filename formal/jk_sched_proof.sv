@@ -195,5 +195,5 @@ bind jk_sched jk_sched_proof #(
     .slot_allocate_base       (slot_allocate_base),
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
     .holder_ready             (admit.channel_ready[reserve_channel]),
-    .holder_size              (head_slices_log2[reserve_channel*2+:2])
+    .holder_size              (slot_slices_log2[reserve_channel*2+:2])
 );

@@ -49,6 +49,14 @@ module jk_sched #(
     output wire [ NUM_CHANNELS*9-1:0] count_bins,
     output wire [ NUM_CHANNELS*4-1:0] count_engines,
 
+    // Head frame and head-of-line reservation
+    output wire                     head_valid,
+    output wire [`JK_CHANNEL_W-1:0] head_channel,
+    output wire [              1:0] head_slices_log2,
+    output wire                     reserve_valid,
+    output wire [`JK_CHANNEL_W-1:0] reserve_channel,
+    output wire [  NUM_ENGINES-1:0] reserve_engines,
+
     // Descriptor read requester
     output wire                     m_read_valid,
     input  wire                     m_read_ready,
@@ -133,7 +141,7 @@ module jk_sched #(
   // ---------------------------------------------------------------------------
   wire [              NUM_CHANNELS-1:0] head_ready;
   wire [              NUM_CHANNELS-1:0] head_error;
-  wire [            NUM_CHANNELS*2-1:0] head_slices_log2;
+  wire [            NUM_CHANNELS*2-1:0] slot_slices_log2;
   wire [           NUM_CHANNELS*32-1:0] head_total;
   wire                                  head_read_enable;
   wire [             `JK_CHANNEL_W-1:0] head_read_channel;
@@ -156,8 +164,6 @@ module jk_sched #(
   wire [              NUM_CHANNELS-1:0] ring_blocked;
   wire [              NUM_CHANNELS-1:0] channel_slot_held;
   wire [              POOL_COUNT_W-1:0] pool_used;
-  wire                                  reserve_valid;
-  wire [             `JK_CHANNEL_W-1:0] reserve_channel;
   wire [           `JK_MAX_ENGINES-1:0] reserve_mask;
 
   wire [                     SLOTS-1:0] slot_free;
@@ -217,7 +223,7 @@ module jk_sched #(
       .return_poison         (return_poison),
       .head_ready            (head_ready),
       .head_error            (head_error),
-      .head_slices_log2      (head_slices_log2),
+      .head_slices_log2      (slot_slices_log2),
       .head_total            (head_total),
       .head_read_enable      (head_read_enable),
       .head_read_channel     (head_read_channel),
@@ -256,7 +262,7 @@ module jk_sched #(
       .config_write_value       (config_write_value),
       .head_ready               (head_ready),
       .head_error               (head_error),
-      .head_slices_log2         (head_slices_log2),
+      .head_slices_log2         (slot_slices_log2),
       .head_total               (head_total),
       .head_read_enable         (head_read_enable),
       .head_read_channel        (head_read_channel),
@@ -278,6 +284,9 @@ module jk_sched #(
       .reserve_valid            (reserve_valid),
       .reserve_channel          (reserve_channel),
       .reserve_mask             (reserve_mask),
+      .head_valid               (head_valid),
+      .head_channel             (head_channel),
+      .head_size_log2           (head_slices_log2),
       .slot_free                (slot_free),
       .channel_full             (channel_full),
       .engine_release           (engine_release),
@@ -416,6 +425,7 @@ module jk_sched #(
 
   assign channel_busy = fetch_busy | channel_frames_busy;
   assign engine_busy  = engine_owned;
+  assign reserve_engines = reserve_mask[NUM_ENGINES-1:0];
 
   // ---------------------------------------------------------------------------
   // Bins and engine-cycles of each channel, two stages

@@ -59,6 +59,11 @@ module jk_sched_admit #(
     output wire [  `JK_CHANNEL_W-1:0] reserve_channel,
     output wire [`JK_MAX_ENGINES-1:0] reserve_mask,
 
+    // Head frame
+    output wire                     head_valid,
+    output wire [`JK_CHANNEL_W-1:0] head_channel,
+    output wire [              1:0] head_size_log2,
+
     // Frame slots and release
     input wire [          SLOTS-1:0] slot_free,
     input wire [   NUM_CHANNELS-1:0] channel_full,
@@ -707,6 +712,37 @@ module jk_sched_admit #(
     end
   end
 
+  // Head frame, from its pick to its commit. A pick made beside a
+  // reservation is not the head, because the holder stays the head.
+  reg                     head_valid_reg;
+  reg [`JK_CHANNEL_W-1:0] head_channel_reg;
+  reg [              1:0] head_size_reg;
+  reg                     pick_desc;
+  always @(*) begin
+    pick_desc = 1'b0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (pick_channel == c[`JK_CHANNEL_W-1:0]) begin
+        pick_desc = head_error[c];
+      end
+    end
+  end
+
+  wire head_commit = (state_reg == STATE_COMMIT) && (chosen_reg == head_channel_reg) &&
+      (commit_valid || !chosen_holder);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg   <= 1'b0;
+      head_channel_reg <= {`JK_CHANNEL_W{1'b0}};
+      head_size_reg    <= 2'd0;
+    end else if (pick_fire && !reserve_valid_reg) begin
+      head_valid_reg   <= !pick_desc;
+      head_channel_reg <= pick_channel;
+      head_size_reg    <= pick_size;
+    end else if (head_commit || holder_cancel) begin
+      head_valid_reg <= 1'b0;
+    end
+  end
+
   // Owner table
   always @(posedge clk) begin
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
@@ -750,6 +786,9 @@ module jk_sched_admit #(
   assign reserve_valid = reserve_valid_reg;
   assign reserve_channel = reserve_channel_reg;
   assign reserve_mask = reserve_mask_reg;
+  assign head_valid = head_valid_reg;
+  assign head_channel = head_channel_reg;
+  assign head_size_log2 = head_size_reg;
   assign gang_start_base = frame_base_reg;
 
   genvar h;

@@ -356,5 +356,5 @@ bind jk_sched jk_sched_checker #(
     .deficit                  (deficit),
     .backlogged               (backlogged),
     .holder_ready             (admit.channel_ready[reserve_channel]),
-    .holder_size              (head_slices_log2[reserve_channel*2+:2])
+    .holder_size              (slot_slices_log2[reserve_channel*2+:2])
 );
