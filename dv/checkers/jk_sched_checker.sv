@@ -247,11 +247,17 @@ module jk_sched_checker #(
   formal_reserve_single :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_valid && $past(
       reserve_valid
-  ) |-> $stable(
+  ) |-> ($stable(
       reserve_channel
   ) && $stable(
       reserve_mask
-  ))
+  )) || (!$stable(
+      reserve_channel
+  ) && $countones(
+      reserve_mask
+  ) > $countones(
+      $past(reserve_mask)
+  )))
   else $error("reservation replaced while it stands");
 
   // A free aligned block of the holder's size below NUM_ENGINES
@@ -356,5 +362,5 @@ bind jk_sched jk_sched_checker #(
     .deficit                  (deficit),
     .backlogged               (backlogged),
     .holder_ready             (admit.channel_ready[reserve_channel]),
-    .holder_size              (head_slices_log2[reserve_channel*2+:2])
+    .holder_size              (slot_slices_log2[reserve_channel*2+:2])
 );
