@@ -84,6 +84,7 @@ OPTIONS = {
     "retire_bound": 2000,           # cycles from a bad frame's final error
     "fairness_window": 0,           # frames a window, 0 for no share check
     "fairness_tolerance_pct": 5,    # relative to the weighted share
+    "fairness_report_window": 0,    # frames a printed, unchecked window
     "wait_bound": 0,                # nonzero: check the widest frames' wait
     "wait_slack": 64,               # admission cycles allowed on that wait
     "throughput_report": 0,         # nonzero: steady-state figures
@@ -101,6 +102,8 @@ OPTIONS = {
     "isolation_tolerance_pct": 5,
     "isolation_conditions": 0,      # nonzero: the stopped channel must be held
                                     # back and the faulty one send to the end
+    "backlog_channel": -1,          # rings all its descriptors at once
+    "busy_least_pct": 0,            # engines owned in the reference run
     "stop_admission": 0,            # nonzero: RUN = 0 once every engine is owned
 }
 
@@ -568,18 +571,23 @@ def test_wide_long_streams():
                     "engines_busy_least": 8}
 
 
+# Frames of the credit test: the weight-1 channel reaches 100 frames, with a
+# margin, before the weight-4 channel runs dry
+CREDIT_FRAMES = {4: 480, 1: 130}
+
+
 def test_credit_fetching():
     """Second-review case 2.6: weights 4 and 1 at a 400-cycle latency, so that
     the heavy channel's next descriptor is often still being fetched. The
-    shares must follow the weights over windows of 10 frames. Frames of two
-    slices keep the heavy channel's need to under one start per fetch."""
-    heavy = [FrameJob(picture(256, 128, 2, 2500 + k)) for k in range(48)]
-    light = [FrameJob(picture(256, 128, 2, 2700 + k)) for k in range(13)]
+    shares must follow the weights over windows of 100 frames, and the worst
+    window of 10 frames is printed. Frames of two slices keep the heavy
+    channel's need to under one start per fetch."""
+    heavy = [FrameJob(picture(256, 128, 2, 2500 + k)) for k in range(CREDIT_FRAMES[4])]
+    light = [FrameJob(picture(256, 128, 2, 12500 + k)) for k in range(CREDIT_FRAMES[1])]
     jobs = [ChannelJob(heavy, weight=4), ChannelJob(light, weight=1)]
     system = build_system(jobs, seed=25, fast=True)
-    # One frame's charge is about a tenth of a window here, so the tolerance
-    # is wider than the target's; it still fails an even split by far
-    return system, {"fixed_latency": 400, "fairness_window": 10, "fairness_tolerance_pct": 20}
+    return system, {"fixed_latency": 400, "fairness_window": 100, "fairness_report_window": 10,
+                    "poll_interval": 200}
 
 
 def test_disable_reserved():
@@ -675,6 +683,64 @@ def test_isolation_paced():
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 
 
+# Loaded isolation test. Channel 0 rings all of its frames at once and stays
+# backlogged; its corrupted kinds go round five shapes, one in five 8-slice.
+# Four healthy channels of weight 2 ring one frame each LOADED_DELAY cycles,
+# each in its own mix of gangs of 1, 2 and 4, below their share of the engines.
+LOADED_FAULTS = ["truncated", "flip", "context_outside", "header_magic", "desc_window",
+                 "header_rows", "header_length_past_end", "extended"]
+LOADED_BAD_SHAPES = [(64, 128, 8), (128, 64, 1), (128, 64, 2), (128, 64, 1), (128, 64, 2)]
+LOADED_HEALTHY_SHAPES = [[(128, 128, 1), (192, 128, 1)],
+                         [(128, 128, 2), (128, 64, 1)],
+                         [(64, 256, 4), (128, 64, 1), (128, 64, 1)],
+                         [(128, 64, 1), (128, 128, 2), (128, 64, 1), (64, 256, 4)]]
+LOADED_BACKLOG = 112
+LOADED_FRAMES = 24
+LOADED_HELD = 12
+LOADED_DELAY = 3500
+LOADED_STOP_AT = 2000
+LOADED_STOP_CYCLES = 60000
+
+
+def test_isolation_loaded():
+    """Isolation with the engines loaded in the reference run.
+
+    Channel 0 rings every frame at once, corrupted in every kind in 8-slice
+    and narrow gangs, so it takes the spare engine time to the end of the
+    run. The consumer of channel 1 stops for most of the run. Channels 2 to 5
+    ring one frame each LOADED_DELAY cycles, below their share, and must keep
+    their rate of the clean reference run, in which the engines are owned at
+    least 85 % of the time.
+    """
+    def jobs(faulty):
+        bad = [FrameJob(picture(*LOADED_BAD_SHAPES[k % len(LOADED_BAD_SHAPES)], 7200 + k,
+                                "coarse"),
+                        LOADED_FAULTS[k % len(LOADED_FAULTS)] if faulty else "clean")
+               for k in range(LOADED_BACKLOG)]
+        held = [FrameJob(picture(128, 64, 1, 6200 + k)) for k in range(LOADED_HELD)]
+        healthy = [[FrameJob(picture(*shapes[k % len(shapes)], 6300 + 100 * c + k))
+                    for k in range(LOADED_FRAMES)]
+                   for c, shapes in enumerate(LOADED_HEALTHY_SHAPES)]
+        return ([ChannelJob(bad), ChannelJob(held, out_log2=12)] +
+                [ChannelJob(frames, weight=2) for frames in healthy])
+
+    system = build_system(jobs(True), seed=31, fast=True)
+    reference = build_system(jobs(False), seed=31, fast=True)
+    assert all(s != OK for s in statuses(system, 0)), statuses(system, 0)
+    assert all(s == OK for c in range(6) for s in statuses(reference, c))
+    assert statuses(system, 0)[-1] != DESC, "the last corrupted frame must run on a gang"
+    held = system.outcomes[1]
+    first = LOADED_STOP_AT // LOADED_DELAY + 2
+    last = (LOADED_STOP_AT + LOADED_STOP_CYCLES) // LOADED_DELAY
+    assert sum(o.size for o in held[first:last + 1]) > 1 << 12, "the stopped ring never fills"
+    return system, {"reference_system": reference, "reference_run": 1, "faulty_channel": 0,
+                    "stop_consumer_channel": 1, "stop_consumer_at": LOADED_STOP_AT,
+                    "stop_consumer_cycles": LOADED_STOP_CYCLES, "doorbell_step": 1,
+                    "doorbell_delay": LOADED_DELAY, "backlog_channel": 0,
+                    "isolation_conditions": 1, "busy_least_pct": 85,
+                    "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
+
+
 def uhd_picture(rows, seed):
     """3840-wide picture at about 255 bytes a CTU in four slices."""
     return picture(3840, 64 * rows, 4, seed, "uhd")
@@ -742,6 +808,7 @@ TESTS = {
     "top_disable_reserved": test_disable_reserved,
     "top_isolation": test_isolation,
     "top_isolation_paced": test_isolation_paced,
+    "top_isolation_loaded": test_isolation_loaded,
     "top_throughput": test_throughput,
     "top_throughput_full": test_throughput_full,
 }

@@ -51,8 +51,16 @@ module jk_tb_sched_monitor #(
     input wire [  `JK_CHANNEL_W-1:0] read_channel,
     input wire                       return_valid,
     input wire [`JK_READ_KIND_W-1:0] return_kind,
-    input wire [ `JK_AXI_DATA_W-1:0] return_data,
+    input wire [`JK_AXI_DATA_W-1:0] return_data,
     input wire                       return_poison,
+
+    // Head frame and head-of-line reservation
+    input wire                     head_valid,
+    input wire [`JK_CHANNEL_W-1:0] head_channel,
+    input wire [              1:0] head_slices_log2,
+    input wire                     reserve_valid,
+    input wire [`JK_CHANNEL_W-1:0] reserve_channel,
+    input wire [  NUM_ENGINES-1:0] reserve_engines,
 
     // Steady-state interval, seen by the engine monitors one cycle later
     output reg steady
@@ -76,8 +84,7 @@ module jk_tb_sched_monitor #(
     int     stopped;
     int     lanes;
     longint engine_cycles;
-    longint head_return;
-    longint head_credit;
+    longint head;
   } gang_t;
 
   typedef struct {
@@ -86,6 +93,15 @@ module jk_tb_sched_monitor #(
     longint cycle;
     bit     failed;
   } answer_t;
+
+  // Cycles [from, to) in which a reservation of one holder kept the same
+  // number of engines idle
+  typedef struct {
+    int     channel;
+    int     engines;
+    longint from;
+    longint to;
+  } reserved_run_t;
 
   typedef struct {
     longint cycle;
@@ -101,6 +117,9 @@ module jk_tb_sched_monitor #(
   gang_t gangs[$];
   answer_t answers[$];
   fetch_t fetches[$];
+  reserved_run_t reserved_runs[$];
+  longint channel_reserved_idle[NUM_CHANNELS];
+  longint reserved_idle_total;
   int pending_channel[$];
   longint pending_offset[$];
   int read_channels[$];
@@ -124,18 +143,13 @@ module jk_tb_sched_monitor #(
   int channel_frames_expected[NUM_CHANNELS] = '{default: 0};
   longint channel_last_start[NUM_CHANNELS];
   int block_in_flight;
-  bit widest_head[NUM_CHANNELS];
   int protocol_errors;
-
-  // Shadow of the deficit rule, to place the head of a frame
-  localparam longint QUANTUM = 512;
-  localparam int GRANT_GAP = 3;
   int channel_weight[NUM_CHANNELS] = '{default: 1};
-  longint deficit[NUM_CHANNELS];
-  bit head_pending[NUM_CHANNELS];
-  longint head_return[NUM_CHANNELS];
-  longint head_credit[NUM_CHANNELS];
-  longint last_grant;
+
+  // First cycle the widest head of each channel was seen, until it starts.
+  // A started head is ignored until the scheduler stops showing it.
+  longint widest_head[NUM_CHANNELS];
+  bit head_started[NUM_CHANNELS];
 
   longint all_busy_cycle;
   longint dry_cycle;
@@ -154,6 +168,8 @@ module jk_tb_sched_monitor #(
     gangs.delete();
     answers.delete();
     fetches.delete();
+    reserved_runs.delete();
+    reserved_idle_total = 0;
     pending_channel.delete();
     pending_offset.delete();
     read_channels.delete();
@@ -170,6 +186,7 @@ module jk_tb_sched_monitor #(
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       channel_cycles[c] = 0;
+      channel_reserved_idle[c] = 0;
       channel_starts[c] = 0;
       channel_reads[c] = 0;
       channel_engine_starts[c] = 0;
@@ -180,13 +197,9 @@ module jk_tb_sched_monitor #(
     block_in_flight = 0;
     protocol_errors = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      deficit[c] = 0;
-      head_pending[c] = 1'b0;
-      head_return[c] = -1;
-      head_credit[c] = -1;
-      widest_head[c] = 1'b0;
+      widest_head[c]  = -1;
+      head_started[c] = 1'b0;
     end
-    last_grant = -GRANT_GAP;
     all_busy_cycle = -1;
     dry_cycle = -1;
     dry_channel = -1;
@@ -298,9 +311,11 @@ module jk_tb_sched_monitor #(
             gang.stopped = 0;
             gang.lanes = 0;
             gang.engine_cycles = 0;
-            gang.head_return = head_return[channel];
-            gang.head_credit = head_pending[channel] ? head_credit[channel] : -1;
-            head_pending[channel] = 1'b0;
+            gang.head = size == largest_gang() ? widest_head[channel] : -1;
+            if (size == largest_gang()) begin
+              widest_head[channel]  = -1;
+              head_started[channel] = 1'b1;
+            end
             if (region_pending_valid[base]) begin
               gang.offset = region_pending[base];
               gang.offset_known = 1'b1;
@@ -382,19 +397,13 @@ module jk_tb_sched_monitor #(
         fetch.tag = return_data[32*5+:32];
         fetch.poison = return_poison;
         fetches.push_back(fetch);
-        if (fetch.channel >= 0 && !return_poison) begin
-          head_pending[fetch.channel] = 1'b1;
-          head_return[fetch.channel] = cycle;
-          head_credit[fetch.channel] = deficit[fetch.channel] > 0 ? cycle : -1;
-          widest_head[fetch.channel] = (1 << return_data[32*3+:2]) == largest_gang();
-        end
       end
       if (read_valid && read_ready) begin
         read_channels.push_back(int'(read_channel));
         channel_reads[read_channel]++;
       end
 
-      shadow_deficits();
+      reservation();
 
       // Steady state: all engines owned, until a channel's last frame is released
       if (all_busy_cycle < 0 && &engine_busy) all_busy_cycle = cycle;
@@ -405,37 +414,39 @@ module jk_tb_sched_monitor #(
   always @(posedge clk) on_clock();
 
   // ===========================================================================
-  // Shadow deficits
+  // Head and reservation
   // ===========================================================================
-  // Owned engines charge their channel every cycle, and a head with credit
-  // waiting for the widest gang is charged the idle engines. When heads wait
-  // and none has credit, every backlogged channel gains WEIGHT quanta, and a
-  // channel with nothing left to send keeps at most one quantum. Reservations
-  // of narrower frames are not seen at the ports and are not charged.
-  function automatic void shadow_deficits();
+  // The widest head is taken from the first cycle the scheduler shows it.
+  // Reserved engines that no gang owns are charged to the holder, as runs of
+  // cycles with the same holder and count. An engine in its start cycle is
+  // charged to its gang, not to the reservation.
+  function automatic void reservation();
     int idle = 0;
-    bit waiting = 1'b0;
-    bit credit = 1'b0;
+    int holder = int'(reserve_channel);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (!head_valid || int'(head_channel) != c) head_started[c] = 1'b0;
+    end
+    if (head_valid && (1 << head_slices_log2) == largest_gang() && !head_started[head_channel] &&
+        widest_head[head_channel] < 0) begin
+      widest_head[head_channel] = cycle;
+    end
+    if (!reserve_valid) return;
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (engine_active[e]) deficit[gangs[engine_gang[e]].channel]--;
-      else if (!engine_busy[e]) idle++;
+      if (reserve_engines[e] && !engine_busy[e] && !engine_active[e] && !start_valid[e]) idle++;
     end
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (head_pending[c] && head_credit[c] >= 0 && idle > 0 && widest_head[c]) deficit[c] -= idle;
-      if (head_pending[c]) begin
-        waiting = 1'b1;
-        if (deficit[c] > 0) credit = 1'b1;
-      end
-    end
-    if (waiting && !credit && cycle - last_grant >= GRANT_GAP) begin
-      last_grant = cycle;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (channel_starts[c] < channel_frames_expected[c]) deficit[c] += QUANTUM * channel_weight[c];
-      end
-    end
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (channel_starts[c] >= channel_frames_expected[c] && deficit[c] > QUANTUM) deficit[c] = QUANTUM;
-      if (head_pending[c] && head_credit[c] < 0 && deficit[c] > 0) head_credit[c] = cycle;
+    if (idle == 0) return;
+    channel_reserved_idle[holder] += idle;
+    reserved_idle_total += idle;
+    if (reserved_runs.size() > 0 && reserved_runs[$].channel == holder &&
+        reserved_runs[$].engines == idle && reserved_runs[$].to == cycle) begin
+      reserved_runs[$].to = cycle + 1;
+    end else begin
+      reserved_run_t run;
+      run.channel = holder;
+      run.engines = idle;
+      run.from = cycle;
+      run.to = cycle + 1;
+      reserved_runs.push_back(run);
     end
   endfunction
 
@@ -478,6 +489,26 @@ module jk_tb_sched_monitor #(
       end
     end
     return -1;
+  endfunction
+
+  // Engine-cycles a reservation held idle, charged to its holder, inside
+  // [from, to); -1 for every channel
+  function automatic longint reserved_between(int channel, longint from, longint to);
+    longint total = 0;
+    foreach (reserved_runs[r]) begin
+      longint first;
+      longint last;
+      if (channel >= 0 && reserved_runs[r].channel != channel) continue;
+      first = reserved_runs[r].from > from ? reserved_runs[r].from : from;
+      last  = reserved_runs[r].to < to ? reserved_runs[r].to : to;
+      if (last > first) total += longint'(reserved_runs[r].engines) * (last - first);
+    end
+    return total;
+  endfunction
+
+  // The fairness charge: running gangs and reserved idle engines
+  function automatic longint charged_between(int channel, longint from, longint to);
+    return cycles_between(channel, from, to) + reserved_between(channel, from, to);
   endfunction
 
   // Engine-cycles of a channel inside [from, to), counted per gang

@@ -145,8 +145,9 @@
       longint difference;
       read_counter(c, CH_CYCLES_LO, register_value);
       difference = register_value - counted;
-      $display("CYCLES channel=%0d counted=%0d register=%0d difference=%0d allowed=%0d", c,
-               counted, register_value, difference, slack);
+      $display("CYCLES channel=%0d counted=%0d register=%0d difference=%0d allowed=%0d reserved_idle=%0d",
+               c, counted, register_value, difference, slack,
+               u_sched_monitor.channel_reserved_idle[c]);
       if (difference > slack || difference < -slack) begin
         report($sformatf(
                "channel %0d: CYCLES reads %0d, the scheduler ports give %0d engine-cycles",
@@ -165,8 +166,43 @@
   // frame k to the release of frame k + W - 1. Windows count only while every
   // channel with frames is backlogged, that is up to the last start of the
   // first channel to run dry.
+  function automatic real worst_window(int channel, int window, longint backlog_end, real target,
+                                       bit capacity, bit lower_only, int gang_list[$],
+                                       output int windows, output int worst_first,
+                                       output real worst_share);
+    real worst_deviation = 0.0;
+    windows = 0;
+    worst_first = -1;
+    worst_share = -1.0;
+    for (int k = 0; k + window <= gang_list.size(); k++) begin
+      longint from = u_sched_monitor.gangs[gang_list[k]].start;
+      longint to = u_sched_monitor.gangs[gang_list[k+window-1]].free;
+      longint own;
+      longint all;
+      real share;
+      real deviation;
+      if (to < 0 || to > backlog_end) break;
+      own = u_sched_monitor.charged_between(channel, from, to);
+      all = capacity ? longint'(NUM_ENGINES) * (to - from) :
+          u_sched_monitor.charged_between(-1, from, to);
+      if (all == 0) continue;
+      share = real'(own) / real'(all);
+      deviation = (share - target) / target;
+      if (deviation < 0) deviation = -deviation;
+      else if (lower_only) deviation = 0.0;
+      windows++;
+      if (worst_share < 0 || deviation > worst_deviation) begin
+        worst_deviation = deviation;
+        worst_share = share;
+        worst_first = k;
+      end
+    end
+    return worst_deviation;
+  endfunction
+
   task automatic fairness_checks();
     int window = int'(get("fairness_window"));
+    int report_window = int'(get("fairness_report_window"));
     real tolerance = real'(get("fairness_tolerance_pct")) / 100.0;
     longint checked = get("fairness_channels");
     bit lower_only = get("fairness_lower_only") != 0;
@@ -187,40 +223,19 @@
       if (backlog_end < 0 || last < backlog_end) backlog_end = last;
     end
     foreach (u_sched_monitor.gangs[g]) gang_list[u_sched_monitor.gangs[g].channel].push_back(g);
-    $display("FAIRNESS_SPAN backlog_end=%0d total_weight=%0d window=%0d", backlog_end,
-             total_weight, window);
+    $display("FAIRNESS_SPAN backlog_end=%0d total_weight=%0d window=%0d reserved_idle=%0d",
+             backlog_end, total_weight, window, u_sched_monitor.reserved_idle_total);
     for (int c = 0; c < channel_count; c++) begin
       real target;
-      real worst_share = -1.0;
-      real worst_deviation = 0.0;
-      int windows = 0;
-      int worst_first = -1;
+      real worst_share;
+      real worst_deviation;
+      int windows;
+      int worst_first;
       if (channel_frames[c].size() == 0) continue;
       if (checked >= 0 && !checked[c]) continue;
       target = real'(channel_weight(c)) / real'(total_weight);
-      for (int k = 0; k + window <= gang_list[c].size(); k++) begin
-        longint from = u_sched_monitor.gangs[gang_list[c][k]].start;
-        longint to = u_sched_monitor.gangs[gang_list[c][k+window-1]].free;
-        longint own;
-        longint all;
-        real share;
-        real deviation;
-        if (to < 0 || to > backlog_end) break;
-        own = u_sched_monitor.cycles_between(c, from, to);
-        all = capacity ? longint'(NUM_ENGINES) * (to - from) :
-            u_sched_monitor.cycles_between(-1, from, to);
-        if (all == 0) continue;
-        share = real'(own) / real'(all);
-        deviation = (share - target) / target;
-        if (deviation < 0) deviation = -deviation;
-        else if (lower_only) deviation = 0.0;
-        windows++;
-        if (worst_share < 0 || deviation > worst_deviation) begin
-          worst_deviation = deviation;
-          worst_share = share;
-          worst_first = k;
-        end
-      end
+      worst_deviation = worst_window(c, window, backlog_end, target, capacity, lower_only,
+                                     gang_list[c], windows, worst_first, worst_share);
       $display(
           "FAIRNESS channel=%0d weight=%0d windows=%0d worst_first_frame=%0d worst_share=%0.4f target=%0.4f worst_deviation_pct=%0.2f limit_pct=%0.1f basis=%s",
           c, channel_weight(c), windows, worst_first, worst_share, target, 100.0 * worst_deviation,
@@ -239,17 +254,30 @@
                100.0 * worst_deviation
                ));
       end
+
+      // Shorter windows are printed for comparison and not checked
+      if (report_window > 0) begin
+        worst_deviation = worst_window(c, report_window, backlog_end, target, capacity, lower_only,
+                                       gang_list[c], windows, worst_first, worst_share);
+        $display(
+            "FAIRNESS_SHORT channel=%0d weight=%0d window=%0d windows=%0d worst_first_frame=%0d worst_share=%0.4f target=%0.4f worst_deviation_pct=%0.2f basis=%s",
+            c, channel_weight(c), report_window, windows, worst_first, worst_share, target,
+            100.0 * worst_deviation, basis);
+        if (windows == 0) begin
+          report($sformatf("fairness: channel %0d has no whole window of %0d frames while backlogged",
+                           c, report_window));
+        end
+      end
     end
   endtask
 
   // ===========================================================================
   // Wait of the widest frames
   // ===========================================================================
-  // A frame reaches the head when its descriptor has returned to the
-  // scheduler and the monitor's shadow deficit of its channel is positive.
-  // It must start no later than the release of the last gang that was
-  // running at that cycle, plus the admission slack. The ratio is the wait
-  // over that bound, so a ratio above 1 fails.
+  // A frame's head is the first cycle the scheduler shows it as its head. It
+  // must start no later than the release of the last gang that was running
+  // at that cycle, plus the admission slack. The ratio is the wait over that
+  // bound, so a ratio above 1 fails.
   task automatic wait_checks();
     int slack = int'(get("wait_slack"));
     int widest = u_sched_monitor.largest_gang();
@@ -260,12 +288,10 @@
     foreach (u_sched_monitor.gangs[g]) begin
       int channel = u_sched_monitor.gangs[g].channel;
       longint start = u_sched_monitor.gangs[g].start;
-      longint head = -1;
+      longint head = u_sched_monitor.gangs[g].head;
       longint longest = 0;
       longint waited;
-      int fetched_channel;
       int frame = -1;
-      longint credit;
       real ratio;
       if (u_sched_monitor.gangs[g].size != widest) continue;
       foreach (channel_frames[channel][k]) begin
@@ -277,13 +303,11 @@
                          channel));
         continue;
       end
-      head = u_sched_monitor.fetch_of(frame_word(frame, 5), fetched_channel);
-      if (head < 0 || fetched_channel != channel) begin
-        report($sformatf("wait: no descriptor return seen for tag %08h", frame_word(frame, 5)));
+      if (head < 0) begin
+        report($sformatf("wait: tag %08h started at %0d without being seen at the head",
+                         frame_word(frame, 5), start));
         continue;
       end
-      credit = u_sched_monitor.gangs[g].head_credit;
-      if (credit >= head) head = credit;
       foreach (u_sched_monitor.gangs[h]) begin
         longint release_cycle = u_sched_monitor.gangs[h].free;
         if (h == g || u_sched_monitor.gangs[h].start > head) continue;
@@ -294,8 +318,8 @@
       waited = start - head;
       ratio = real'(waited) / real'(longest + longint'(slack));
       frames_seen++;
-      $display("WAIT channel=%0d tag=%08h head=%0d credit=%0d start=%0d wait=%0d longest_running=%0d ratio=%0.3f",
-               channel, frame_word(frame, 5), head, credit >= 0, start, waited, longest, ratio);
+      $display("WAIT channel=%0d tag=%08h head=%0d start=%0d wait=%0d longest_running=%0d ratio=%0.3f",
+               channel, frame_word(frame, 5), head, start, waited, longest, ratio);
       if (waited > longest + longint'(slack)) begin
         report($sformatf(
                "wait: %0d-slice frame tag %08h waited %0d cycles, the longest frame running at its head had %0d left",
@@ -463,6 +487,7 @@
       reference_load[c] = span > 0 ? real'(engine_cycles) / real'(span) : 0.0;
     end
     isolation_waits("reference");
+    busy_share_check("reference");
     $display("reference run: %0d frames checked, %0d errors, cycle %0d", frames_checked, errors,
              cycle);
     case_prefix  = "";
@@ -470,11 +495,45 @@
     channel_last_visible.delete();
   endtask
 
+  // Share of the engines owned by gangs from the first doorbell to the end of
+  // the first interval of a checked channel. The reference run must keep the
+  // engines loaded, or the faulty run has no spare capacity to take.
+  task automatic busy_share_check(string run);
+    longint offset = cycle - u_sched_monitor.cycle;
+    longint from = first_doorbell_cycle;
+    longint to = -1;
+    longint owned;
+    real share;
+    real least = real'(get("busy_least_pct")) / 100.0;
+    if (get("busy_least_pct") == 0) return;
+    for (int c = 0; c < channel_count; c++) begin
+      if (longint'(c) == get("faulty_channel") || longint'(c) == get("stop_consumer_channel")) continue;
+      if (!channel_last_visible.exists(c)) begin
+        report($sformatf("busy share: channel %0d has no visible frame in the %s run", c, run));
+        return;
+      end
+      if (to < 0 || channel_last_visible[c] < to) to = channel_last_visible[c];
+    end
+    if (to <= from) begin
+      report($sformatf("busy share: empty interval in the %s run", run));
+      return;
+    end
+    owned = u_sched_monitor.cycles_between(-1, from - offset, to - offset);
+    share = real'(owned) / real'(longint'(NUM_ENGINES) * (to - from));
+    $display("ISOLATION_BUSY run=%s from=%0d to=%0d engine_cycles=%0d busy_share=%0.4f least=%0.2f",
+             run, from, to, owned, share, least);
+    if (run == "reference" && share < least) begin
+      report($sformatf("busy share: the engines were owned %0.1f %% of the reference run, %0.0f %% needed",
+                       100.0 * share, 100.0 * least));
+    end
+  endtask
+
   // Every channel but the faulty and the stopped one keeps its rate
   task automatic isolation_checks();
     real limit = real'(get("isolation_tolerance_pct")) / 100.0;
     if (get("reference_run") == 0) return;
     isolation_waits("faulty");
+    busy_share_check("faulty");
     for (int c = 0; c < channel_count; c++) begin
       real rate;
       real change;

@@ -283,6 +283,12 @@ module tb_jk_cabac;
       .return_kind       (u_dut.sched.return_kind),
       .return_data       (u_dut.sched.return_data),
       .return_poison     (u_dut.sched.return_poison),
+      .head_valid        (u_dut.sched.head_valid),
+      .head_channel      (u_dut.sched.head_channel),
+      .head_slices_log2  (u_dut.sched.head_slices_log2),
+      .reserve_valid     (u_dut.sched.reserve_valid),
+      .reserve_channel   (u_dut.sched.reserve_channel),
+      .reserve_engines   (u_dut.sched.reserve_engines),
       .steady            (steady)
   );
 
@@ -985,9 +991,10 @@ module tb_jk_cabac;
   // Host: set-up, doorbells, and the traffic of one run
   // ===========================================================================
   // Descriptors are written through the backdoor before each doorbell, in
-  // steps of doorbell_step (0 for all at once) doorbell_delay cycles apart
+  // steps of doorbell_step (0 for all at once) doorbell_delay cycles apart.
+  // The backlog channel rings all of its descriptors at once.
   task automatic doorbells(int channel, int producer, int my_epoch);
-    int step = int'(get("doorbell_step"));
+    int step = longint'(channel) == get("backlog_channel") ? 0 : int'(get("doorbell_step"));
     int submitted = 0;
     int count = (producer - desc_start[channel]) & 32'hFFFF;
     while (submitted < count) begin
