@@ -199,9 +199,16 @@ module jk_bsfe_stream (
   wire [95:0] words = {word0, word1, word2};
   wire [95:0] words_window = {{32{word_window[0]}}, {32{word_window[1]}}, {32{word_window[2]}}};
   wire [95:0] words_read = {{32{word_read[0]}}, {32{word_read[1]}}, {32{word_read[2]}}};
-  wire [63:0] aligned = words[7'd95-{2'd0, offset_reg}-:64];
-  wire [63:0] aligned_window = words_window[7'd95-{2'd0, offset_reg}-:64];
-  wire [63:0] aligned_read = words_read[7'd95-{2'd0, offset_reg}-:64];
+  // The alignment is a left shift rather than an indexed part-select, whose
+  // base synthesis cannot bound, so that no select reads past the vector
+  /* verilator lint_off UNUSEDSIGNAL */  // the low bits fall below the window
+  wire [95:0] words_shifted = words << offset_reg;
+  wire [95:0] words_window_shifted = words_window << offset_reg;
+  wire [95:0] words_read_shifted = words_read << offset_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [63:0] aligned = words_shifted[95:32];
+  wire [63:0] aligned_window = words_window_shifted[95:32];
+  wire [63:0] aligned_read = words_read_shifted[95:32];
 
   // Bit k of the aligned bits lies at or past 8 x L when k >= 8 x L - C, and
   // the top bit of the mask stands for k = 0
