@@ -59,10 +59,21 @@ module jk_ad (
   localparam BYPASS_ESTIMATE0 = 1;
   localparam BYPASS_ESTIMATE1 = 2;
   localparam BYPASS_RATE = 3;
-  localparam BYPASS_COPIES = 4;
+  localparam BYPASS_DECAY0 = 4;
+  localparam BYPASS_DECAY1 = 5;
+  localparam BYPASS_COPIES = 6;
 
   (* dont_touch = "true" *)
   reg [BYPASS_COPIES-1:0] decode_bypass_reg;
+
+  // Copies of the context kind, one per group of update registers
+  localparam UPDATE_UP = 0;
+  localparam UPDATE_DOWN = 1;
+  localparam UPDATE_OTHER = 2;
+  localparam UPDATE_COPIES = 3;
+
+  (* dont_touch = "true" *)
+  reg [UPDATE_COPIES-1:0] decode_update_reg;
 
   // Copy of the pending shift for the consumed count, never joined
   (* dont_touch = "true" *)
@@ -337,10 +348,10 @@ module jk_ad (
   // the bypass shift apart, so that the late rate bits of the bank drive
   // only their own shifter.
   localparam [14:0] ESTIMATE_ONES = 15'h7FFF;
-  wire [14:0] decay0 = decode_bypass_reg[BYPASS_ESTIMATE0] ? (estimate0_last >> rate0_reg) :
+  wire [14:0] decay0 = decode_bypass_reg[BYPASS_DECAY0] ? (estimate0_last >> rate0_reg) :
       (bank_read_data[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB] >>
        bank_read_data[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB]);
-  wire [14:0] decay1 = decode_bypass_reg[BYPASS_ESTIMATE1] ? (estimate1_last >> rate1_reg) :
+  wire [14:0] decay1 = decode_bypass_reg[BYPASS_DECAY1] ? (estimate1_last >> rate1_reg) :
       (bank_read_data[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB] >>
        bank_read_data[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB]);
   wire [14:0] growth0 = ~decay0 & (ESTIMATE_ONES >> rate0);
@@ -588,6 +599,19 @@ module jk_ad (
     end
   end
 
+  // The update registers of a context bin are enabled in three groups, each
+  // by its own copy of the kind, so that the late fire signal reaches three
+  // gates rather than every register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decode_update_reg <= {UPDATE_COPIES{1'b0}};
+    end else if (accept) begin
+      decode_update_reg <= {UPDATE_COPIES{s_bin_kind == `JK_BIN_CONTEXT}};
+    end
+  end
+
+  wire [UPDATE_COPIES-1:0] update_enable = {UPDATE_COPIES{decode_ok}} & decode_update_reg;
+
   // ===========================================================================
   // Arithmetic state
   // ===========================================================================
@@ -654,17 +678,21 @@ module jk_ad (
   // Context update and write-back
   // ===========================================================================
   always @(posedge clk) begin
-    if (context_fire) begin
-      estimate0_up_reg   <= estimate0_up;
-      estimate1_up_reg   <= estimate1_up;
-      mean_up_reg        <= mean_up[6:1];
+    if (update_enable[UPDATE_UP]) begin
+      estimate0_up_reg <= estimate0_up;
+      estimate1_up_reg <= estimate1_up;
+      mean_up_reg      <= mean_up[6:1];
+    end
+    if (update_enable[UPDATE_DOWN]) begin
       estimate0_down_reg <= estimate0_down;
       estimate1_down_reg <= estimate1_down;
       mean_down_reg      <= mean_down[6:1];
-      rate0_reg          <= rate0;
-      rate1_reg          <= rate1;
-      bin_reg            <= {3{bin_context}};
-      write_address_reg  <= decode_context_reg;
+    end
+    if (update_enable[UPDATE_OTHER]) begin
+      rate0_reg         <= rate0;
+      rate1_reg         <= rate1;
+      bin_reg           <= {3{bin_context}};
+      write_address_reg <= decode_context_reg;
     end
   end
 

@@ -28,7 +28,9 @@ module jk_ad_checker (
     input wire [2:0] shift_value,
     input wire [6:0] shift_select_value,
     input wire [2:0] shift_copy_value,
-    input wire [3:0] bypass_value,
+    input wire [5:0] bypass_value,
+    input wire [2:0] update_value,
+    input wire       context_kind,
     input wire [8:0] range_bypass_value,
     input wire       stopped,
     input wire       decode_valid,
@@ -144,6 +146,11 @@ module jk_ad_checker (
   assert property (decode_valid |-> (bypass_value == '0 || &bypass_value))
   else $error("jk_ad: bypass select copies %b differ", bypass_value);
 
+  // Each copy of the context kind for the update enables follows the kind
+  update_kind_copies :
+  assert property (decode_valid |-> update_value == {3{context_kind}})
+  else $error("jk_ad: update kind copies %b with context kind %b", update_value, context_kind);
+
   // A bypass step leaves a subtraction pending, a context bin a shift
   one_pending :
   assert property (subtrahend_value != 9'd0 |-> shift_value == 3'd0)
@@ -187,6 +194,8 @@ bind jk_ad jk_ad_checker u_jk_ad_checker (
     .shift_select_value(shift_select_reg),
     .shift_copy_value  (consume_shift_reg),
     .bypass_value      (decode_bypass_reg),
+    .update_value      (decode_update_reg),
+    .context_kind      (decode_context),
     .range_bypass_value(range_bypass_reg),
     .stopped           (stop_reg),
     .decode_valid      (decode_valid_reg),
