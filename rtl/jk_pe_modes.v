@@ -111,6 +111,12 @@ module jk_pe_modes (
   reg  [                    5:0] node_z_reg;
   reg  [                    5:0] node_z_next;
   reg  [                    1:0] node_depth_reg;
+
+  // Copy of the node depth for the property grid, whose 64 blocks would
+  // otherwise load the depth that the request logic reads. The attribute
+  // keeps synthesis from joining the equal registers.
+  (* dont_touch = "true" *)
+  reg  [                    1:0] grid_depth_reg;
   reg  [                    1:0] node_depth_next;
 
   // CU descriptor space
@@ -288,6 +294,7 @@ module jk_pe_modes (
       .node_x             (node_x),
       .node_y             (node_y),
       .node_depth         (node_depth_reg),
+      .grid_depth         (grid_depth_reg),
       .child_depth        (child_depth),
       .node_kind_now      (node_kind_now),
       .node_split_context (node_split_context),
@@ -615,9 +622,11 @@ module jk_pe_modes (
     if (!rst_n) begin
       node_z_reg     <= 6'd0;
       node_depth_reg <= 2'd0;
+      grid_depth_reg <= 2'd0;
     end else begin
       node_z_reg     <= node_z_next;
       node_depth_reg <= node_depth_next;
+      grid_depth_reg <= node_depth_next;
     end
   end
 

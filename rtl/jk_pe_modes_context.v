@@ -22,6 +22,7 @@ module jk_pe_modes_context (
     input  wire [                    2:0] node_x,
     input  wire [                    2:0] node_y,
     input  wire [                    1:0] node_depth,
+    input  wire [                    1:0] grid_depth,
     input  wire [                    1:0] child_depth,
     output wire [                    1:0] node_kind_now,
     output wire [`JK_CONTEXT_INDEX_W-1:0] node_split_context,
@@ -215,7 +216,9 @@ module jk_pe_modes_context (
       follow_depth_reg <= follow_depth;
       follow_kind_reg <= follow_kind;
       follow_end_reg <= follow_end;
-      follow_split_context_reg <= split_context(follow_depth, follow_left_depth, follow_above_depth);
+      follow_split_context_reg <= split_context(
+          follow_depth, follow_left_depth, follow_above_depth
+      );
       follow_skip_context_reg  <= CONTEXT_SKIP +
           {6'd0, follow_left_skip || follow_left_in_unit} +
           {6'd0, follow_above_skip || follow_above_in_unit};
@@ -239,8 +242,8 @@ module jk_pe_modes_context (
     grid_next = grid_reg;
     if (unit_done) begin
       for (block = 0; block < 64; block = block + 1) begin
-        if (covers(block[2:0], block[5:3], node_x, node_y, node_depth)) begin
-          grid_next[4*block+:4] = {unit_intra, unit_skip, node_depth};
+        if (covers(block[2:0], block[5:3], node_x, node_y, grid_depth)) begin
+          grid_next[4*block+:4] = {unit_intra, unit_skip, grid_depth};
         end
       end
     end

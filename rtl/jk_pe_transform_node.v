@@ -78,6 +78,12 @@ module jk_pe_transform_node (
   reg       cu_last_reg;
   reg [7:0] node_z_reg;
   reg [1:0] node_size_reg;
+
+  // Copy of the node size for the geometry below, so that the size the
+  // request logic reads drives only that logic. The attribute keeps
+  // synthesis from joining the equal registers.
+  (* dont_touch = "true" *)
+  reg [1:0] geometry_size_reg;
   reg [1:0] component_reg;
   reg [2:0] prefix_bin_reg;
   reg [2:0] prefix_x_reg;
@@ -87,18 +93,19 @@ module jk_pe_transform_node (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cu_x_reg       <= 3'd0;
-      cu_y_reg       <= 3'd0;
-      cu_size_reg    <= 2'd0;
-      cu_last_reg    <= 1'b0;
-      node_z_reg     <= 8'd0;
-      node_size_reg  <= 2'd0;
-      component_reg  <= `JK_COMPONENT_LUMA;
-      prefix_bin_reg <= 3'd0;
-      prefix_x_reg   <= 3'd0;
-      prefix_y_reg   <= 3'd0;
-      cbf_cr_reg     <= 1'b0;
-      tu_slot_reg    <= 2'd0;
+      cu_x_reg          <= 3'd0;
+      cu_y_reg          <= 3'd0;
+      cu_size_reg       <= 2'd0;
+      cu_last_reg       <= 1'b0;
+      node_z_reg        <= 8'd0;
+      node_size_reg     <= 2'd0;
+      geometry_size_reg <= 2'd0;
+      component_reg     <= `JK_COMPONENT_LUMA;
+      prefix_bin_reg    <= 3'd0;
+      prefix_x_reg      <= 3'd0;
+      prefix_y_reg      <= 3'd0;
+      cbf_cr_reg        <= 1'b0;
+      tu_slot_reg       <= 2'd0;
     end else begin
       if (cu_take) begin
         cu_x_reg    <= cu_x_in;
@@ -106,13 +113,14 @@ module jk_pe_transform_node (
         cu_size_reg <= cu_size_in;
         cu_last_reg <= cu_last_in;
       end
-      node_z_reg     <= node_z_next;
-      node_size_reg  <= node_size_next;
-      component_reg  <= component_next;
-      prefix_bin_reg <= prefix_bin_next;
-      prefix_x_reg   <= prefix_x_next;
-      prefix_y_reg   <= prefix_y_next;
-      cbf_cr_reg     <= cbf_cr_next;
+      node_z_reg        <= node_z_next;
+      node_size_reg     <= node_size_next;
+      geometry_size_reg <= node_size_next;
+      component_reg     <= component_next;
+      prefix_bin_reg    <= prefix_bin_next;
+      prefix_x_reg      <= prefix_x_next;
+      prefix_y_reg      <= prefix_y_next;
+      cbf_cr_reg        <= cbf_cr_next;
       if (tu_slot_load) begin
         tu_slot_reg <= slot_tail;
       end
@@ -133,21 +141,21 @@ module jk_pe_transform_node (
   // ===========================================================================
   // Geometry of the current CU and node
   // ===========================================================================
-  wire [8:0] node_z_after = {1'b0, node_z_reg} + (9'd1 << {node_size_reg, 1'b0});
+  wire [8:0] node_z_after = {1'b0, node_z_reg} + (9'd1 << {geometry_size_reg, 1'b0});
   wire [8:0] cu_area = 9'd4 << {cu_size_reg, 1'b0};
   wire [1:0] node_alignment = z_alignment(node_z_after[5:0]);
   wire [1:0] node_size_after = (node_alignment < cu_first_size) ? node_alignment : cu_first_size;
 
   assign cu_first_size   = (cu_size_reg == 2'd3) ? 2'd3 : cu_size_reg + 2'd1;
   assign tree_end        = node_z_after == cu_area;
-  assign node_depth_zero = {1'b0, node_size_reg} == {1'b0, cu_size_reg} + 3'd1;
+  assign node_depth_zero = {1'b0, geometry_size_reg} == {1'b0, cu_size_reg} + 3'd1;
   assign node_next_z     = tree_end ? node_z_reg : node_z_after[7:0];
-  assign node_next_size  = tree_end ? node_size_reg : node_size_after;
+  assign node_next_size  = tree_end ? geometry_size_reg : node_size_after;
 
   // ===========================================================================
   // Last position of the TU in progress
   // ===========================================================================
-  wire [1:0] tu_size = (component_reg == `JK_COMPONENT_LUMA) ? node_size_reg : cu_size_reg;
+  wire [1:0] tu_size = (component_reg == `JK_COMPONENT_LUMA) ? geometry_size_reg : cu_size_reg;
   wire [3:0] tu_luma_x = {cu_x_reg, 1'b0} + {node_z_reg[6], node_z_reg[4], node_z_reg[2],
       node_z_reg[0]};
   wire [3:0] tu_luma_y = {cu_y_reg, 1'b0} + {node_z_reg[7], node_z_reg[5], node_z_reg[3],
