@@ -164,6 +164,9 @@ four CTUs ahead of the partitions after it.
 Partition 0 keeps its property grid, neighbor contexts and following node in
 jk_pe_modes_context, and partition 1 issues its requests from
 jk_pe_prediction_issue while jk_pe_prediction builds and queues the records.
+A record is registered before it enters the record FIFO, because the push
+follows late from the result. The space for it is reserved when its CTU
+or CU starts, so the staged record never finds the FIFO full.
 
 3.5 Level Partition
 -------------------

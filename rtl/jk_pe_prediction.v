@@ -356,6 +356,26 @@ module jk_pe_prediction (
   wire record_push_valid = unit_push || ctu_open || push_marker;
   wire [`JK_RECORD_W:0] record_push_data = unit_push ? {1'b0, record_next} :
       ctu_open ? {1'b0, ctu_record} : {1'b1, {`JK_RECORD_W{1'b0}}};
+
+  // Pushes are registered before the FIFO, because the push decision comes
+  // late from the result and would otherwise reach every FIFO entry and its
+  // read register. The staged record already holds its reserved space.
+  reg record_stage_valid_reg;
+  reg [`JK_RECORD_W:0] record_stage_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_stage_valid_reg <= 1'b0;
+    end else begin
+      record_stage_valid_reg <= record_push_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (record_push_valid) begin
+      record_stage_data_reg <= record_push_data;
+    end
+  end
   /* verilator lint_off UNUSEDSIGNAL */
   // Space is reserved ahead of every push; the bound checker watches s_ready
   wire record_push_ready;
@@ -369,9 +389,9 @@ module jk_pe_prediction (
   ) record_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(record_push_valid),
+      .s_valid(record_stage_valid_reg),
       .s_ready(record_push_ready),
-      .s_data (record_push_data),
+      .s_data (record_stage_data_reg),
       .m_valid(m_record_valid),
       .m_ready(m_record_ready),
       .m_data (record_pop_data),
@@ -390,7 +410,8 @@ module jk_pe_prediction (
     if (!rst_n) begin
       record_credit_reg <= RECORD_CREDITS;
     end else if (slice_start) begin
-      record_credit_reg <= RECORD_CREDITS - record_fifo_count +
+      record_credit_reg <= RECORD_CREDITS - record_fifo_count -
+          {{(RECORD_COUNT_W - 1) {1'b0}}, record_stage_valid_reg} +
           {{(RECORD_COUNT_W - 1) {1'b0}}, record_pop};
     end else begin
       record_credit_reg <= record_credit_reg - record_taken +
@@ -407,6 +428,7 @@ module jk_pe_prediction (
 
   // A stopped partition takes and drops its descriptors
   assign s_cu_ready = done || start_taken;
-  assign slice_done = done && (record_fifo_count == {RECORD_COUNT_W{1'b0}}) && reports_quiet;
+  assign slice_done = done && (record_fifo_count == {RECORD_COUNT_W{1'b0}}) &&
+      !record_stage_valid_reg && reports_quiet;
 
 endmodule

@@ -31,6 +31,7 @@ module jk_pe_prediction_checker #(
     input logic                     unit_push,
     input logic                     ctu_push,
     input logic                     marker_push,
+    input logic                     record_stage_valid,
     input logic                     record_push_ready,
     input logic [ `JK_RECORD_W-1:0] record_push_data,
     input logic [              3:0] record_credit,
@@ -65,11 +66,12 @@ module jk_pe_prediction_checker #(
   else $error("two record pushes in one cycle");
 
   assert_push_room :
-  assert property (unit_push || ctu_push || marker_push |-> record_push_ready)
+  assert property (record_stage_valid |-> record_push_ready)
   else $error("record pushed into a full FIFO");
 
   assert_record_credit :
-  assert property ({1'b0, record_credit} + {1'b0, record_fifo_count} <= 5'(RecordFifoDepth))
+  assert property ({1'b0, record_credit} + {1'b0, record_fifo_count} +
+                   {4'd0, record_stage_valid} <= 5'(RecordFifoDepth))
   else
     $error(
         "record credits %0d and occupancy %0d pass the FIFO depth", record_credit, record_fifo_count
@@ -112,29 +114,30 @@ module jk_pe_prediction_checker #(
 endmodule
 
 bind jk_pe_prediction jk_pe_prediction_checker checker_instance (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .slice_start      (slice_start),
-    .s_cu_valid       (s_cu_valid),
-    .s_cu_ready       (s_cu_ready),
-    .s_cu_data        (s_cu_data),
-    .m_record_valid   (m_record_valid),
-    .m_record_ready   (m_record_ready),
-    .m_record_data    (m_record_data),
-    .m_record_end     (m_record_end),
-    .error_valid      (error_valid),
-    .ctu_done_valid   (ctu_done_valid),
-    .slice_done       (slice_done),
-    .request_valid    (request_valid),
-    .request_ready    (request_ready),
-    .request_kind     (request_kind),
-    .request_count    (request_count),
-    .unit_push        (unit_push),
-    .ctu_push         (ctu_open),
-    .marker_push      (push_marker),
-    .record_push_ready(record_push_ready),
-    .record_push_data (record_push_data[63:0]),
-    .record_credit    (record_credit_reg),
-    .record_fifo_count(record_fifo_count),
-    .stopped          (done)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .slice_start       (slice_start),
+    .s_cu_valid        (s_cu_valid),
+    .s_cu_ready        (s_cu_ready),
+    .s_cu_data         (s_cu_data),
+    .m_record_valid    (m_record_valid),
+    .m_record_ready    (m_record_ready),
+    .m_record_data     (m_record_data),
+    .m_record_end      (m_record_end),
+    .error_valid       (error_valid),
+    .ctu_done_valid    (ctu_done_valid),
+    .slice_done        (slice_done),
+    .request_valid     (request_valid),
+    .request_ready     (request_ready),
+    .request_kind      (request_kind),
+    .request_count     (request_count),
+    .unit_push         (unit_push),
+    .ctu_push          (ctu_open),
+    .marker_push       (push_marker),
+    .record_stage_valid(record_stage_valid_reg),
+    .record_push_ready (record_push_ready),
+    .record_push_data  (record_push_data[63:0]),
+    .record_credit     (record_credit_reg),
+    .record_fifo_count (record_fifo_count),
+    .stopped           (done)
 );
