@@ -20,7 +20,8 @@ shift 3
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 library_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
-constraints=$root/syn/constraints.sdc
+# SYNTH_CONSTRAINTS names another SDC, such as that of the layout build
+constraints=${SYNTH_CONSTRAINTS:-$root/syn/constraints.sdc}
 
 # Slow corner, regular threshold voltage
 libraries=(

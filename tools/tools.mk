@@ -25,3 +25,9 @@ tool-versions:
 	@eqcheck --version
 	@verilator --version
 	@slang --version
+
+# Layout of one unit by the stock flow, checked and proved
+PNR_UNIT := tools/pnr.sh
+
+# Gate-level testbench on a netlist
+GATE_SIM := tools/gate_sim.sh
