@@ -6,6 +6,9 @@
 #
 # usage: gate_sim.sh TOP NETLIST OUTDIR SOURCE..
 #
+# SOURCE is a source or a file list of defines, include folders and sources,
+# with paths from the repository root. OUTDIR may already hold the vectors of
+# a test, which the testbench reads there.
 # The netlist runs four-state from unknown values with the ASAP7 platform's
 # cell models, without their timing, and with the project's model of the
 # register-file macro. The run passes on exit 0, the line TEST PASSED and no
@@ -29,6 +32,7 @@ threads=${JK_SIM_THREADS:-1}
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
+rm -f "$out/sim.log" "$out/status.txt"
 
 {
   echo "+incdir+$root/rtl/include"
@@ -37,8 +41,21 @@ out=$(cd "$out" && pwd -P)
   done
   echo "$root/rtl/jk_rf_128x64.v"
   echo "$netlist"
+  # A file list names paths from the repository root, like the test lists
   for source in "$@"; do
-    echo "$root/$source"
+    case $source in
+      *.f)
+        sed -e 's#//.*##' -e '/^[[:space:]]*$/d' "$root/$source" |
+          while read -r word; do
+            case $word in
+              +incdir+*) echo "+incdir+$root/${word#+incdir+}" ;;
+              +define+*) echo "$word" ;;
+              *) echo "$root/$word" ;;
+            esac
+          done
+        ;;
+      *) echo "$root/$source" ;;
+    esac
   done
 } > "$out/files.f"
 
@@ -52,7 +69,7 @@ poppy sim -f files.f --top "$top" --seed 1 -nospecify --timescale 1ns/10ps \
 read -r outcome errors < status.txt 2>/dev/null || outcome=missing
 if [ "$status" -eq 0 ] && [ "$outcome" = ran ] && [ "${errors:-x}" = 0 ] &&
   grep -q '^TEST PASSED' sim.log && ! grep -qE '^(ERROR|FATAL)' sim.log; then
-  echo "gate-level $top passed ($(grep -v '^TEST PASSED' sim.log | grep -m1 'control outputs' || true))"
+  echo "gate-level $top passed: $(grep -v '^TEST PASSED' sim.log | grep -m1 -E 'control outputs|frames checked' || true)"
   exit 0
 fi
 grep -E '^(ERROR|FATAL)' sim.log | head -n 10

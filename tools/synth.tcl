@@ -63,6 +63,12 @@ read_rtl {*}$options {*}$kept_sources
 
 # Settings before the design is linked
 set_reset_inputs rst_n
+
+# Modules kept with the names and ports of their text (SYNTH_KEEP_MODULES),
+# for a netlist that a testbench probes by hierarchical names
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP_MODULES)
+}
 set_design_rules -same_polarity
 
 read_sdc -read_dir [file dirname $sdc] $sdc
