@@ -172,3 +172,67 @@ regs:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Layout and gate-level simulation, outside CI
+# -----------------------------------------------------------------------------
+.PHONY: pnr pnr-synth gates
+
+# The layout build of rtl/builds.list, and the units that are laid out alone
+PNR_BUILD ?= e2c4
+PNR_LIST  := syn/pnr/units.list
+PNR_SDC   := syn/pnr/constraints.sdc
+PNR_OUT   := $(BUILD)/pnr
+NUM_CORES ?= 3
+
+# The whole build, synthesized under the layout's constraints
+pnr-synth:
+	@read -r top parameters < <($(strip_comments) $(BUILD_LIST) | \
+	  awk '$$1 == "$(PNR_BUILD)" { $$1 = ""; print }') || true; \
+	if [ -z "$$top" ]; then echo "pnr-synth: no build $(PNR_BUILD) in $(BUILD_LIST)"; exit 1; fi; \
+	SYNTH_CONSTRAINTS=$(abspath $(PNR_SDC)) $(SYNTH_UNIT) $$top $(RTL_LIST) \
+	  $(PNR_OUT)/$(PNR_BUILD) $$parameters
+
+# Each unit of syn/pnr/units.list (or of PNR_UNITS) from synthesis to a
+# routed, checked and proved layout
+pnr: pnr-synth
+	@passed=0; failed=0; names=""; \
+	while read -r name top utilization parameters; do \
+	  if [ -n "$(PNR_UNITS)" ] && ! grep -qw -- "$$name" <<< "$(PNR_UNITS)"; then continue; fi; \
+	  names="$$names $$name"; \
+	  if NUM_CORES=$(NUM_CORES) LAYOUT_UTILIZATION=$$utilization \
+	    $(PNR_UNIT) $$name $$top $(PNR_OUT)/$$name $$parameters < /dev/null; then \
+	    echo "pnr passed  $$name"; passed=$$((passed + 1)); \
+	  else \
+	    echo "pnr FAILED  $$name"; failed=$$((failed + 1)); \
+	  fi; \
+	done < <($(strip_comments) $(PNR_LIST)); \
+	echo "pnr: $$passed passed, $$failed failed:$$names"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# Gate-level runs of the synthesized netlists
+.PHONY: gates-reset gates-frames
+gates: gates-reset gates-frames
+
+# The layout build from unknown values: every control output must be known
+# once the reset has been held
+gates-reset:
+	@if [ ! -s $(PNR_OUT)/$(PNR_BUILD)/netlist.v ]; then $(MAKE) pnr-synth; fi
+	$(GATE_SIM) tb_jk_cabac_reset $(PNR_OUT)/$(PNR_BUILD)/netlist.v $(PNR_OUT)/gates/reset \
+	  dv/gates/tb_jk_cabac_reset.sv
+
+# top_e1_frames on the one-engine build, synthesized under the layout's
+# constraints with the units that the testbench probes kept as modules
+GATE_BUILD := NUM_ENGINES=1 NUM_CHANNELS=1 MAX_WIDTH=1920
+GATE_KEEP  := jk_sched jk_sched_admit jk_se jk_bsfe jk_pe_lvl jk_pe_tu jk_pe_tree jk_ctx \
+              jk_memif jk_rec
+
+gates-frames:
+	SYNTH_CONSTRAINTS=$(abspath $(PNR_SDC)) SYNTH_KEEP_MODULES="$(GATE_KEEP)" \
+	  $(SYNTH_UNIT) $(TOP) $(RTL_LIST) $(PNR_OUT)/gates/e1c1w1920 $(GATE_BUILD)
+	$(PYTHON) dv/gates/scope_netlist.py $(PNR_OUT)/gates/e1c1w1920/netlist.v \
+	  $(PNR_OUT)/gates/e1c1w1920/netlist_scoped.v 1 1 1920
+	rm -rf $(PNR_OUT)/gates/top_e1_frames
+	$(PYTHON) dv/top/gen.py $(PNR_OUT)/gates/top_e1_frames top_e1_frames > /dev/null
+	$(GATE_SIM) tb_jk_cabac $(PNR_OUT)/gates/e1c1w1920/netlist_scoped.v \
+	  $(PNR_OUT)/gates/top_e1_frames dv/gates/files_e1_frames.f
