@@ -185,13 +185,20 @@ PNR_SDC   := syn/pnr/constraints.sdc
 PNR_OUT   := $(BUILD)/pnr
 NUM_CORES ?= 3
 
-# The whole build, synthesized under the layout's constraints
-pnr-synth:
+# The whole build, synthesized under the layout's constraints, again only
+# when a source, the SDC or the build list has changed
+PNR_NETLIST := $(PNR_OUT)/$(PNR_BUILD)/netlist.v
+PNR_SOURCES := $(shell sed -e 's@//.*@@' -e '/^[[:space:]]*+/d' $(RTL_LIST)) \
+               $(wildcard rtl/include/*.vh)
+
+pnr-synth: $(PNR_NETLIST)
+
+$(PNR_NETLIST): $(PNR_SOURCES) $(PNR_SDC) $(BUILD_LIST)
 	@read -r top parameters < <($(strip_comments) $(BUILD_LIST) | \
 	  awk '$$1 == "$(PNR_BUILD)" { $$1 = ""; print }') || true; \
 	if [ -z "$$top" ]; then echo "pnr-synth: no build $(PNR_BUILD) in $(BUILD_LIST)"; exit 1; fi; \
 	SYNTH_CONSTRAINTS=$(abspath $(PNR_SDC)) $(SYNTH_UNIT) $$top $(RTL_LIST) \
-	  $(PNR_OUT)/$(PNR_BUILD) $$parameters
+	  $(PNR_OUT)/$(PNR_BUILD) $$parameters || { rm -f $@; exit 1; }
 
 # Each unit of syn/pnr/units.list (or of PNR_UNITS) from synthesis to a
 # routed, checked and proved layout
@@ -216,9 +223,8 @@ gates: gates-reset gates-frames
 
 # The layout build from unknown values: every control output must be known
 # once the reset has been held
-gates-reset:
-	@if [ ! -s $(PNR_OUT)/$(PNR_BUILD)/netlist.v ]; then $(MAKE) pnr-synth; fi
-	$(GATE_SIM) tb_jk_cabac_reset $(PNR_OUT)/$(PNR_BUILD)/netlist.v $(PNR_OUT)/gates/reset \
+gates-reset: $(PNR_NETLIST)
+	$(GATE_SIM) tb_jk_cabac_reset $(PNR_NETLIST) $(PNR_OUT)/gates/reset \
 	  dv/gates/tb_jk_cabac_reset.sv
 
 # top_e1_frames on the one-engine build, synthesized under the layout's
