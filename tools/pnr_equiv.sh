@@ -104,7 +104,7 @@ for width, names in re.findall(r"^\s*output\s+(\[\d+:\d+\]\s+)?([^;]+);", text, 
             outputs.append(port)
 for port in outputs:
     escaped = re.escape(port)
-    pin = re.compile(r"\.(Y|QN|CON|SN)\(\s*\\?" + escaped + r"\s*\)")
+    pin = re.compile(r"\.(Y|QN|CON|SN)\((\s*\\?" + escaped + r"\s*)\)")
     match = pin.search(text)
     if match:
         break
@@ -114,7 +114,10 @@ else:
 text = text[:match.start()] + f".{match.group(1)}(planted_net)" + text[match.end():]
 first_wire = re.search(r"^\s*wire\s", text, re.M).start()
 body_end = text.rindex("endmodule")
-target = f"\\{port} " if "[" in port else port
+# The output keeps the spelling of its connection, a bit of a bus or a name
+target = match.group(2).strip()
+if target.startswith("\\"):
+    target += " "
 text = (text[:first_wire] + " wire planted_net;\n" + text[first_wire:body_end]
         + f" INVx1_ASAP7_75t_R planted_inverter (.A(planted_net), .Y({target}));\n"
         + text[body_end:])
