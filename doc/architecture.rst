@@ -352,3 +352,111 @@ the AXI stream rules.
                                bits_poison_window, bits_poison_read,
                                bits_length_zero, bits_at_end, bits_consume
    ==========================  ==============================================
+
+7. Layout
+=========
+
+The layout build is ``e2c4`` of ``rtl/builds.list``: two engines, four
+channels and MAX_WIDTH 8192. It synthesizes to 290,206 cells, seven times
+the 40,000 cells that the flow routes in reasonable time, so ``make pnr``
+lays out its units one by one with the parameters they take in that build.
+The slice engine, some 90,000 cells, is laid out as its parts. The units and
+their utilization are listed in ``syn/pnr/units.list``. One ``config.mk`` and
+one SDC in ``syn/pnr`` serve every unit, on the ASAP7 platform of the stock
+flow, at the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C).
+
+7.1 Constraints
+---------------
+
+The clock period is 1.876 ns (533 MHz). Every input but the clock and every
+output carries a maximum delay of 20 % and a minimum delay of 5 % of the
+period. The reset fans out to every control register and is not buffered
+until placement, so the steps before placement time the data inputs only,
+and a hook adds the reset's two delays from the placement step on. The
+final check reads the port delays back from the routed design's SDC.
+
+7.2 Macros
+----------
+
+jk_ram_1r1w maps an array of more than 4,096 bits with at most 128 words to
+the platform's ``fakeregfile_128x64`` register file (one read port, one write
+port, the write mask tied high), one macro for each 64 bits of width. Smaller
+arrays are flops. ``rtl/jk_rf_128x64.v`` is the project's simulation model of
+the macro. No wrapper maps to ``fakeram``, whose single port cannot read and
+write in the same cycle. The platform has only a typical timing model of the
+macro, so both corners time its arcs at typical conditions. The instances of
+the e2c4 build are listed below.
+
+.. table:: Register-file macros of the e2c4 build
+
+   ================================  ===============  ==================
+   Array                             Macros per unit  Count in e2c4
+   ================================  ===============  ==================
+   Context banks 0 to 4 (jk_ctx),    6                12
+   bank 3 in two halves
+   Line buffer (jk_se_neighbor)      1                2
+   Read return buffer, 256 bits      4                4
+   wide (jk_memif)
+   Total                                              18
+   ================================  ===============  ==================
+
+The macro has some 200 pins on M4 along one edge, beside its own M4 supply
+bars. Each macro is placed unrotated, in rows with 10 um channels, with its
+pin column halfway between two M5 tracks, and M5 is blocked over a strip
+along that column. The router then reaches every pin along M4 from the
+channel. Where the macro placer chose the places, the router stacked the
+vias of neighbouring pins on one M5 track and left several hundred shorts.
+
+7.3 Results
+-----------
+
+The whole e2c4 build, synthesized under the layout's SDC by ``make
+pnr-synth``, has 289,376 cells, 64,848 registers, 45,511 um2 of area
+(macros included) and 18 register-file macros. Its worst slack at the slow
+corner is -181.1 ps in the synthesis timer's ideal-clock report and +0.5 ps
+in its layout estimate.
+
+Each unit is laid out by ``make pnr`` at WC and BC and checked on the
+routed design: every signal net with two pins or more has wires, the router's
+design rule check after fill finds no violation, setup and hold slack are not
+negative at either corner, and every port but the clock has a minimum and a
+maximum delay. The routed netlist is then proved equal to the unit's RTL. The
+results are listed below. Cells and area count standard cells without fill
+and taps, after repair, and slack is in picoseconds.
+
+.. table:: Layout of the e2c4 units
+
+   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
+   Unit            Cells   Area um2  Macros  Setup    Hold   Setup    Hold   Nets    DRC  Proof
+                                             WC       WC     BC       BC     routed
+   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
+   jk_ctx          5,716   592.7     6       +212.4   +28.7  +864.7   +22.1  6,743   0    proved
+   jk_memif        44,287  5,662.9   4       +375.1   +55.6  +883.1   +12.3  46,675  0    undecided
+   jk_se_neighbor  5,220   690.8     1       +522.0   +28.6  +869.0   +31.5  5,479   0    proved
+   jk_sched        28,367  3,903.8   0       +267.5   +38.3  +1042.6  +20.1  30,351  0    proved
+   jk_rec          8,419   1,068.7   0       +326.9   +19.8  +953.7   +34.7  9,990   0    proved
+   jk_gang         3,390   455.3     0       +1015.9  +51.2  +1277.4  +42.8  3,556   0    proved
+   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
+
+The routed netlist of jk_memif was proved equal to its RTL, but the copy with
+the planted difference ran out of its budget of 1,800 s undecided, so that
+proof does not count. Units of ``syn/pnr/units.list`` without a row have not
+been laid out yet, and the slice engine's own FIFOs, control and assembler
+are in no unit of the list. Every unit laid out so far meets 533 MHz at both corners after layout,
+also those that miss it in the synthesis timer's ideal-clock report, because
+placement buffers the nets of high fan-out that that report leaves as they
+are.
+
+7.4 Gate-level simulation
+-------------------------
+
+``make gates`` runs two checks on synthesized netlists with the platform's
+cell models, every register starting unknown. The reset check holds the
+reset on the e2c4 netlist for 32 cycles with the ports idle and then fails on
+any unknown handshake output or interrupt in the next 64 cycles. It also
+fails when no control output is unknown before the first clock edge, since
+the run would then not have started from unknown values. top_e1_frames runs
+on the one-engine build, synthesized with the units that the testbench probes
+kept as modules with their ports, because its monitors read those ports by
+hierarchical names. Only the bound checker of the AXI ports is compiled, as
+the others read registers that the netlist does not keep.
