@@ -740,11 +740,49 @@ decoded in it. The testbench reports both intervals for every bad frame.
 10.5 Context Load
 -----------------
 
-The context image of a frame is read once for its gang. Loads of different
-gangs are served one at a time. A load ends, with every bank of every engine
-of the gang written, within 300 cycles of its first read request at a 200-cycle
-read latency. The wait from the gang's start to that first request is not
-bounded by this figure and is reported separately.
+The context image of a frame is read once for its gang, as sixteen 64-byte
+reads issued by the gang's first engine. At the gang's start every engine of
+the gang clears its load status. The first engine then reads and checks its
+slice header, which takes one header read through the memory interface, works
+out the slice geometry and requests a turn at the context staging unit. The
+other engines start their load with the first image beat. A frame whose header
+fails requests no turn and leaves every engine of its gang idle.
+
+Turns are given in the order of the requests, the lowest first engine first
+for requests made in the same cycle. A load issues its reads only during its
+turn. The turn passes to the next load once the last image beat of the load
+has returned and the staging FIFOs have room for a whole image, so a load is
+written to the banks while the reads of the next load are out. The memory
+interface keeps the reads of one load in flight at a time, so the reads of
+the next load reach memory as the data of the load ahead returns.
+
+The bounds below are measured at the ports of the block's units. A load's
+request is its first engine's request to the staging unit, its first read
+request is its first image read taken at the memory interface, its first
+memory read is the first read of the image on the AXI read address channel,
+and the load ends in the cycle from which every engine of the gang reports
+its load done.
+
+.. table:: Context load bounds
+
+   ===============================================  ==============================
+   Interval                                         Bound
+   ===============================================  ==============================
+   first memory read to the end of the load         300 cycles at a fixed
+                                                    200-cycle read latency, with
+                                                    other gangs loading
+   request to first read request, no load ahead     2 cycles
+   first read request, behind a load ahead          at the latest in the cycle in
+                                                    which the load ahead ends
+   request to first read request, with k loads      2 + 305 k cycles at a fixed
+   ahead                                            200-cycle read latency
+   ===============================================  ==============================
+
+A load ahead is one whose request came before this load's request and which
+has not ended by then. With no other traffic on the read return, each load
+ahead adds about 245 cycles at a 200-cycle read latency. The wait from the
+gang's start to the request includes the header read and is reported
+separately.
 
 10.6 Disable
 ------------
@@ -797,8 +835,8 @@ resource is given below.
    write fails for good
    two frames of one channel retire out of     both become visible in admission
    order on different gangs                    order
-   two gangs start their context loads in the  the loads are served one at a
-   same cycle                                  time, the lower first engine
+   two gangs start their context loads in the  the loads take their turns in
+   same cycle                                  order, the lower first engine
                                                first
    two completion entries ready in the same    written in turn, the lower frame
    cycle                                       slot first, each frame's
