@@ -34,13 +34,14 @@ module jk_ctx_stage #(
   // ===========================================================================
   // Constants
   // ===========================================================================
+  localparam NE = NUM_ENGINES;
   localparam BEATS = 32;
   localparam PARTITIONS = `JK_PARTITIONS;
   localparam FIELD_W = `JK_IMAGE_FIELD_W;
   localparam INDEX_W = `JK_CONTEXT_INDEX_W;
   localparam BEAT_WORDS = 8;
   localparam START_W = 4;
-  localparam ENTRY_W = START_W + BEAT_WORDS * FIELD_W;
+  localparam ENTRY_W = 1 + START_W + BEAT_WORDS * FIELD_W;
 
   // Issue order of the loader's 64-byte reads, as in jk_ctx
   // verilog_format: off
@@ -50,8 +51,10 @@ module jk_ctx_stage #(
   };
   // verilog_format: on
 
-  // Staging depth in beats, packed by partition
-  localparam [32*PARTITIONS-1:0] STAGING_DEPTHS = {32'd2, 32'd5, 32'd5, 32'd2, 32'd2};
+  // Staging depth in beats, packed by partition: one image, and in
+  // partitions 2 and 3 four beats more for the tail of the load ahead that a
+  // new turn may find
+  localparam [32*PARTITIONS-1:0] STAGING_DEPTHS = {32'd2, 32'd16, 32'd12, 32'd2, 32'd2};
   localparam [7:0] BASE_0 = `JK_IMAGE_BASE_0;
   localparam [7:0] BASE_1 = `JK_IMAGE_BASE_1;
   localparam [7:0] BASE_2 = `JK_IMAGE_BASE_2;
@@ -70,17 +73,70 @@ module jk_ctx_stage #(
   localparam ODD_LANE = PARTITIONS;
 
   // ===========================================================================
-  // Beats of the granted load, registered off the return bus
+  // Turn order: the oldest waiting request first
   // ===========================================================================
-  reg [NUM_ENGINES-1:0] grant_reg;
-  reg [NUM_ENGINES-1:0] mask_reg;
-  reg beat_reg;
-  reg [BEAT_WORDS*FIELD_W-1:0] beat_fields_reg;
-  reg [5:0] received_reg;
-  reg written_reg;
+  // An engine is served from its turn until it drops its request, a cycle
+  // after its image is written, so it never waits for a second turn
+  reg  [NE-1:0] served_reg;
+  reg  [NE-1:0] waiting_reg;
+  reg  [NE-1:0] older_reg   [0:NE-1];
 
-  wire busy = |grant_reg;
-  wire                   beat_mine = busy && return_valid &&
+  wire [NE-1:0] waiting = load_request & ~served_reg;
+  wire [NE-1:0] arriving = waiting & ~waiting_reg;
+
+  // older[j][i]: engine j has waited longer than engine i. Requests of the
+  // same cycle are ordered by engine.
+  reg  [NE-1:0] older       [0:NE-1];
+  reg  [NE-1:0] oldest;
+  integer i;
+  integer j;
+  always @(*) begin
+    for (j = 0; j < NE; j = j + 1) begin
+      for (i = 0; i < NE; i = i + 1) begin
+        if (arriving[i] && arriving[j]) begin
+          older[j][i] = j < i;
+        end else if (arriving[i]) begin
+          older[j][i] = 1'b1;
+        end else if (arriving[j]) begin
+          older[j][i] = 1'b0;
+        end else begin
+          older[j][i] = older_reg[j][i];
+        end
+      end
+    end
+    for (i = 0; i < NE; i = i + 1) begin
+      oldest[i] = waiting[i];
+      for (j = 0; j < NE; j = j + 1) begin
+        if (j != i && waiting[j] && older[j][i]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  integer row;
+  always @(posedge clk) begin
+    for (row = 0; row < NE; row = row + 1) begin
+      if (!rst_n) begin
+        older_reg[row] <= {NE{1'b0}};
+      end else begin
+        older_reg[row] <= older[row];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Beats of the load whose turn it is, registered off the return bus
+  // ===========================================================================
+  reg [NE-1:0] grant_reg;
+  reg tag_reg;
+  reg [5:0] received_reg;
+  reg beat_reg;
+  reg [NE-1:0] beat_mask_reg;
+  reg [BEAT_WORDS*FIELD_W-1:0] beat_fields_reg;
+
+  wire turn = |grant_reg;
+  wire                   beat_mine = turn && return_valid &&
       (return_kind == `JK_READ_CONTEXT) && (|(return_engine_mask & grant_reg));
 
   reg [BEAT_WORDS*FIELD_W-1:0] beat_fields;
@@ -97,50 +153,104 @@ module jk_ctx_stage #(
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_reg <= 1'b0;
-      mask_reg <= {NUM_ENGINES{1'b0}};
     end else begin
       beat_reg <= beat_mine;
-      if (beat_mine) begin
-        mask_reg <= return_engine_mask;
-      end
     end
   end
 
   always @(posedge clk) begin
+    if (beat_mine) begin
+      beat_mask_reg <= return_engine_mask;
+    end
     beat_fields_reg <= beat_fields;
   end
 
   // ===========================================================================
-  // Grant: one load at a time until its image is in the banks
+  // Turn: passed on at the last beat, given once every bank has room
   // ===========================================================================
-  wire [NUM_ENGINES-1:0] request_lowest = load_request & (~load_request + 1'b1);
   wire beat_taken = beat_reg && (received_reg != BEATS[5:0]);
+  wire last_beat = beat_taken && (received_reg == BEATS[5:0] - 6'd1);
 
-  wire [PARTITIONS-1:0] bank_idle;
-  wire drained = busy && (received_reg == BEATS[5:0]) && (&bank_idle);
+  wire [PARTITIONS-1:0] bank_room;
+  wire give = !turn && (&bank_room) && (|waiting);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      grant_reg    <= {NUM_ENGINES{1'b0}};
+      served_reg   <= {NE{1'b0}};
+      waiting_reg  <= {NE{1'b0}};
+      grant_reg    <= {NE{1'b0}};
+      tag_reg      <= 1'b0;
       received_reg <= 6'd0;
-      written_reg  <= 1'b0;
     end else begin
-      written_reg <= drained;
-      if (drained) begin
-        grant_reg    <= {NUM_ENGINES{1'b0}};
+      served_reg  <= (served_reg | (oldest & {NE{give}})) & load_request;
+      waiting_reg <= waiting & ~(oldest & {NE{give}});
+      if (give) begin
+        grant_reg    <= oldest;
         received_reg <= 6'd0;
-      end else if (!busy && !written_reg) begin
-        // The engine that was served drops its request a cycle after the
-        // written pulse, so no grant is made in that cycle
-        grant_reg <= request_lowest;
+      end else if (last_beat) begin
+        grant_reg    <= {NE{1'b0}};
+        tag_reg      <= ~tag_reg;
+        received_reg <= BEATS[5:0];
       end else if (beat_taken) begin
         received_reg <= received_reg + 6'd1;
       end
     end
   end
 
-  assign load_grant    = grant_reg;
-  assign image_mask    = mask_reg;
+  assign load_grant = grant_reg;
+
+  // ===========================================================================
+  // Loads received and not yet written, each under its tag
+  // ===========================================================================
+  reg [1:0] pending_reg;
+  reg write_tag_reg;
+  reg written_reg;
+  reg [NE-1:0] tag_mask_reg[0:1];
+  reg [NE-1:0] image_mask_reg;
+
+  wire [PARTITIONS-1:0] bank_idle;
+  wire drained = (pending_reg != 2'd0) && (&bank_idle);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg   <= 2'd0;
+      write_tag_reg <= 1'b0;
+      written_reg   <= 1'b0;
+    end else begin
+      written_reg <= drained;
+      if (drained) begin
+        write_tag_reg <= ~write_tag_reg;
+      end
+      case ({
+        last_beat, drained
+      })
+        2'b10:   pending_reg <= pending_reg + 2'd1;
+        2'b01:   pending_reg <= pending_reg - 2'd1;
+        default: pending_reg <= pending_reg;
+      endcase
+    end
+  end
+
+  // The mask follows the write tag a cycle late, so the written pulse still
+  // reaches the engines of the load it ends
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_mask_reg[0] <= {NE{1'b0}};
+      tag_mask_reg[1] <= {NE{1'b0}};
+    end else if (beat_taken && (received_reg == 6'd0)) begin
+      tag_mask_reg[tag_reg] <= beat_mask_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      image_mask_reg <= {NE{1'b0}};
+    end else begin
+      image_mask_reg <= tag_mask_reg[write_tag_reg];
+    end
+  end
+
+  assign image_mask    = image_mask_reg;
   assign image_written = written_reg;
 
   // ===========================================================================
@@ -165,7 +275,7 @@ module jk_ctx_stage #(
     end
   end
 
-  wire [ENTRY_W-1:0] beat_entry = {beat_start, beat_fields_reg};
+  wire [ENTRY_W-1:0] beat_entry = {tag_reg, beat_start, beat_fields_reg};
 
   // ===========================================================================
   // Staging FIFO and write lanes of each bank
@@ -175,18 +285,27 @@ module jk_ctx_stage #(
     for (bank = 0; bank < PARTITIONS; bank = bank + 1) begin : g_bank
       localparam integer DEPTH = STAGING_DEPTHS[32*bank+:32];
       localparam [7:0] COUNT = COUNTS[8*bank+:8];
+      localparam [7:0] BASE = BASES[8*bank+:8];
+      localparam [7:0] END_BEAT = (BASE + COUNT + 8'd7) >> 3;
+      localparam [7:0] IMAGE_BEATS = END_BEAT - (BASE >> 3);
+      localparam integer COUNT_W = $clog2(DEPTH + 1);
+      localparam [31:0] ROOM_VALUE = DEPTH - {24'd0, IMAGE_BEATS};
+      localparam [COUNT_W-1:0] ROOM = ROOM_VALUE[COUNT_W-1:0];
       localparam SPLIT = (bank == SPLIT_PARTITION);
       localparam [2:0] LAST_STEP = SPLIT ? 3'd3 : 3'd7;
 
       // Staging
       wire staging_valid;
       wire [ENTRY_W-1:0] staging_entry;
-      wire [$clog2(DEPTH+1)-1:0] staging_count;
+      wire [COUNT_W-1:0] staging_count;
       reg [2:0] step_reg;
+      wire entry_tag = staging_entry[ENTRY_W-1];
+      wire entry_ready = staging_valid && (entry_tag == write_tag_reg);
       wire last_step = step_reg == LAST_STEP;
 
-      // The staging depth covers a whole image returned back to back, so a
-      // beat is never refused; the FIFO checker flags one that would be
+      // A turn is given only with room for a whole image, and the next turn
+      // waits for this one's last beat, so a beat is never refused; the FIFO
+      // checker flags one that would be
       /* verilator lint_off PINCONNECTEMPTY */
       jk_fifo #(
           .WIDTH(ENTRY_W),
@@ -198,24 +317,25 @@ module jk_ctx_stage #(
           .s_ready(),
           .s_data (beat_entry),
           .m_valid(staging_valid),
-          .m_ready(last_step),
+          .m_ready(entry_ready && last_step),
           .m_data (staging_entry),
           .count  (staging_count)
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
-      assign bank_idle[bank] = (staging_count == 0);
+      assign bank_room[bank] = staging_count <= ROOM;
+      assign bank_idle[bank] = !entry_ready;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           step_reg <= 3'd0;
-        end else if (staging_valid) begin
+        end else if (entry_ready) begin
           step_reg <= last_step ? 3'd0 : step_reg + 3'd1;
         end
       end
 
       // Bank index of the first word written this cycle
-      wire [START_W-1:0] entry_start = staging_entry[ENTRY_W-1-:START_W];
+      wire [START_W-1:0] entry_start = staging_entry[ENTRY_W-2-:START_W];
       wire [INDEX_W-1:0] load_index = SPLIT ? {entry_start, step_reg[1:0], 1'b0} :
           {entry_start, step_reg};
       wire [FIELD_W-1:0] entry_fields[0:BEAT_WORDS-1];
@@ -224,7 +344,7 @@ module jk_ctx_stage #(
         assign entry_fields[entry_word] = staging_entry[FIELD_W*entry_word+:FIELD_W];
       end
       wire [2:0] first_word = SPLIT ? {step_reg[1:0], 1'b0} : step_reg;
-      wire load_first = staging_valid && ({1'b0, load_index} < COUNT);
+      wire load_first = entry_ready && ({1'b0, load_index} < COUNT);
 
       // Lane registers ahead of the broadcast to the engines
       reg write_reg;
@@ -253,7 +373,7 @@ module jk_ctx_stage #(
 
       if (SPLIT) begin : g_odd
         // Second word of the pair, for the odd half
-        wire load_second = staging_valid && ({1'b0, load_index} + 8'd1 < COUNT);
+        wire load_second = entry_ready && ({1'b0, load_index} + 8'd1 < COUNT);
         reg second_reg;
         reg [FIELD_W-1:0] second_fields_reg;
 

@@ -18,7 +18,10 @@ module jk_ctx_stage_checker #(
     input wire [`JK_IMAGE_LANES-1:0] image_write_enable,
     input wire                       image_written,
     // Internal state
-    input wire [                5:0] received
+    input wire [                5:0] received,
+    input wire                       last_beat,
+    input wire                       room,
+    input wire [                1:0] pending
 );
 
   default clocking @(posedge clk);
@@ -39,8 +42,16 @@ module jk_ctx_stage_checker #(
   else $error("jk_ctx_stage: grant %b to an engine that did not request", load_grant);
 
   grant_held :
-  assert property (busy |=> $stable(load_grant) || image_written)
-  else $error("jk_ctx_stage: grant withdrawn before the image was written");
+  assert property (busy |=> $stable(load_grant) || $past(last_beat))
+  else $error("jk_ctx_stage: grant withdrawn before the last image beat");
+
+  grant_with_room :
+  assert property (busy && !$past(busy) |-> $past(room))
+  else $error("jk_ctx_stage: turn given without room for a whole image");
+
+  grant_ends_at_last_beat :
+  assert property (last_beat |=> !busy)
+  else $error("jk_ctx_stage: grant %b kept after the last image beat", load_grant);
 
   // ===========================================================================
   // Beats and writes
@@ -54,13 +65,21 @@ module jk_ctx_stage_checker #(
   assert property (received <= 6'd32)
   else $error("jk_ctx_stage: %0d beats in one load", received);
 
-  writes_granted :
-  assert property (|image_write_enable |-> busy)
+  pending_bound :
+  assert property (pending <= 2'd2)
+  else $error("jk_ctx_stage: %0d loads wait to be written", pending);
+
+  writes_in_load :
+  assert property (|image_write_enable |-> $past(busy || pending != 2'd0))
   else $error("jk_ctx_stage: bank write outside a load");
 
   written_after_all_beats :
-  assert property ($rose(image_written) |-> $past(received) == 6'd32)
-  else $error("jk_ctx_stage: image written after %0d beats", $past(received));
+  assert property (image_written |-> $past(pending != 2'd0))
+  else $error("jk_ctx_stage: image written before its last beat");
+
+  written_pulse :
+  assert property (image_written |=> !image_written)
+  else $error("jk_ctx_stage: written held for two cycles");
 
 endmodule
 
@@ -76,5 +95,8 @@ bind jk_ctx_stage jk_ctx_stage_checker #(
     .return_engine_mask(return_engine_mask),
     .image_write_enable(image_write_enable),
     .image_written     (image_written),
-    .received          (received_reg)
+    .received          (received_reg),
+    .last_beat         (last_beat),
+    .room              (&bank_room),
+    .pending           (pending_reg)
 );

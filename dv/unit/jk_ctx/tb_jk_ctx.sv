@@ -19,6 +19,8 @@ module tb_jk_ctx;
   localparam int IndexW = `JK_CONTEXT_INDEX_W;
   localparam int BudgetCycles = 300;
   localparam int BudgetLatency = 200;
+  localparam int TurnCycles = 2;
+  localparam int AheadCycles = 305;
   localparam longint WatchdogCycles = 600000;
   localparam int LoadCycles = 20000;
 
@@ -153,9 +155,10 @@ module tb_jk_ctx;
   endfunction
 
   // ===========================================================================
-  // Images, one per gang, and the bank word each image word must give
+  // Images: the one each issuer reads, and the one each engine's banks hold
   // ===========================================================================
-  logic [31:0] image[2][256];
+  logic [31:0] load_image[NumEngines][256];
+  logic [31:0] bank_image[NumEngines][256];
 
   // Estimate and both shifts, the MPS and q >> 1 of the estimate
   function automatic logic [StateW-1:0] expected_word(logic [31:0] word);
@@ -171,9 +174,13 @@ module tb_jk_ctx;
                    (64'(word[23:20]) << 34) | (64'(mps) << 38) | (64'(q >> 1) << 39));
   endfunction
 
-  function automatic int gang_of(int engine);
-    return engine == Single ? 1 : 0;
-  endfunction
+  // A fresh image for the gang of an issuer
+  task automatic new_image(int issuer, logic [NumEngines-1:0] members);
+    for (int i = 0; i < 256; i++) load_image[issuer][i] = next_random();
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (members[engine]) bank_image[engine] = load_image[issuer];
+    end
+  endtask
 
   // ===========================================================================
   // Memory: reads return in issue order, with beats of other requesters between
@@ -189,15 +196,20 @@ module tb_jk_ctx;
   logic   [15:0] poison_lines;
   logic   [15:0] poison_window_lines;
 
-  // Reads taken: gang, line and the cycle its first beat may return
-  int            queue_gang          [$];
+  // Reads taken: issuer, line and the cycle its first beat may return
+  int            queue_issuer        [$];
   int            queue_line          [$];
   longint        queue_time          [$];
   int            beat_half = 0;
-  logic   [15:0] lines_read          [2];
-  int            reads_taken         [2];
-  longint        first_request       [2];
-  int            first_poison_status [2];
+  logic   [15:0] lines_read          [NumEngines];
+  int            reads_taken         [NumEngines];
+  longint        first_request       [NumEngines];
+  longint        first_take          [NumEngines];
+  longint        request_cycle       [NumEngines];
+  longint        done_cycle          [NumEngines];
+  int            first_poison_status [NumEngines];
+  logic   [NumEngines-1:0] poisoned_issuers = '0;
+  logic   [NumEngines-1:0] done_last = '0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -212,26 +224,29 @@ module tb_jk_ctx;
         errors++;
       end
       for (int engine = 0; engine < NumEngines; engine++) begin
-        int gang;
-        gang = gang_of(engine);
         if (m_read_valid[engine] && !load_issue[engine]) begin
           $error("tb_jk_ctx: engine %0d, which does not issue, sent a read", engine);
           errors++;
         end
-        if (m_read_valid[engine] && first_request[gang] < 0) first_request[gang] = cycle;
+        if (m_read_valid[engine] && first_request[engine] < 0) first_request[engine] = cycle;
+        if (image_request[engine] && request_cycle[engine] < 0) request_cycle[engine] = cycle;
+        if (load_done[engine] && !done_last[engine] && done_cycle[engine] < 0) begin
+          done_cycle[engine] = cycle;
+        end
         if (m_read_valid[engine] && m_read_ready[engine]) begin
           int line;
+          if (first_take[engine] < 0) first_take[engine] = cycle;
           line = int'((m_read_address[engine] - load_address[engine]) >> 6);
           if (m_read_address[engine] < load_address[engine] || line >= Reads ||
               m_read_address[engine][5:0] != 0) begin
             $error("tb_jk_ctx: read of %h outside the image at %h", m_read_address[engine],
                    load_address[engine]);
             errors++;
-          end else if (lines_read[gang][line]) begin
-            $error("tb_jk_ctx: gang %0d read line %0d twice", gang, line);
+          end else if (lines_read[engine][line]) begin
+            $error("tb_jk_ctx: engine %0d read line %0d twice", engine, line);
             errors++;
           end else begin
-            lines_read[gang][line] = 1'b1;
+            lines_read[engine][line] = 1'b1;
           end
           if (m_read_channel[engine] !== load_channel[engine] ||
               m_read_mask[engine] !== load_mask[engine] || m_read_beats[engine] !== 1'b1) begin
@@ -239,13 +254,14 @@ module tb_jk_ctx;
                    m_read_mask[engine], m_read_beats[engine]);
             errors++;
           end
-          reads_taken[gang]++;
-          queue_gang.push_back(gang);
+          reads_taken[engine]++;
+          queue_issuer.push_back(engine);
           queue_line.push_back(line);
           queue_time.push_back(cycle + (fixed_latency > 0 ? fixed_latency : 8 + random_below(300)));
         end
       end
     end
+    done_last = load_done;
   end
 
   // Drive the read ready and the return bus after the falling edge
@@ -258,25 +274,26 @@ module tb_jk_ctx;
     return_poison_window <= 1'b0;
     return_engine_mask <= '0;
     if (queue_line.size() != 0 && queue_time[0] <= cycle && random_below(100) >= gap_percent) begin
-      int gang;
+      int issuer;
       int line;
-      gang = queue_gang[0];
+      issuer = queue_issuer[0];
       line = queue_line[0];
       return_valid <= 1'b1;
       return_kind <= `JK_READ_CONTEXT;
-      return_engine_mask <= gang == 1 ? SingleMask : GangMask;
+      return_engine_mask <= load_mask[issuer];
       for (int i = 0; i < 8; i++) begin
-        return_data[32*i+:32] <= image[gang][16*line+8*beat_half+i];
+        return_data[32*i+:32] <= load_image[issuer][16*line+8*beat_half+i];
       end
-      if (gang == 0 && poison_lines[line]) begin
+      if (poisoned_issuers[issuer] && poison_lines[line]) begin
         return_poison <= 1'b1;
         return_poison_window <= poison_window_lines[line];
-        if (first_poison_status[0] == 0) begin
-          first_poison_status[0] = poison_window_lines[line] ? `JK_STATUS_WINDOW : `JK_STATUS_READ;
+        if (first_poison_status[issuer] == 0) begin
+          first_poison_status[issuer] = poison_window_lines[line] ? `JK_STATUS_WINDOW :
+              `JK_STATUS_READ;
         end
       end
       if (beat_half == 1) begin
-        void'(queue_gang.pop_front());
+        void'(queue_issuer.pop_front());
         void'(queue_line.pop_front());
         void'(queue_time.pop_front());
         beat_half = 0;
@@ -332,8 +349,6 @@ module tb_jk_ctx;
 
   // Every word of every bank against the image, through the read ports
   task automatic check_banks(int engine);
-    int gang;
-    gang = gang_of(engine);
     for (int partition = 0; partition < Partitions; partition++) begin
       for (int index = 0; index < (unused_marked[engine] ? 128 : Counts[partition]); index++) begin
         logic [StateW-1:0] expected;
@@ -342,7 +357,7 @@ module tb_jk_ctx;
         bank_read_address[engine][IndexW*partition+:IndexW] = IndexW'(index);
         @(negedge clk);
         bank_read_enable[engine] = '0;
-        expected = index < Counts[partition] ? expected_word(image[gang][Bases[partition]+index]) :
+        expected = index < Counts[partition] ? expected_word(bank_image[engine][Bases[partition]+index]) :
             marker(partition, index);
         if (bank_read_data[engine][StateW*partition+:StateW] !== expected) begin
           $error("tb_jk_ctx: engine %0d partition %0d context %0d: %h, expected %h", engine,
@@ -361,12 +376,10 @@ module tb_jk_ctx;
     logic [StateW-1:0] expected    [Partitions];
     logic              expect_valid[Partitions];
     int                checks;
-    int                gang;
-    gang = gang_of(engine);
     for (int partition = 0; partition < Partitions; partition++) begin
       for (int index = 0; index < 128; index++) begin
         known[partition][index] = index < Counts[partition];
-        model[partition][index] = expected_word(image[gang][Bases[partition]+index]);
+        model[partition][index] = expected_word(bank_image[engine][Bases[partition]+index]);
       end
       expect_valid[partition] = 1'b0;
     end
@@ -469,31 +482,78 @@ module tb_jk_ctx;
   endtask
 
   // ===========================================================================
-  // One load of a fresh image by the gang, and optionally by engine 3 at once
+  // Settings and timing of a run
   // ===========================================================================
-  task automatic run_load(int latency, int ready, int gaps, int noise, logic [15:0] poison,
-                          logic [15:0] poison_window, int lead, int issuer, logic both,
-                          output int load_time);
-    longint                  done_cycle    [NumEngines];
-    logic   [NumEngines-1:0] members;
-    logic                    expect_error;
-    int                      expect_status;
-
-    for (int gang = 0; gang < 2; gang++) begin
-      if (gang == 0 || both) for (int i = 0; i < 256; i++) image[gang][i] = next_random();
-      lines_read[gang]          = '0;
-      reads_taken[gang]         = 0;
-      first_request[gang]       = -1;
-      first_poison_status[gang] = 0;
-    end
+  task automatic set_memory(int latency, int ready, int gaps, int noise, logic [15:0] poison,
+                            logic [15:0] poison_window);
     fixed_latency       = latency;
     ready_percent       = ready;
     gap_percent         = gaps;
     noise_percent       = noise;
     poison_lines        = poison;
     poison_window_lines = poison_window;
-    members             = both ? (GangMask | SingleMask) : GangMask;
-    for (int engine = 0; engine < NumEngines; engine++) done_cycle[engine] = -1;
+  endtask
+
+  task automatic clear_timing();
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      lines_read[engine]          = '0;
+      reads_taken[engine]         = 0;
+      first_request[engine]       = -1;
+      first_take[engine]          = -1;
+      request_cycle[engine]       = -1;
+      done_cycle[engine]          = -1;
+      first_poison_status[engine] = 0;
+    end
+  endtask
+
+  // Every read of each issuer's image, once
+  task automatic check_reads(logic [NumEngines-1:0] issuers);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (issuers[engine] && (reads_taken[engine] != Reads || lines_read[engine] != 16'hFFFF)) begin
+        $error("tb_jk_ctx: issuer %0d: %0d reads covering lines %b", engine, reads_taken[engine],
+               lines_read[engine]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Wait for every member, with a limit from the first read of any issuer
+  task automatic wait_done(logic [NumEngines-1:0] members);
+    longint first;
+    while ((load_done & members) != members) begin
+      @(posedge clk);
+      first = -1;
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (first_request[engine] >= 0 && (first < 0 || first_request[engine] < first)) begin
+          first = first_request[engine];
+        end
+      end
+      if (first >= 0 && cycle - first > LoadCycles) begin
+        $fatal(1, "tb_jk_ctx: loads of %b not done %0d cycles after the first read", members,
+               LoadCycles);
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // One load of a fresh image by the gang, and optionally by engine 3 at once
+  // ===========================================================================
+  task automatic run_load(int latency, int ready, int gaps, int noise, logic [15:0] poison,
+                          logic [15:0] poison_window, int lead, int issuer, logic both,
+                          output int load_time);
+    logic [NumEngines-1:0] members;
+    logic [NumEngines-1:0] issuers;
+    logic                  expect_error;
+    int                    expect_status;
+
+    clear_timing();
+    set_memory(latency, ready, gaps, noise, poison, poison_window);
+    members = both ? (GangMask | SingleMask) : GangMask;
+    issuers = (NumEngines'(1) << issuer) | (both ? SingleMask : '0);
+    poisoned_issuers = NumEngines'(1) << issuer;
+    new_image(issuer, GangMask);
+    if (both) new_image(Single, SingleMask);
 
     // The other engines clear at the frame start, the issuer up to three
     // cycles later once its header is checked
@@ -503,41 +563,25 @@ module tb_jk_ctx;
     @(negedge clk);
     load_issue[issuer] = 1'b1;
     if (both) load_issue[Single] = 1'b1;
-    load_start = (NumEngines'(1) << issuer) | (both ? SingleMask : '0);
+    load_start = issuers;
     @(negedge clk);
     load_start = '0;
 
-    // Wait for every engine
-    while ((load_done & members) != members) begin
-      @(posedge clk);
-      for (int engine = 0; engine < NumEngines; engine++) begin
-        if (load_done[engine] && done_cycle[engine] < 0) done_cycle[engine] = cycle;
-      end
-      if (first_request[0] >= 0 && cycle - first_request[0] > LoadCycles) begin
-        $fatal(1, "tb_jk_ctx: load not done after %0d cycles (%0d reads taken)", LoadCycles,
-               reads_taken[0]);
-      end
-    end
-    load_time = int'(done_cycle[issuer] - first_request[0]);
+    wait_done(members);
+    load_time = int'(done_cycle[issuer] - first_request[issuer]);
+    check_reads(issuers);
 
-    for (int gang = 0; gang < (both ? 2 : 1); gang++) begin
-      if (reads_taken[gang] != Reads || lines_read[gang] != 16'hFFFF) begin
-        $error("tb_jk_ctx: gang %0d: %0d reads covering lines %b", gang, reads_taken[gang],
-               lines_read[gang]);
-        errors++;
-      end
-    end
     // The lower engine is served first
     if (both && done_cycle[Single] < done_cycle[issuer] && issuer < Single) begin
       $error("tb_jk_ctx: engine %0d was served before engine %0d", Single, issuer);
       errors++;
     end
-    expect_error  = first_poison_status[0] != 0;
-    expect_status = first_poison_status[0];
+    expect_error  = first_poison_status[issuer] != 0;
+    expect_status = first_poison_status[issuer];
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (members[engine]) begin
         logic engine_error;
-        engine_error = gang_of(engine) == 0 && expect_error;
+        engine_error = GangMask[engine] && expect_error;
         if (load_error[engine] !== engine_error ||
             (engine_error && load_status[engine] !== 4'(expect_status))) begin
           $error("tb_jk_ctx: engine %0d: error %0d status %0d, expected %0d %0d", engine,
@@ -545,6 +589,124 @@ module tb_jk_ctx;
           errors++;
         end
         check_banks(engine);
+      end
+    end
+    for (int engine = 0; engine < NumEngines; engine++) load_issue[engine] = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Every engine a gang of its own, the loads started within a few cycles
+  // ===========================================================================
+  // Turns follow the requests, the lower engine first on a tie. With bounds
+  // set, every load must end within BudgetCycles of its first read, and a
+  // load's first read must come within TurnCycles of its request when no
+  // load is ahead of it, no later than the end of the load ahead of it, and
+  // within TurnCycles + AheadCycles per load ahead of its request.
+  task automatic run_overlap(int latency, int ready, int gaps, int noise, int spread,
+                             logic bounds, output int worst_load, output int worst_wait);
+    int                    offset      [NumEngines];
+    int                    order       [NumEngines];
+    int                    served      [NumEngines];
+    logic [NumEngines-1:0] all_engines;
+
+    clear_timing();
+    set_memory(latency, ready, gaps, noise, '0, '0);
+    poisoned_issuers = '0;
+    all_engines = '1;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      new_image(engine, NumEngines'(1) << engine);
+      clear_gang(NumEngines'(1) << engine, {24'(next_random()), 10'(next_random()), 6'd0},
+                 4'(engine));
+      offset[engine] = random_below(spread + 1);
+    end
+
+    // Issuers start at their offsets
+    for (int t = 0; t <= spread; t++) begin
+      @(negedge clk);
+      load_start = '0;
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (offset[engine] == t) begin
+          load_issue[engine] = 1'b1;
+          load_start[engine] = 1'b1;
+        end
+      end
+    end
+    @(negedge clk);
+    load_start = '0;
+
+    wait_done(all_engines);
+    check_reads(all_engines);
+    for (int engine = 0; engine < NumEngines; engine++) check_banks(engine);
+
+    // Expected order: by request cycle, then engine; served order: by first read
+    for (int k = 0; k < NumEngines; k++) begin
+      order[k]  = k;
+      served[k] = k;
+    end
+    for (int a = 0; a < NumEngines; a++) begin
+      for (int b = a + 1; b < NumEngines; b++) begin
+        if (request_cycle[order[b]] < request_cycle[order[a]] ||
+            (request_cycle[order[b]] == request_cycle[order[a]] && order[b] < order[a])) begin
+          int swap;
+          swap = order[a];
+          order[a] = order[b];
+          order[b] = swap;
+        end
+        if (first_take[served[b]] < first_take[served[a]]) begin
+          int swap;
+          swap = served[a];
+          served[a] = served[b];
+          served[b] = swap;
+        end
+      end
+    end
+
+    worst_load = 0;
+    worst_wait = 0;
+    for (int k = 0; k < NumEngines; k++) begin
+      int engine;
+      int load_cycles;
+      int wait_cycles;
+      int ahead;
+      engine = order[k];
+      load_cycles = int'(done_cycle[engine] - first_take[engine]);
+      wait_cycles = int'(first_take[engine] - request_cycle[engine]);
+      if (load_cycles > worst_load) worst_load = load_cycles;
+      if (wait_cycles > worst_wait) worst_wait = wait_cycles;
+
+      // Loads requested before this one and not ended at its request
+      ahead = 0;
+      for (int m = 0; m < k; m++) begin
+        if (done_cycle[order[m]] > request_cycle[engine]) ahead++;
+      end
+      $display("tb_jk_ctx: engine %0d requested at %0d, first read %0d cycles later with %0d ahead, loaded %0d cycles after it",
+               engine, request_cycle[engine], wait_cycles, ahead, load_cycles);
+
+      if (served[k] != engine) begin
+        $error("tb_jk_ctx: turn %0d went to engine %0d, expected engine %0d", k, served[k], engine);
+        errors++;
+      end
+      if (bounds) begin
+        if (load_cycles > BudgetCycles) begin
+          $error("tb_jk_ctx: engine %0d loaded in %0d cycles from its first read, limit %0d",
+                 engine, load_cycles, BudgetCycles);
+          errors++;
+        end
+        if (ahead == 0 && wait_cycles > TurnCycles) begin
+          $error("tb_jk_ctx: engine %0d with no load ahead waited %0d cycles, limit %0d", engine,
+                 wait_cycles, TurnCycles);
+          errors++;
+        end
+        if (k > 0 && ahead > 0 && first_take[engine] > done_cycle[order[k-1]]) begin
+          $error("tb_jk_ctx: engine %0d first read at %0d, after the load ahead ended at %0d",
+                 engine, first_take[engine], done_cycle[order[k-1]]);
+          errors++;
+        end
+        if (wait_cycles > TurnCycles + AheadCycles * ahead) begin
+          $error("tb_jk_ctx: engine %0d waited %0d cycles behind %0d loads, limit %0d", engine,
+                 wait_cycles, ahead, TurnCycles + AheadCycles * ahead);
+          errors++;
+        end
       end
     end
     for (int engine = 0; engine < NumEngines; engine++) load_issue[engine] = 1'b0;
@@ -563,7 +725,7 @@ module tb_jk_ctx;
     noise_percent = 0;
     poison_lines = '0;
     poison_window_lines = '0;
-    for (int gang = 0; gang < 2; gang++) first_request[gang] = -1;
+    clear_timing();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -621,6 +783,29 @@ module tb_jk_ctx;
         check_idle("after a frame without a load", GangMask);
       end
       loads++;
+    end
+
+    // Four gangs loading at once at the budget latency, then overlapped
+    // loads with random latency, gaps, backpressure and other beats, and
+    // back to back at a 3-cycle latency
+    for (int i = 0; i < 4; i++) begin
+      int worst_load;
+      int worst_wait;
+      run_overlap(BudgetLatency, 100, 0, 0, i * 2, 1'b1, worst_load, worst_wait);
+      $display("tb_jk_ctx: four gangs within %0d cycles: longest load %0d, longest wait %0d",
+               i * 2, worst_load, worst_wait);
+    end
+    for (int i = 0; i < 6; i++) begin
+      int worst_load;
+      int worst_wait;
+      run_overlap(i % 3 == 0 ? 3 : 0, 30 + random_below(71), random_below(40), random_below(40),
+                  random_below(30), 1'b0, worst_load, worst_wait);
+      $display("tb_jk_ctx: four gangs, random memory: longest load %0d, longest wait %0d",
+               worst_load, worst_wait);
+      if (i % 2 == 1) begin
+        exercise_banks(i % NumEngines, 300);
+        mark_unused(i % NumEngines);
+      end
     end
 
     if (errors == 0) begin
