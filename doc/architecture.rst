@@ -129,10 +129,22 @@ FIFO per bank and broadcasts one context per bank and cycle to the banks of
 every engine in the beats' engine mask. Partition 3's bank holds 94 contexts
 and is built as even and odd halves, so it takes two per cycle and the load
 stays within 300 cycles of the first request at a 200-cycle read latency.
-The staging unit grants one load at a time, to the lowest requesting engine,
-and holds the grant until every bank of the gang is written. A loader issues
-its reads only while it holds the grant, so the FIFOs never hold beats of
-two images.
+A loader issues its reads only while it holds the staging unit's grant, and
+the grant goes to one load at a time, the oldest request first. It passes to
+the next load at the last image beat of the current one, once every FIFO has
+room for a whole image, so the next gang's reads are out while the load ahead
+is still written to the banks. The memory interface keeps one load's reads in
+flight, so those reads reach memory as the data of the load ahead returns.
+Each FIFO entry carries a tag of its load, and the entries of a load are
+written only after the load ahead has been written, because the banks of
+every engine share one set of write lanes and one engine mask.
+
+The FIFOs of partitions 0, 1 and 4 hold two beats, at least one image, and
+those of partitions 2 and 3 hold one image and four beats more (12 and 16
+beats). A turn can therefore pass when the load ahead still has four beats to
+write in each of these two banks, which takes up to 32 cycles in partition 2.
+Deeper FIFOs would pass the turn sooner, down to the last image beat, at 189
+flops a beat.
 
 3.4 Partition Front End
 -----------------------
