@@ -126,14 +126,11 @@ module jk_ctx_stage #(
   end
 
   // ===========================================================================
-  // Beats of the load whose turn it is, registered off the return bus
+  // Beats of the load whose turn it is
   // ===========================================================================
   reg [NE-1:0] grant_reg;
   reg tag_reg;
   reg [5:0] received_reg;
-  reg beat_reg;
-  reg [NE-1:0] beat_mask_reg;
-  reg [BEAT_WORDS*FIELD_W-1:0] beat_fields_reg;
 
   wire turn = |grant_reg;
   wire                   beat_mine = turn && return_valid &&
@@ -150,25 +147,10 @@ module jk_ctx_stage #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beat_reg <= 1'b0;
-    end else begin
-      beat_reg <= beat_mine;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (beat_mine) begin
-      beat_mask_reg <= return_engine_mask;
-    end
-    beat_fields_reg <= beat_fields;
-  end
-
   // ===========================================================================
   // Turn: passed on at the last beat, given once every bank has room
   // ===========================================================================
-  wire beat_taken = beat_reg && (received_reg != BEATS[5:0]);
+  wire beat_taken = beat_mine && (received_reg != BEATS[5:0]);
   wire last_beat = beat_taken && (received_reg == BEATS[5:0] - 6'd1);
 
   wire [PARTITIONS-1:0] bank_room;
@@ -208,8 +190,11 @@ module jk_ctx_stage #(
   reg [NE-1:0] tag_mask_reg[0:1];
   reg [NE-1:0] image_mask_reg;
 
-  wire [PARTITIONS-1:0] bank_idle;
-  wire drained = (pending_reg != 2'd0) && (&bank_idle);
+  // A load is written once its last entry leaves every bank, so the written
+  // pulse goes out with the last lane writes
+  wire [PARTITIONS-1:0] bank_finishing;
+  wire drained = (pending_reg != 2'd0) && (&bank_finishing);
+  wire first_beat = beat_taken && (received_reg == 6'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -231,20 +216,23 @@ module jk_ctx_stage #(
     end
   end
 
-  // The mask follows the write tag a cycle late, so the written pulse still
-  // reaches the engines of the load it ends
   always @(posedge clk) begin
     if (!rst_n) begin
       tag_mask_reg[0] <= {NE{1'b0}};
       tag_mask_reg[1] <= {NE{1'b0}};
-    end else if (beat_taken && (received_reg == 6'd0)) begin
-      tag_mask_reg[tag_reg] <= beat_mask_reg;
+    end else if (first_beat) begin
+      tag_mask_reg[tag_reg] <= return_engine_mask;
     end
   end
 
+  // The mask follows the write tag a cycle late, so the written pulse still
+  // reaches the engines of the load it ends. A first beat written straight
+  // from the bus brings its own mask.
   always @(posedge clk) begin
     if (!rst_n) begin
       image_mask_reg <= {NE{1'b0}};
+    end else if (first_beat && (tag_reg == write_tag_reg)) begin
+      image_mask_reg <= return_engine_mask;
     end else begin
       image_mask_reg <= tag_mask_reg[write_tag_reg];
     end
@@ -275,7 +263,8 @@ module jk_ctx_stage #(
     end
   end
 
-  wire [ENTRY_W-1:0] beat_entry = {tag_reg, beat_start, beat_fields_reg};
+  wire [ENTRY_W-1:0] beat_entry = {tag_reg, beat_start, beat_fields};
+  wire beat_direct = tag_reg == write_tag_reg;
 
   // ===========================================================================
   // Staging FIFO and write lanes of each bank
@@ -302,6 +291,15 @@ module jk_ctx_stage #(
       wire entry_tag = staging_entry[ENTRY_W-1];
       wire entry_ready = staging_valid && (entry_tag == write_tag_reg);
       wire last_step = step_reg == LAST_STEP;
+      wire push = beat_taken && beat_partition[bank];
+
+      // A beat of the load being written that finds the bank empty writes
+      // its first word from the bus, and its entry goes on from step 1
+      wire direct = push && beat_direct && (staging_count == {COUNT_W{1'b0}});
+
+      // Entries of the load being written that have left
+      reg [3:0] popped_reg;
+      wire popping = entry_ready && last_step;
 
       // A turn is given only with room for a whole image, and the next turn
       // waits for this one's last beat, so a beat is never refused; the FIFO
@@ -313,24 +311,37 @@ module jk_ctx_stage #(
       ) u_staging (
           .clk    (clk),
           .rst_n  (rst_n),
-          .s_valid(beat_taken && beat_partition[bank]),
+          .s_valid(push),
           .s_ready(),
           .s_data (beat_entry),
           .m_valid(staging_valid),
-          .m_ready(entry_ready && last_step),
+          .m_ready(popping),
           .m_data (staging_entry),
           .count  (staging_count)
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
       assign bank_room[bank] = staging_count <= ROOM;
-      assign bank_idle[bank] = !entry_ready;
+      assign bank_finishing[bank] = (popped_reg == IMAGE_BEATS[3:0]) ||
+          (popping && (popped_reg == IMAGE_BEATS[3:0] - 4'd1));
 
       always @(posedge clk) begin
         if (!rst_n) begin
           step_reg <= 3'd0;
         end else if (entry_ready) begin
           step_reg <= last_step ? 3'd0 : step_reg + 3'd1;
+        end else if (direct) begin
+          step_reg <= 3'd1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          popped_reg <= 4'd0;
+        end else if (drained) begin
+          popped_reg <= 4'd0;
+        end else if (popping) begin
+          popped_reg <= popped_reg + 4'd1;
         end
       end
 
@@ -344,7 +355,9 @@ module jk_ctx_stage #(
         assign entry_fields[entry_word] = staging_entry[FIELD_W*entry_word+:FIELD_W];
       end
       wire [2:0] first_word = SPLIT ? {step_reg[1:0], 1'b0} : step_reg;
-      wire load_first = entry_ready && ({1'b0, load_index} < COUNT);
+      wire [INDEX_W-1:0] direct_index = {beat_start, 3'b000};
+      wire load_first = (entry_ready && ({1'b0, load_index} < COUNT)) ||
+          (direct && ({1'b0, direct_index} < COUNT));
 
       // Lane registers ahead of the broadcast to the engines
       reg write_reg;
@@ -360,10 +373,12 @@ module jk_ctx_stage #(
       end
 
       // The split bank's lanes carry the address within each half
+      wire [INDEX_W-1:0] first_index = direct ? direct_index : load_index;
+
       always @(posedge clk) begin
         if (load_first) begin
-          index_reg  <= SPLIT ? {1'b0, load_index[INDEX_W-1:1]} : load_index;
-          fields_reg <= entry_fields[first_word];
+          index_reg  <= SPLIT ? {1'b0, first_index[INDEX_W-1:1]} : first_index;
+          fields_reg <= direct ? beat_fields[0+:FIELD_W] : entry_fields[first_word];
         end
       end
 
@@ -373,7 +388,8 @@ module jk_ctx_stage #(
 
       if (SPLIT) begin : g_odd
         // Second word of the pair, for the odd half
-        wire load_second = entry_ready && ({1'b0, load_index} + 8'd1 < COUNT);
+        wire load_second = (entry_ready && ({1'b0, load_index} + 8'd1 < COUNT)) ||
+            (direct && ({1'b0, direct_index} + 8'd1 < COUNT));
         reg second_reg;
         reg [FIELD_W-1:0] second_fields_reg;
 
@@ -387,7 +403,8 @@ module jk_ctx_stage #(
 
         always @(posedge clk) begin
           if (load_second) begin
-            second_fields_reg <= entry_fields[{step_reg[1:0], 1'b1}];
+            second_fields_reg <= direct ? beat_fields[FIELD_W+:FIELD_W] :
+                entry_fields[{step_reg[1:0], 1'b1}];
           end
         end
 
