@@ -102,6 +102,10 @@ OPTIONS = {
     "isolation_conditions": 0,      # nonzero: the stopped channel must be held
                                     # back and the faulty one send to the end
     "stop_admission": 0,            # nonzero: RUN = 0 once every engine is owned
+    "queue_loads": 0,               # context loads the case queues at once
+    "queue_spread": 0,              # cycles their gangs may start apart
+    "queue_wait_first": 0,          # turn request to first read request, plus
+    "queue_wait_per_load": 0,       # this much for each load ahead
 }
 
 
@@ -460,6 +464,27 @@ def test_ctx_two_gangs():
     return system, {"fixed_latency": 200, "engines_busy_least": 8, "load_check": 1}
 
 
+# Context load bounds of the interface specification, section 10.5, at a fixed
+# 200-cycle read latency
+LOAD_WAIT_FIRST = 2
+LOAD_WAIT_PER_LOAD = 305
+
+
+def test_ctx_eight_gangs():
+    """Eight channels start one-slice frames on every engine within a few
+    cycles, at a fixed 200-cycle read latency, so that eight context loads
+    queue at the staging unit. Every load is held to 300 cycles from its
+    first memory read, and the wait for its first read request to the bound
+    for the loads ahead of it."""
+    jobs = [ChannelJob([FrameJob(picture(192, 128, 1, 4800 + c))]) for c in range(8)]
+    system = build_system(jobs, seed=44, fast=True)
+    assert all(s == OK for c in range(8) for s in statuses(system, c))
+    return system, {"fixed_latency": 200, "engines_busy_least": 8, "load_check": 1,
+                    "queue_loads": 8, "queue_spread": 64,
+                    "queue_wait_first": LOAD_WAIT_FIRST,
+                    "queue_wait_per_load": LOAD_WAIT_PER_LOAD}
+
+
 def test_reset_busy():
     """Reset in the first cycle in which a context load, a completion retry
     and a reservation of all eight engines are in progress together, then
@@ -732,6 +757,7 @@ TESTS = {
     "top_last_ctu_full": test_last_ctu_full,
     "top_out_of_order": test_out_of_order,
     "top_ctx_two_gangs": test_ctx_two_gangs,
+    "top_ctx_eight_gangs": test_ctx_eight_gangs,
     "top_reset_busy": test_reset_busy,
     "top_fairness": test_fairness,
     "top_fairness_full": test_fairness_full,

@@ -24,6 +24,7 @@ module jk_tb_load_monitor #(
   logic [NUM_ENGINES-1:0] load_done;
   logic [NUM_ENGINES-1:0] load_error;
   logic [NUM_ENGINES-1:0] slice_done;
+  logic [NUM_ENGINES-1:0] turn_request;
   logic [NUM_ENGINES-1:0] request;
   logic [           39:0] request_address  [NUM_ENGINES];
   logic [NUM_ENGINES-1:0] error_valid;
@@ -35,6 +36,7 @@ module jk_tb_load_monitor #(
       assign start_valid[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.start_valid;
       assign start_first[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.start_first;
       assign start_gang_mask[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.start_gang_mask;
+      assign turn_request[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.image_request;
       assign load_done[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.ctx.load_done;
       assign load_error[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.ctx.load_error;
       assign slice_done[e] = tb_jk_cabac.u_dut.gen_engine[e].engine.slice_done;
@@ -62,6 +64,10 @@ module jk_tb_load_monitor #(
   bit error_when_full = 1'b0;
   bit finish_out_of_order = 1'b0;
   int reserve_engines_least = 0;
+  int queue_loads = 0;
+  int queue_spread = 0;
+  int wait_first = 0;
+  int wait_per_load = 0;
 
   function automatic longint read_value(string name);
     int fd;
@@ -92,8 +98,12 @@ module jk_tb_load_monitor #(
     reserve_engines_least = int'(read_value("reset_busy_reserve_engines"));
     error_when_full = read_option("error_when_full");
     finish_out_of_order = read_option("finish_out_of_order");
+    queue_loads = int'(read_value("queue_loads"));
+    queue_spread = int'(read_value("queue_spread"));
+    wait_first = int'(read_value("queue_wait_first"));
+    wait_per_load = int'(read_value("queue_wait_per_load"));
     #1;
-    if (load_check && !limit_applies()) begin
+    if ((load_check || queue_loads > 0) && !limit_applies()) begin
       $error("load_check needs a fixed read latency of at most %0d cycles and no backpressure",
              LATENCY);
     end
@@ -109,11 +119,24 @@ module jk_tb_load_monitor #(
   longint                   start_cycle      [NUM_ENGINES];
   longint                   request_cycle    [NUM_ENGINES];
   longint                   read_cycle       [NUM_ENGINES];
+  longint                   turn_cycle       [NUM_ENGINES];
+  logic   [NUM_ENGINES-1:0] turn_request_last = '0;
   longint                   cycle = 0;
   int                       loads = 0;
   int                       loads_over = 0;
   int                       longest_load = 0;
   int                       longest_wait = 0;
+
+  typedef struct {
+    logic [NUM_ENGINES-1:0] mask;
+    int                     first;
+    longint                 start;
+    longint                 turn;
+    longint                 request;
+    longint                 read;
+    longint                 finish;
+  } load_t;
+  load_t timed[$];
 
   // A load is timed from the first memory read of its image. The wait from
   // the gang start to the engine's first request is reported beside it.
@@ -127,6 +150,9 @@ module jk_tb_load_monitor #(
     end
     load_cycles = int'(cycle - read_cycle[first]);
     wait_cycles = int'(request_cycle[first] - start_cycle[first]);
+    timed.push_back('{mask: gang_mask[first], first: first, start: start_cycle[first],
+                      turn: turn_cycle[first], request: request_cycle[first],
+                      read: read_cycle[first], finish: cycle});
     loads++;
     if (load_cycles > longest_load) longest_load = load_cycles;
     if (wait_cycles > longest_wait) longest_wait = wait_cycles;
@@ -153,6 +179,11 @@ module jk_tb_load_monitor #(
           && read_address >= image_address[first]
           && read_address < image_address[first] + IMAGE_BYTES) begin
         read_cycle[first] = cycle;
+      end
+
+      // Turn request of the first engine, as it rises
+      if (turn_cycle[first] < 0 && turn_request[first] && !turn_request_last[first]) begin
+        turn_cycle[first] = cycle;
       end
 
       // First request of any engine of the gang
@@ -182,7 +213,89 @@ module jk_tb_load_monitor #(
         start_cycle[first] = cycle;
         request_cycle[first] = -1;
         read_cycle[first] = -1;
+        turn_cycle[first] = -1;
       end
+    end
+    turn_request_last = turn_request;
+  endfunction
+
+  // ===========================================================================
+  // Queued loads
+  // ===========================================================================
+  // A load ahead of load L requested its turn before L, or in the same cycle
+  // from a lower first engine, and had not ended by L's request. Turns are
+  // taken in that order, so the last of them is the one L follows.
+  function automatic void queue_checks();
+    longint earliest = -1;
+    longint latest = -1;
+    int deepest = 0;
+    int failures = 0;
+    int worst_load = 0;
+    longint worst_slack = -1;
+    if (queue_loads == 0) return;
+    foreach (timed[k]) begin
+      if (timed[k].turn < 0) begin
+        $error("context load of gang %b: no turn request was seen", timed[k].mask);
+        failures++;
+      end
+      if (earliest < 0 || timed[k].start < earliest) earliest = timed[k].start;
+      if (timed[k].start > latest) latest = timed[k].start;
+    end
+    foreach (timed[k]) begin
+      int ahead = 0;
+      int follows = -1;
+      longint wait_cycles = timed[k].request - timed[k].turn;
+      longint bound;
+      longint load_cycles = timed[k].finish - timed[k].read;
+      foreach (timed[j]) begin
+        bit earlier = timed[j].turn < timed[k].turn
+            || (timed[j].turn == timed[k].turn && timed[j].first < timed[k].first);
+        if (j == k || !earlier || timed[j].finish <= timed[k].turn) continue;
+        ahead++;
+        if (follows < 0 || timed[j].turn > timed[follows].turn
+            || (timed[j].turn == timed[follows].turn && timed[j].first > timed[follows].first)) begin
+          follows = j;
+        end
+      end
+      bound = longint'(wait_first) + longint'(wait_per_load) * longint'(ahead);
+      if (ahead > deepest) deepest = ahead;
+      if (load_cycles > worst_load) worst_load = int'(load_cycles);
+      if (worst_slack < 0 || bound - wait_cycles < worst_slack) worst_slack = bound - wait_cycles;
+      $display("CTX_LOAD gang=%b start=%0d to_turn_request=%0d ahead=%0d wait=%0d wait_bound=%0d to_first_memory_read=%0d load=%0d limit=%0d follows=%0d ended=%0d",
+               timed[k].mask, timed[k].start, timed[k].turn - timed[k].start, ahead, wait_cycles,
+               bound, timed[k].read - timed[k].start, load_cycles, LOAD_LIMIT,
+               follows < 0 ? -1 : timed[follows].first,
+               follows < 0 ? -1 : timed[follows].finish - timed[k].start);
+      if (wait_cycles > bound) begin
+        $error("context load of gang %b waited %0d cycles for its first read request behind %0d loads, bound %0d",
+               timed[k].mask, wait_cycles, ahead, bound);
+        failures++;
+      end
+      if (follows >= 0 && timed[k].request > timed[follows].finish) begin
+        $error("context load of gang %b made its first read request at cycle %0d, after the load ahead of gang %b ended at cycle %0d",
+               timed[k].mask, timed[k].request, timed[follows].mask, timed[follows].finish);
+        failures++;
+      end
+      if (load_cycles > LOAD_LIMIT) begin
+        $error("context load of gang %b took %0d cycles from its first memory read, limit %0d",
+               timed[k].mask, load_cycles, LOAD_LIMIT);
+        failures++;
+      end
+    end
+    $display("CTX_LOAD_WORST loads=%0d deepest_queue=%0d start_spread=%0d worst_load=%0d limit=%0d worst_wait_slack=%0d failures=%0d",
+             timed.size(), deepest, latest - earliest, worst_load, LOAD_LIMIT, worst_slack, failures);
+
+    // Premises of the case: every load timed, started together, all queued
+    if (timed.size() != queue_loads) begin
+      $error("%0d context loads were timed, the case makes %0d", timed.size(), queue_loads);
+    end
+    if (latest - earliest > queue_spread) begin
+      $error("the gangs started over %0d cycles, more than the %0d of the case", latest - earliest,
+             queue_spread);
+    end
+    if (deepest < queue_loads - 1) begin
+      $error("the deepest queue held %0d loads ahead, the case needs %0d", deepest,
+             queue_loads - 1);
     end
   endfunction
 
@@ -449,6 +562,7 @@ module jk_tb_load_monitor #(
   end
 
   final begin
+    queue_checks();
     if (reset_busy && resets_checked == 0) $error("no reset in mid-traffic was seen");
     if (finish_out_of_order && finished_early == 0) begin
       $error("no gang finished ahead of a gang started before it");
