@@ -101,7 +101,8 @@ OPTIONS = {
     "isolation_tolerance_pct": 5,
     "isolation_conditions": 0,      # nonzero: the stopped channel must be held
                                     # back and the faulty one send to the end
-    "stop_admission": 0,            # nonzero: RUN = 0 once every engine is owned
+    "stop_admission": 0,            # N: RUN = 0 once N gangs have started and
+                                    # every engine has been owned
     "queue_loads": 0,               # context loads the case queues at once
     "queue_spread": 0,              # cycles their gangs may start apart
     "queue_wait_first": 0,          # turn request to first read request, plus
@@ -717,19 +718,20 @@ THROUGHPUT_OPTIONS = {"fixed_latency": 200, "backpressure": 20, "throughput_repo
 
 
 def test_throughput():
-    """Sixteen backlogged channels of 3840-wide frames in four slices at 255
-    bytes a CTU, one row a slice, 200-cycle latency, 20 % backpressure.
+    """Sixteen backlogged channels of two 3840x512 frames each, in four slices
+    of two CTU rows at 255 bytes a CTU, 200-cycle latency, 20 % backpressure.
 
-    Admission stops once every engine is owned, so the steady state is the
-    first two frames running together while fourteen channels wait, and the
-    run ends when those frames are visible.
+    Admission stops after the fourth gang start, so the steady state runs
+    from the second start to the fourth and holds a whole frame and the gap
+    to the next one on both gangs, while twelve channels wait.
     """
-    return throughput_system(4, 1, 2), {**THROUGHPUT_OPTIONS, "stop_admission": 1}
+    return throughput_system(8, 2, 2), {**THROUGHPUT_OPTIONS, "stop_admission": 4}
 
 
 def test_throughput_full():
-    """The same with whole 3840x2160 frames."""
-    return throughput_system(34, 2, 4), dict(THROUGHPUT_OPTIONS)
+    """Sixteen channels of one whole 3840x2160 frame each, with the memory of
+    the CI run, to the end of the run."""
+    return throughput_system(34, 1, 2), dict(THROUGHPUT_OPTIONS)
 
 
 TESTS = {

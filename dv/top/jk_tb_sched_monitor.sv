@@ -122,6 +122,7 @@ module jk_tb_sched_monitor #(
   int channel_in_flight[NUM_CHANNELS];
   // Set by the testbench at time 0, so they take no initial block
   int channel_frames_expected[NUM_CHANNELS] = '{default: 0};
+  int starts_limit = 0;
   longint channel_last_start[NUM_CHANNELS];
   int block_in_flight;
   bit widest_head[NUM_CHANNELS];
@@ -140,6 +141,8 @@ module jk_tb_sched_monitor #(
   longint all_busy_cycle;
   longint dry_cycle;
   int dry_channel;
+  longint last_start_cycle;
+  int total_starts;
   longint steady_cycles;
   longint engine_busy_steady[NUM_ENGINES];
 
@@ -190,6 +193,8 @@ module jk_tb_sched_monitor #(
     all_busy_cycle = -1;
     dry_cycle = -1;
     dry_channel = -1;
+    last_start_cycle = -1;
+    total_starts = 0;
     steady_cycles = 0;
   endfunction
 
@@ -198,6 +203,15 @@ module jk_tb_sched_monitor #(
   function automatic void expect_frames(int channel, int count, int weight);
     channel_frames_expected[channel] = count;
     channel_weight[channel] = weight;
+  endfunction
+
+  // Gangs that start in the run: every frame that runs on one, or fewer when
+  // the testbench stops admission after starts_limit of them
+  function automatic int starts_expected();
+    int total = 0;
+    if (starts_limit > 0) return starts_limit;
+    for (int c = 0; c < NUM_CHANNELS; c++) total += channel_frames_expected[c];
+    return total;
   endfunction
 
   initial begin
@@ -309,6 +323,7 @@ module jk_tb_sched_monitor #(
             gangs.push_back(gang);
             g = gangs.size() - 1;
             channel_starts[channel]++;
+            total_starts++;
             channel_last_start[channel] = cycle;
             channel_in_flight[channel]++;
             block_in_flight++;
@@ -396,9 +411,12 @@ module jk_tb_sched_monitor #(
 
       shadow_deficits();
 
-      // Steady state: all engines owned, until a channel's last frame is released
+      // Steady state: all engines owned, until the last gang of the run starts
       if (all_busy_cycle < 0 && &engine_busy) all_busy_cycle = cycle;
-      steady <= all_busy_cycle >= 0 && dry_cycle < 0;
+      if (all_busy_cycle >= 0 && last_start_cycle < 0 && total_starts == starts_expected()) begin
+        last_start_cycle = cycle;
+      end
+      steady <= all_busy_cycle >= 0 && last_start_cycle < 0;
     end
   endtask
 

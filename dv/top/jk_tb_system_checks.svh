@@ -51,6 +51,7 @@
       end
       u_sched_monitor.expect_frames(c, count, channel_weight(c));
     end
+    u_sched_monitor.starts_limit = int'(get("stop_admission"));
   endfunction
 
   // ===========================================================================
@@ -320,18 +321,24 @@
   // ===========================================================================
   // Steady-state throughput
   // ===========================================================================
-  // From the first cycle every engine is owned to the release of the last
-  // frame of the first channel to run dry
+  // From the first cycle every engine is owned to the start of the last frame
+  // of the run, so that every gap between frames on a gang lies inside
   task automatic throughput_checks();
     longint span = u_sched_monitor.steady_cycles;
     longint bin_total = 0;
+    int starts_inside = 0;
     real rate;
     real least = real'(get("throughput_least_milli")) / 1000.0;
     if (get("throughput_report") == 0) return;
     for (int e = 0; e < NUM_ENGINES; e++) bin_total += longint'(engine_bins[e]);
+    foreach (u_sched_monitor.gangs[g]) begin
+      if (u_sched_monitor.gangs[g].start > u_sched_monitor.all_busy_cycle &&
+          u_sched_monitor.gangs[g].start <= u_sched_monitor.last_start_cycle) starts_inside++;
+    end
     rate = span > 0 ? real'(bin_total) / real'(span) : 0.0;
-    $display("THROUGHPUT bins_per_cycle=%0.3f bins=%0d cycles=%0d from=%0d to=%0d dry_channel=%0d least=%0.3f",
-             rate, bin_total, span, u_sched_monitor.all_busy_cycle, u_sched_monitor.dry_cycle,
+    $display("THROUGHPUT bins_per_cycle=%0.3f bins=%0d cycles=%0d from=%0d to=%0d starts_inside=%0d first_dry=%0d dry_channel=%0d least=%0.3f",
+             rate, bin_total, span, u_sched_monitor.all_busy_cycle,
+             u_sched_monitor.last_start_cycle, starts_inside, u_sched_monitor.dry_cycle,
              u_sched_monitor.dry_channel, least);
     for (int e = 0; e < NUM_ENGINES; e++) begin
       $display("ENGINE_BUSY engine=%0d share=%0.4f", e,
@@ -351,8 +358,15 @@
                work > 0 ? real'(window_stall) / real'(work) : 0.0,
                work > 0 ? real'(output_stall) / real'(work) : 0.0, work);
     end
-    if (span <= 0) begin
-      report("throughput: no steady-state interval (the engines were never all owned before a channel ran dry)");
+    if (u_sched_monitor.starts_limit > 0 &&
+        u_sched_monitor.total_starts != u_sched_monitor.starts_limit) begin
+      report($sformatf("throughput: %0d gangs started where admission was to stop after %0d",
+                       u_sched_monitor.total_starts, u_sched_monitor.starts_limit));
+    end
+    if (u_sched_monitor.last_start_cycle < 0) begin
+      report("throughput: the last frame of the run never started, so the steady-state interval has no end");
+    end else if (span <= 0) begin
+      report("throughput: no steady-state interval (the last frame started before every engine was owned)");
     end else if (rate < least) begin
       report($sformatf("throughput: %0.3f bins per cycle, target at least %0.3f", rate, least));
     end
@@ -683,21 +697,23 @@
   endtask
 
   // ===========================================================================
-  // Admission stopped once every engine is owned
+  // Admission stopped after a number of gang starts
   // ===========================================================================
-  // The steady state then lasts until the first running frame is released,
-  // and the run ends when the admitted frames are visible.
+  // RUN is cleared once stop_admission gangs have started and every engine has
+  // been owned. The steady state then ends with the last of those starts, and
+  // the run ends when the admitted frames are visible.
 
   task automatic stop_admission(int my_epoch);
-    while (u_sched_monitor.all_busy_cycle < 0) begin
+    int starts = int'(get("stop_admission"));
+    while (u_sched_monitor.all_busy_cycle < 0 || u_sched_monitor.total_starts < starts) begin
       @(posedge clk);
       if (epoch != my_epoch) return;
     end
     register_write(REG_CONTROL, 32'd0);
     if (epoch != my_epoch) return;
     admission_stopped = 1'b1;
-    $display("admission stopped at cycle %0d, every engine owned from cycle %0d", cycle,
-             u_sched_monitor.all_busy_cycle);
+    $display("admission stopped at cycle %0d after %0d gang starts, every engine owned from cycle %0d",
+             cycle, u_sched_monitor.total_starts, u_sched_monitor.all_busy_cycle);
   endtask
 
   // Every admitted frame has been checked and every gang released
