@@ -8,8 +8,7 @@
 module jk_tb_load_monitor #(
     parameter int NUM_ENGINES = 8,
     parameter int LOAD_LIMIT  = 300,
-    parameter int LATENCY     = 200,
-    parameter int IMAGE_BYTES = 1024
+    parameter int LATENCY     = 200
 ) (
     input wire clk,
     input wire rst_n
@@ -115,7 +114,7 @@ module jk_tb_load_monitor #(
   bit     [NUM_ENGINES-1:0] open = '0;
   logic   [NUM_ENGINES-1:0] gang_mask        [NUM_ENGINES];
   logic   [NUM_ENGINES-1:0] engines_done     [NUM_ENGINES];
-  logic   [           39:0] image_address    [NUM_ENGINES];
+  longint                   image_lines      [NUM_ENGINES][$];
   longint                   start_cycle      [NUM_ENGINES];
   longint                   request_cycle    [NUM_ENGINES];
   longint                   read_cycle       [NUM_ENGINES];
@@ -174,23 +173,29 @@ module jk_tb_load_monitor #(
       // Banks written, from the first request on
       if (request_cycle[first] >= 0) engines_done[first] |= load_done & gang_mask[first];
 
-      // First memory read of the image
-      if (read_cycle[first] < 0 && request_cycle[first] >= 0 && read_issued
-          && read_address >= image_address[first]
-          && read_address < image_address[first] + IMAGE_BYTES) begin
-        read_cycle[first] = cycle;
-      end
-
       // Turn request of the first engine, as it rises
       if (turn_cycle[first] < 0 && turn_request[first] && !turn_request_last[first]) begin
         turn_cycle[first] = cycle;
       end
 
-      // First request of any engine of the gang
+      // Requests of the gang's engines, and the first of them
       if (request_cycle[first] < 0 && (request & gang_mask[first]) != 0) begin
         request_cycle[first] = cycle;
-        for (int k = NUM_ENGINES - 1; k >= 0; k--) begin
-          if (request[k] && gang_mask[first][k]) image_address[first] = request_address[k];
+      end
+      if (read_cycle[first] < 0) begin
+        for (int k = 0; k < NUM_ENGINES; k++) begin
+          if (request[k] && gang_mask[first][k]) begin
+            image_lines[first].push_back(longint'(request_address[k]));
+          end
+        end
+      end
+
+      // First memory read of one of the lines the gang has requested. The
+      // image lines may be requested in any order, so the image base is not
+      // known from the first request alone.
+      if (read_cycle[first] < 0 && request_cycle[first] >= 0 && read_issued) begin
+        foreach (image_lines[first][k]) begin
+          if (image_lines[first][k] == longint'(read_address)) read_cycle[first] = cycle;
         end
       end
 
@@ -214,6 +219,7 @@ module jk_tb_load_monitor #(
         request_cycle[first] = -1;
         read_cycle[first] = -1;
         turn_cycle[first] = -1;
+        image_lines[first].delete();
       end
     end
     turn_request_last = turn_request;
