@@ -104,7 +104,12 @@ OPTIONS = {
                                     # back and the faulty one send to the end
     "backlog_channel": -1,          # rings all its descriptors at once
     "busy_least_pct": 0,            # engines owned in the reference run
-    "stop_admission": 0,            # nonzero: RUN = 0 once every engine is owned
+    "stop_admission": 0,            # N: RUN = 0 once N gangs have started and
+                                    # every engine has been owned
+    "queue_loads": 0,               # context loads the case queues at once
+    "queue_spread": 0,              # cycles their gangs may start apart
+    "queue_wait_first": 0,          # turn request to first read request, plus
+    "queue_wait_per_load": 0,       # this much for each load ahead
 }
 
 
@@ -463,6 +468,27 @@ def test_ctx_two_gangs():
     return system, {"fixed_latency": 200, "engines_busy_least": 8, "load_check": 1}
 
 
+# Context load bounds of the interface specification, section 10.5, at a fixed
+# 200-cycle read latency
+LOAD_WAIT_FIRST = 2
+LOAD_WAIT_PER_LOAD = 305
+
+
+def test_ctx_eight_gangs():
+    """Eight channels start one-slice frames on every engine within a few
+    cycles, at a fixed 200-cycle read latency, so that eight context loads
+    queue at the staging unit. Every load is held to 300 cycles from its
+    first memory read, and the wait for its first read request to the bound
+    for the loads ahead of it."""
+    jobs = [ChannelJob([FrameJob(picture(192, 128, 1, 4800 + c))]) for c in range(8)]
+    system = build_system(jobs, seed=44, fast=True)
+    assert all(s == OK for c in range(8) for s in statuses(system, c))
+    return system, {"fixed_latency": 200, "engines_busy_least": 8, "load_check": 1,
+                    "queue_loads": 8, "queue_spread": 64,
+                    "queue_wait_first": LOAD_WAIT_FIRST,
+                    "queue_wait_per_load": LOAD_WAIT_PER_LOAD}
+
+
 def test_reset_busy():
     """Reset in the first cycle in which a context load, a completion retry
     and a reservation of all eight engines are in progress together, then
@@ -758,19 +784,20 @@ THROUGHPUT_OPTIONS = {"fixed_latency": 200, "backpressure": 20, "throughput_repo
 
 
 def test_throughput():
-    """Sixteen backlogged channels of 3840-wide frames in four slices at 255
-    bytes a CTU, one row a slice, 200-cycle latency, 20 % backpressure.
+    """Sixteen backlogged channels of two 3840x512 frames each, in four slices
+    of two CTU rows at 255 bytes a CTU, 200-cycle latency, 20 % backpressure.
 
-    Admission stops once every engine is owned, so the steady state is the
-    first two frames running together while fourteen channels wait, and the
-    run ends when those frames are visible.
+    Admission stops after the fourth gang start, so the steady state runs
+    from the second start to the fourth and holds a whole frame and the gap
+    to the next one on both gangs, while twelve channels wait.
     """
-    return throughput_system(4, 1, 2), {**THROUGHPUT_OPTIONS, "stop_admission": 1}
+    return throughput_system(8, 2, 2), {**THROUGHPUT_OPTIONS, "stop_admission": 4}
 
 
 def test_throughput_full():
-    """The same with whole 3840x2160 frames."""
-    return throughput_system(34, 2, 4), dict(THROUGHPUT_OPTIONS)
+    """Sixteen channels of one whole 3840x2160 frame each, with the memory of
+    the CI run, to the end of the run."""
+    return throughput_system(34, 1, 2), dict(THROUGHPUT_OPTIONS)
 
 
 TESTS = {
@@ -798,6 +825,7 @@ TESTS = {
     "top_last_ctu_full": test_last_ctu_full,
     "top_out_of_order": test_out_of_order,
     "top_ctx_two_gangs": test_ctx_two_gangs,
+    "top_ctx_eight_gangs": test_ctx_eight_gangs,
     "top_reset_busy": test_reset_busy,
     "top_fairness": test_fairness,
     "top_fairness_full": test_fairness_full,
