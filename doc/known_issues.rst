@@ -126,8 +126,6 @@ Item  Kind            Reason
                       no free engine, other channels may start only frames that fit
                       the free engines, and none is admitted while its next
                       descriptor is fetched, for up to one descriptor read.
-12    weakness        jk_sched_admit.v and jk_sched_fetch.v hold about 650 lines
-                      each including ports, near the 600-line split guideline.
 13    not built       top_throughput covers only the first two 3840-wide frames of
                       each channel, so the gap between frames is not measured.
                       ``make fairness-full`` and ``make throughput-full`` have not
@@ -141,13 +139,14 @@ Item  Kind            Reason
 15    weakness        The full synthesis reports four x-propagation warnings from
                       the prefetch streams' poison registers into jk_ad. No cause
                       was found, and both simulators pass.
-16    weakness        The read-ID bookkeeping of jk_memif is proved only for 11
-                      cycles from reset (``make formal``, memif_read_bmc11). Two
-                      reads sharing an ID need 17 reads in flight, first reached at
-                      cycle 20, so that case is checked only by the checker
-                      assertions in simulation, because the induction needs a count
-                      of open slots that the solver does not decide in reasonable
-                      time. The scheduler proofs run only at 4 engines and 2
+16    weakness        The read-ID bookkeeping of jk_memif is proved by k-induction
+                      at 2 IDs and 4 slots (``make formal``, memif_read_ids), not at
+                      the shipped 16 IDs and 32 slots, where the checker assertion
+                      formal_id_open shows in every simulation that no read falls
+                      back to ID 0 while every ID holds two. return_owed and
+                      nothing_lost stay bounded at 12 cycles of that build
+                      (memif_returns_bmc12), because their induction did not end
+                      within 400 s. The scheduler proofs run only at 4 engines and 2
                       channels, and sched_progress bounds the reserved head's wait
                       only while its holder stays admissible (credit, in-flight
                       limit, pool slot), which depends on the host's consumer index
@@ -166,6 +165,4 @@ Item  Kind            Reason
                       stored read data, and every reader qualifies that data with
                       its own valid flag. A reset needs a new port on every instance
                       of the wrapper.
-19    weakness        jk_pe_modes.v holds 677 lines including comments and
-                      declarations, past the 600-line split guideline.
 ====  ==============  ==============================================================
