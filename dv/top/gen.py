@@ -525,7 +525,7 @@ SHAPES = {
 }
 # Frames a channel of each weight sends: the lightest reach 100 frames before
 # any channel runs dry, with a margin
-FRAMES = {1: 112, 2: 130, 4: 180}
+FRAMES = {1: 150, 2: 170, 4: 220}
 
 
 def share_frames(weight, count, seed):
