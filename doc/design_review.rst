@@ -59,20 +59,26 @@ The faults of the first review are given below.
      - Context loads own 16 return slots, reads complete in any order, the
        context set is at most 256 words, and a bank of more than 64
        contexts is written as even and odd halves.
-     - Context store unit test (``jk_ctx``, 268 cycles at 200-cycle
-       latency, two gangs loading at once served in turn) and
-       memory-interface unit test (``jk_memif``). Two gangs loading together
-       at the top level: ``top_ctx_two_gangs``, which reports every load time
-       and the wait before it, and fails (item 2 of the known issues).
+     - Context store unit test (``jk_ctx``, 265 cycles at 200-cycle
+       latency, with the loads of four gangs overlapped) and
+       memory-interface unit test (``jk_memif``). At the top level
+       ``top_ctx_two_gangs`` (two gangs loading together) and
+       ``top_ctx_eight_gangs`` (eight one-slice gangs starting together)
+       report every load time and the wait before it and check both against
+       section 10.5 of the interface specification. Both are marked as known
+       failures (item 3 of the known issues).
    * - 4
      - Fairness read as 5 % of the total lets a weight-1 channel starve.
      - high
      - 5 % is relative to the channel's weighted share over every window
        of 100 frames of the channel.
      - ``top_fairness``: weights 1, 1, 2 and 4, gangs of 1 to 8 engines,
-       every window of 100 frames of each channel within 5 %. It fails
-       (item 1 of the known issues). The full-size run is ``make
-       fairness-full``.
+       every window of 100 frames of each channel within 5 %, with the
+       engines that a reservation holds idle charged to its holder, and
+       ``top_credit_fetching``, the same rule for weights 4 and 1 with a
+       400-cycle descriptor fetch. Both fail (items 1 and 2 of the known
+       issues). The full-size run is ``make fairness-full``, which has not
+       been run.
    * - 5
      - The 2,000-cycle retire bound cannot hold from the first error flag
        when a row above still has to finish.
@@ -83,10 +89,11 @@ The faults of the first review are given below.
        question.
      - Every top-level test with bad frames checks the 2,000 cycles from
        the final error and reports the interval from the first flag.
-       ``top_isolation`` adds corrupted 8-slice and narrow frames beside a
-       stopped consumer, and ``top_isolation_paced`` holds 35 bad frames
-       of every kind, sent to the end of the run, to the bound while a
-       consumer is stopped.
+       ``top_isolation_paced`` holds 40 bad frames of every kind, sent to
+       the end of the run, to the bound while a consumer is stopped, and
+       ``top_isolation_loaded`` does the same with the engines loaded by
+       paced channels of mixed gang widths (a known failure, item 4 of the
+       known issues).
    * - 6
      - Update, mean, product and compare on one context in one cycle take
        about twice the clock period.
@@ -211,4 +218,5 @@ The faults of the second review are given below. All six held for the plan.
      - Scheduler unit tests (``jk_sched``, ``jk_sched_e4``,
        ``jk_sched_e1``), where weights 4 and 1 share 0.79 to 0.80 with an
        extra 60-cycle descriptor latency, and ``top_credit_fetching`` at a
-       400-cycle latency.
+       400-cycle latency over windows of 100 frames, which fails (item 2 of
+       the known issues).
