@@ -83,7 +83,7 @@ class AllEngines:
         text = run_log(run_dir, self.test).read_text(errors="replace")
         engines = re.search(r"NUM_ENGINES (\d+)$", text, re.M)
         busy = re.search(r"^engines seen busy: [0-9a-f]+, at most (\d+) at once$", text, re.M)
-        owned = re.search(r"^admission stopped at cycle \d+, every engine owned from cycle \d+$",
+        owned = re.search(r"^admission stopped at cycle \d+ after \d+ gang starts, every engine owned from cycle \d+$",
                           text, re.M)
         if not (engines and busy and owned):
             return False, "engine figures missing"
