@@ -26,59 +26,82 @@ target, not built or weakness.
 ====  ==============  ==============================================================
 Item  Kind            Reason
 ====  ==============  ==============================================================
-1     failing test    top_fairness and top_wait_wide fail on the scheduler. In
-                      top_fairness channel 0 (weight 1) took 0.167 of the
-                      engine-cycles against 0.125 in its worst window (Verilator),
-                      and in top_wait_wide an 8-slice frame waited 3,795 cycles
-                      where the longest frame running at its head had 3,059 left
-                      (``make test``). The tests count only engines of running
-                      gangs, while section 10.2 of the interface specification also
-                      charges the engines that a reservation holds idle to the
-                      waiting channel. A second attempt was built and measured on
-                      its own branch and left out of the design. It granted credit
-                      only when no backlogged channel had credit left (counting
-                      channels whose next descriptor is queued or being fetched),
-                      picked ready heads of the widest gang ahead of narrower frames
-                      with a takeover of a narrower reservation, showed the head at
-                      the scheduler's ports, and counted the reserved idle engines
-                      for the holder in the tests. With it top_fairness met the
-                      target (worst window 4.55 % off) and top_wait_wide met its
-                      bound (worst ratio 0.991) in both simulators, but
-                      top_credit_fetching's weight-1 channel took 0.2465 against
-                      0.200 in a 10-frame window, past its 20 % tolerance (0.225
-                      before). Holding credit only for channels whose next
-                      descriptor is queued or being fetched kept top_credit_fetching
-                      and top_wait_wide passing but left top_fairness at 6.5 %
-                      (Verilator) and top_wide_header_errors without a whole 6-frame
-                      window of a narrow channel before the wide channel ran dry, in
-                      both simulators. The earlier credit rule with the widest-first
-                      pick left top_fairness at 14.9 % (Verilator). Each variant
-                      broke a passing test, so none was merged.
-2     failing test    top_ctx_two_gangs: context loads take 279 to 304 cycles from
-                      their first memory read at a fixed 200-cycle latency, against
-                      the 300 cycles of the interface specification, section 10.5.
-                      One load, which overlapped the loads of two other gangs, took
-                      304 cycles in the team simulator, while Verilator saw every
-                      load within 300. The wait from gang start to the first request
-                      was 225 to 579 cycles.
-3     failing test    top_isolation: with one channel sending corrupted frames and
-                      another channel's consumer stopped, channels 2 and 3 ran 25 %
-                      (Verilator) and 42 to 46 % (team simulator) faster than in the
-                      clean reference run, against the 5 % limit. The test cannot
-                      tell a fault from correct sharing. Each of the two channels
-                      rings a frame of about 7,000 engine-cycles every 2,500 cycles,
-                      about 2.8 engines against the 2 of its quarter share, so both
-                      are backlogged in both runs and receive what channels 0 and 1
-                      leave. In the reference run the clean channel 0 spent 147,470
-                      engine-cycles (42 % of the engine capacity), while in the
-                      faulty run its corrupted frames spent 47,527, and channel 1
-                      was not backlogged while its ring was full (team simulator).
-                      The scheduler gives the freed engine time to the backlogged
-                      channels, as section 10.2 of the interface specification
-                      requires. top_isolation_paced, whose other channels stay below
-                      their share, passes within 0.85 %. The retire bound holds in
-                      both (worst 1,213 cycles from the final error).
-4     weakness        Planted faults M018 and M024 of the mutant table are waived.
+1     failing test    top_fairness fails on the scheduler: the weight-1 channels
+                      take far more than their share. With the reserved idle engines
+                      charged to their holder, the weight-1 channels took 0.1851 of
+                      the engine-cycles against 0.125 in their worst window of 100
+                      frames (48 %, team simulator) and 0.2030 (62 %, Verilator,
+                      with the earlier 112, 112, 130 and 180 frames), and the
+                      weight-2 and weight-4 channels had no whole window before the
+                      first channel ran dry, which fails the test on its own.
+                      top_wait_wide passes in both simulators now that the wait is
+                      taken from the scheduler's head outputs. A second credit rule
+                      was built, measured in the team simulator (its Verilator
+                      builds did not finish on the loaded machine) and taken back.
+                      Its grant of WEIGHT x 512 waited while any channel with a
+                      positive deficit still held credit, that is, while it was
+                      fetching its next descriptor with no checked head, had a ready
+                      head other than DESC (also one waiting out a reservation or
+                      its output-ring check) or held the reservation; a head held
+                      back only by its own frames in flight or by the frame slots
+                      did not count. Only eligible heads of the widest gang, and
+                      DESC heads, went round the pointer, which moved to the channel
+                      picked, and a ready channel with credit whose head was wider
+                      than the reserved block and found no free block took the
+                      reservation over while the holder could not start, the old
+                      block staying reserved until the new one was claimed. Its unit
+                      case with weights 1, 1, 2 and 4 stayed within 2.5 % over every
+                      100-frame window at 8, 4 and 1 engines, and top_fairness, with
+                      150, 170 and 220 frames for weights 1, 2 and 4 so that every
+                      channel has whole windows, reached 5.4 % and 6.1 % for the
+                      weight-1 channels and 2.3 % and 1.4 % for the others (team
+                      simulator). Together with the overlapped context loads it left
+                      channel 2 of top_wide_header_errors at 0.3145 of the engines
+                      against 0.3333 in a 6-frame window (5.7 % below, team
+                      simulator), a check that passes with either change alone, so
+                      the rule was not kept.
+2     failing test    top_credit_fetching checks every window of 100 frames of a
+                      weight-4 and a weight-1 channel within 5 %, with a 400-cycle
+                      descriptor fetch. The weight-1 channel takes 0.2634 against
+                      0.200 (32 %) and the weight-4 channel 0.6842 against 0.800
+                      (team simulator). Its worst 10-frame windows, printed and not
+                      checked, are 0.4200 and 0.5648, past the 20 % of the former
+                      rule. The weight-1 channel takes engines while the weight-4
+                      channel's next descriptor is still being fetched, which the
+                      held-credit rule of item 1 addresses.
+3     failing test    top_ctx_two_gangs and top_ctx_eight_gangs time every context
+                      load from its first memory read against the 300 cycles of
+                      section 10.5 of the interface specification. With the
+                      overlapped loads the team simulator sees at most 299 and 295
+                      cycles, but Verilator sees one load of 302 cycles in
+                      top_ctx_two_gangs and one of 309 in top_ctx_eight_gangs. The
+                      waits before the first read stay within the 305 cycles per
+                      load ahead that section 10.5 states. The loads share the
+                      return bus with the stream reads of running engines, and
+                      partition 2's bank takes 64 cycles of writes after its first
+                      beat, so a load whose beats return late ends past 300.
+4     failing test    top_isolation misses the 5 % limit on the other channels'
+                      rates, and top_isolation_loaded fails its premise in
+                      Verilator. In top_isolation the healthy channels are
+                      backlogged, so they receive the engine time that the faulty
+                      and the stopped channel leave, as section 10.2 of the
+                      interface specification requires, and ran 25 % (Verilator) and
+                      42 to 46 % (team simulator) faster than in the clean run.
+                      top_isolation_loaded paces four healthy channels of mixed gang
+                      widths so that the engines are busy 0.876 of the clean run. In
+                      the team simulator every healthy channel kept its rate within
+                      -0.20 to +2.01 % and the worst bad frame retired 1,153 cycles
+                      after its final error, and the test passes. In Verilator the
+                      rates stayed within -0.71 to +4.27 % (worst retire 1,374
+                      cycles), but channel 5 needed 1.669 engines against its 1.600
+                      share in the faulty run, which breaks the test's premise that
+                      the healthy channels stay within their share, so the test
+                      fails there. Healthy frames wait up to about 9,000 cycles
+                      behind 8-slice reservations, so the channels' engine needs
+                      move by several percent between runs. top_isolation_paced,
+                      whose other channels stay well below their share, passes
+                      within 0.85 %.
+5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
                       slice_done by one cycle in a halt during the context load,
@@ -87,59 +110,86 @@ Item  Kind            Reason
                       to NUM_CHANNELS - 1, shown with Yosys equiv_induct at
                       NUM_CHANNELS 16, 4 and 3. An eqy run of it stopped at its time
                       limit.
-5     not built       The layout flow (``make pnr``) and gate-level simulation have
-                      no make target yet. Equivalence is checked unit by unit for
-                      jk_ad, jk_sched, jk_memif, jk_gang, jk_ctx and jk_pe_lvl
-                      (``make equiv``, outside CI), not for the slice engine or the
-                      whole block.
-6     missed target   The default build misses 533 MHz at the slow corner by 216.1
+6     not built       ``make pnr`` lays out 8 of the 12 units of the e2c4 build.
+                      jk_pe_tu, jk_bsfe, jk_ctx_stage and jk_regs have not been laid
+                      out, and the slice engine's FIFOs, control and record
+                      assembler belong to no unit of the list, so the block is not
+                      laid out whole. Of the 8, jk_ctx, jk_se_neighbor, jk_rec,
+                      jk_gang and jk_sched passed every check including the proof of
+                      the routed netlist. jk_memif's routed netlist was proved equal
+                      to its RTL, but the control run with a planted difference ran
+                      out of its 1,800 s budget, so it counts as failed, and the
+                      proofs of jk_pe_lvl and jk_pe_tree were stopped unfinished. No
+                      whole-block proof exists. The gate-level top-level test
+                      (``make gates``) runs on a hierarchical netlist of the
+                      one-engine build, because the testbench reads unit ports by
+                      name, so the flat e2c4 netlist gets only the reset check. The
+                      register-file macros are placed by the layout's own script
+                      rather than by the macro placer, whose placement left several
+                      hundred shorts, and the platform times them with a typical
+                      model at both corners.
+7     missed target   The default build misses 533 MHz at the slow corner by 192.5
                       ps in the synthesis timer's ideal-clock report, while its
-                      layout estimate meets by 0.7 ps (``make synth``). The worst
-                      paths run from the significance partition's request logic,
-                      through the context index it forms in the request cycle, into
-                      the forwarding select of partition 3's bank. By unit (``make
-                      synth-unit``), jk_se misses by 101.7 ps, jk_pe_tree by 57.2 ps
-                      and jk_pe_lvl by 15.8 ps, while jk_ad (+9.0 ps), jk_pe_tu
-                      (+15.2 ps), jk_pe_modes (+11.0 ps), jk_ctx (+119.8 ps),
-                      jk_sched (+4.7 ps) and jk_ctx_stage (+40.0 ps) meet. The
-                      ideal-clock report leaves nets of high fan-out unbuffered, and
-                      results move by up to about 180 ps between runs after
-                      unrelated edits.
-7     weakness        The level run's request bound follows a result by two cycles,
+                      layout estimate meets by 8.3 ps (``make synth``, run on the
+                      merged design before the scheduler rule of item 1 was taken
+                      back; the scheduler is not among the worst paths). The worst
+                      paths still run from the significance partition's request
+                      registers through the context index it forms in the request
+                      cycle into the forwarding select of bank 3. Registering the
+                      bank address a cycle ahead in every partition is not built. A
+                      request stage in jk_pe_front, enabled for partition 3 only,
+                      with the significance map taking each returning flag directly
+                      and a coded group marked one cycle late, was built and
+                      measured (the default build at -241.1 ps against -246.2 ps in
+                      one pair of runs, within the run-to-run spread) and left out,
+                      because it cost a cycle after each coded-group flag: jk_se
+                      fell from 1.732 to 1.698 bins per cycle on the typical stream,
+                      1.499 to 1.400 on the coarse one and 1.932 to 1.919 at 2160p
+                      density, and top_e1_frames from 1.26 to 1.23 bins per
+                      engine-cycle. Enabled for partition 2 it cut the typical
+                      stream to 1.241. The unit figures of the README predate the
+                      last reset and timing changes, except jk_ctx_stage (+100.6 ps,
+                      ``make synth-unit UNIT=jk_ctx_stage``). Results move by up to
+                      about 180 ps between runs after unrelated edits.
+8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
                       requests, so one engine at 2160p density fell from 2.045 to
                       1.932 bins per cycle (``jk_se``) and top_e1_frames from 1.31
                       to 1.26 bins per engine-cycle.
-8     weakness        Partition 0 decodes at most 0.5 bins per cycle, because each
-                      of its bins decides the next request. It holds 0.5 to 15 % of
-                      an engine's bins on the jk_se rate streams and runs four CTUs
-                      ahead of the others, so it does not limit the engine.
-9     weakness        After a completion write fails for good, the younger frames of
+9     weakness        Partition 0 decodes at most 0.5 bins per cycle, because each
+                      of its bins decides the next request. Reading the candidate
+                      contexts of the next bin ahead needs a second read port or a
+                      copy of the bank and is not built. The partition holds 0.5 to
+                      15 % of an engine's bins on the jk_se rate streams and runs
+                      four CTUs ahead of the others, so it does not limit the
+                      engine.
+10    weakness        After a completion write fails for good, the younger frames of
                       that channel are discarded, and software must rewrite
                       DESC_CONSUMER to submit them again.
-10    weakness        The context staging unit serves one load at a time, so a
-                      gang's first read request can wait about 270 cycles for each
-                      load ahead of it at a 200-cycle latency. The specification
-                      does not bound this wait.
-11    weakness        While the channel under the scheduler's pointer has credit but
+11    weakness        Context loads of different gangs overlap, but the memory
+                      interface gives context loads 16 read slots, exactly one load,
+                      so the next load's reads go out only as the previous load's
+                      data returns. A gang therefore still waits about one read
+                      latency for each load ahead of it (235 cycles in the jk_ctx
+                      unit test and 252 to 278 at the top level, at a 200-cycle
+                      latency), not only for their write-out. The staging grew from
+                      5,453 to 8,441 registers once per block (``make synth-unit
+                      UNIT=jk_ctx_stage``).
+12    weakness        While the channel under the scheduler's pointer has credit but
                       no free engine, other channels may start only frames that fit
                       the free engines, and none is admitted while its next
                       descriptor is fetched, for up to one descriptor read.
-13    not built       top_throughput covers only the first two 3840-wide frames of
-                      each channel, so the gap between frames is not measured.
-                      ``make fairness-full`` and ``make throughput-full`` have not
-                      been run, because full 2160p frames take hours in one
-                      simulator.
-14    weakness        top_credit_fetching checks weights 4 and 1 over windows of 10
-                      frames with a 20 % tolerance, because 5 % is not reachable
-                      over such short windows. Its worst windows gave 0.933 against
-                      0.800 and 0.225 against 0.200 (``make test``), inside 20 % but
-                      not inside 5 %.
-15    weakness        The full synthesis reports four x-propagation warnings from
-                      the prefetch streams' poison registers into jk_ad. No cause
-                      was found, and both simulators pass.
-16    weakness        The read-ID bookkeeping of jk_memif is proved by k-induction
+13    weakness        top_throughput covers four gangs of 3840x512 frames in four
+                      slices, each running a whole frame and the gap to the next
+                      inside the interval, while twelve channels wait. Several
+                      frames of every channel would take about 3.2 million cycles,
+                      past the per-run limit of make test. ``make throughput-full``
+                      ran once in Verilator only, with one whole 3840x2160 frame per
+                      channel, on the design before the overlapped context loads and
+                      the timing changes; the team simulator's run was stopped after
+                      900,000 cycles. ``make fairness-full`` has not been run.
+14    weakness        The read-ID bookkeeping of jk_memif is proved by k-induction
                       at 2 IDs and 4 slots (``make formal``, memif_read_ids), not at
                       the shipped 16 IDs and 32 slots, where the checker assertion
                       formal_id_open shows in every simulation that no read falls
@@ -151,15 +201,18 @@ Item  Kind            Reason
                       only while its holder stays admissible (credit, in-flight
                       limit, pool slot), which depends on the host's consumer index
                       and is assumed.
-17    weakness        ``make coverage`` is not part of CI, because its coverage
-                      builds of the top-level models add about an hour. Its figures
-                      (99.4 % of lines, 98.4 % of branches, 13 of 13 cover points)
-                      come from one run in parts over 49 of the 50 Verilator runs of
-                      the suite, before the last timing and reset changes;
-                      top_e6c3w1920 was not measured because its coverage build did
-                      not finish, so the target reports a failure until a whole run
-                      completes.
-18    weakness        The write-forward select of the one-read one-write RAM wrapper
+15    weakness        ``make coverage`` runs in ``make ci`` on the Verilator runs of
+                      ``make test``, which are built with coverage. Its figures
+                      (99.4 % of lines, 98.6 % of branches, 15 of 15 cover points)
+                      come from one whole run in which the cover point of every
+                      engine owned at once was read with a pattern that the new
+                      top_throughput no longer printed; the pattern was corrected
+                      after the run, and the report of the same run's data then
+                      passed. make ci took about 45 minutes on a machine shared with
+                      other jobs, past the half hour it aims at, with the test
+                      target at 2,257 s, of which the coverage builds of the
+                      top-level models take the largest part.
+16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
                       stored read data, and every reader qualifies that data with
