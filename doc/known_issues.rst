@@ -208,10 +208,11 @@ Item  Kind            Reason
                       engine owned at once was read with a pattern that the new
                       top_throughput no longer printed; the pattern was corrected
                       after the run, and the report of the same run's data then
-                      passed. make ci took about 45 minutes on a machine shared with
-                      other jobs, past the half hour it aims at, with the test
-                      target at 2,257 s, of which the coverage builds of the
-                      top-level models take the largest part.
+                      passed. That run of make ci took 2,740 s on a machine shared
+                      with other jobs, past the half hour it aims at: test 2,257 s,
+                      mutants 476 s after it, and lint (567 s), elab and formal
+                      beside the tests. The coverage builds of the top-level models
+                      take the largest part of the test target.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
