@@ -9,7 +9,8 @@
 #
 # Runs in WORKDIR and leaves sim.log and status.txt there. With --random-init
 # every instance of MODULE starts from a random two-state value drawn from
-# SEED. Exit codes:
+# SEED. With JK_SIM_CACHE set, compiled designs are kept in that folder and
+# reused by every later run of the same sources and options. Exit codes:
 # 0 the run ended with no error, 1 the run failed, 3 the sources were refused,
 # 4 the status file is missing or unreadable.
 
@@ -38,6 +39,11 @@ filelist=$(realpath "$2")
 workdir=$3
 seed=${4:-1}
 threads=${JK_SIM_THREADS:-1}
+cache=()
+if [ -n "${JK_SIM_CACHE:-}" ]; then
+  mkdir -p "$JK_SIM_CACHE"
+  cache=(--cache "$(realpath "$JK_SIM_CACHE")")
+fi
 if [ ${#random_init[@]} -gt 0 ]; then
   random_init=("--two-state=random:$seed" "${random_init[@]}")
 fi
@@ -47,7 +53,7 @@ rm -f status.txt
 
 status=0
 poppy sim -f "$filelist" --top "$top" --seed "$seed" \
-  --threads "$threads" --build-threads "$threads" "${random_init[@]}" \
+  --threads "$threads" --build-threads "$threads" "${random_init[@]}" "${cache[@]}" \
   --status status.txt --status-ended > sim.log 2>&1 || status=$?
 
 # First status line: "refused" or "ran ERRORS"; second line: how the run ended
