@@ -45,6 +45,15 @@ CHECK_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?%(Error|Fatal): .*Assertion failed
 
 DEFAULT_TIMEOUT = int(os.environ.get("JK_TEST_TIMEOUT", "900"))
 
+# C++ optimization of each model's evaluation code, Verilator's OPT_FAST. A
+# model that few runs share is built without optimization, because its build
+# at -Os takes several times the processor time of its runs at -O0. A model
+# that at least SHARED_RUNS runs share is optimized, because its runs then
+# take longer than its build.
+OPTIMIZE_SHARED = "-O1"
+OPTIMIZE_SINGLE = "-O0"
+SHARED_RUNS = 4
+
 # A model's build has its own limit, so that the run that builds a shared
 # model has the same time to simulate as the runs that reuse it
 BUILD_TIMEOUT = int(os.environ.get("JK_BUILD_TIMEOUT", "3600"))
@@ -248,9 +257,10 @@ _builds_lock = threading.Lock()
 _builds = {}
 
 
-def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False):
+def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False,
+                 optimization=OPTIMIZE_SINGLE):
     """Builds or reuses the model; returns (exit code or None, model folder, log)."""
-    options = COVERAGE_BUILD if coverage else []
+    options = (COVERAGE_BUILD if coverage else []) + ["-MAKEFLAGS", f"OPT_FAST={optimization}"]
     key = hashlib.sha1(f"{test.top}\n{options}\n{Path(filelist).read_text()}".encode()).hexdigest()[:16]
     with _builds_lock:
         entry = _builds.setdefault(key, {"lock": threading.Lock(), "done": False, "code": None,
@@ -268,7 +278,7 @@ def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False
             start = time.monotonic()
             entry["code"] = run_command(command, folder, folder / "build.log", timeout, entry)
             entry["seconds"] = time.monotonic() - start
-            entry["label"] = f"{test.top} {Path(test.filelist)}"
+            entry["label"] = f"{test.top} {Path(test.filelist)} {optimization}"
             entry["done"] = True
             if entry["code"] == 0:
                 prune_model(folder / "obj")
@@ -299,10 +309,11 @@ def prune_work(work_dir):
 
 
 def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=None,
-                  build_timeout=BUILD_TIMEOUT):
+                  build_timeout=BUILD_TIMEOUT, optimization=OPTIMIZE_SINGLE):
     start = time.monotonic()
     code, model, build_log = shared_build(test, work_dir.parent.parent / "_models", filelist,
-                                          build_timeout, build_jobs, coverage_dir is not None)
+                                          build_timeout, build_jobs, coverage_dir is not None,
+                                          optimization)
     if code is None:
         return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start,
                        model=str(model))
@@ -459,6 +470,10 @@ def main():
                         help="seconds a Verilator build")
     parser.add_argument("--keep", action="store_true",
                         help="keep the inputs and models of runs that passed")
+    parser.add_argument("--optimization", choices=("auto", "O0", "O1", "O2", "Os"),
+                        default="auto",
+                        help="C++ optimization of every Verilator model; auto optimizes the"
+                             f" models that {SHARED_RUNS} or more runs share")
     parser.add_argument("--coverage", action="store_true",
                         help="build the Verilator models with line and branch coverage and keep"
                              " each run's data as OUT/coverage/NAME.dat")
@@ -496,6 +511,10 @@ def main():
     jobs = max(1, args.jobs)
     build_jobs = max(1, jobs // max(1, min(jobs, len(tests))))
 
+    # The team simulator's runner keeps each compiled design there, so that
+    # the runs of one top and file list compile it once
+    os.environ.setdefault("JK_SIM_CACHE", str(out_dir / "_models" / "simulator"))
+
     def run_one(test, simulator, runner, vectors):
         work_dir = out_dir / test.name / simulator
         try:
@@ -505,7 +524,7 @@ def main():
             filelist = write_filelist(test.filelist, work_dir / "files.f")
             if runner is None:
                 outcome = run_verilator(test, work_dir, filelist, args.timeout, build_jobs,
-                                        coverage_dir, args.build_timeout)
+                                        coverage_dir, args.build_timeout, levels[test.name])
             else:
                 outcome = run_team_simulator(runner, test, work_dir, filelist, args.timeout)
         except OSError as error:
@@ -521,7 +540,7 @@ def main():
         lists.mkdir(parents=True, exist_ok=True)
         filelist = write_filelist(test.filelist, lists / f"{test.name}.f")
         return shared_build(test, out_dir / "_models", filelist, args.build_timeout, build_jobs,
-                            coverage_dir is not None)
+                            coverage_dir is not None, levels[test.name])
 
     def run_after_vectors(test, simulator, runner, generation):
         failure = generation.result() if generation else None
@@ -546,6 +565,17 @@ def main():
             "tests": [],
         })
         model["tests"].append(test)
+
+    levels = {test.name: OPTIMIZE_SINGLE for test in tests}
+    for model in models.values():
+        if args.optimization != "auto":
+            level = "-" + args.optimization
+        elif len(model["tests"]) >= SHARED_RUNS:
+            level = OPTIMIZE_SHARED
+        else:
+            level = OPTIMIZE_SINGLE
+        for test in model["tests"]:
+            levels[test.name] = level
 
     scheduler = Scheduler(jobs)
     try:
