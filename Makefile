@@ -48,12 +48,14 @@ check-lists: | $(BUILD)/checks
 # -----------------------------------------------------------------------------
 .PHONY: ci lint test coverage elab formal mutants
 
-# Lint, elaboration and the proofs run one check at a time, so they run
-# beside the tests, which keep the other cores busy. The coverage report and
-# the mutants follow the tests. Each target writes its own log, shown when
-# the target ends with its time, and every target runs even when another
-# fails.
+# The tests hold the longest chain, the build of the default top and its
+# runs, so they start first and the other targets run beside them at a lower
+# priority: lint, elaboration and the proofs one after another, and the
+# mutants on their own. The coverage report follows the tests. Each target
+# writes its own log, shown when the target ends with its time, and every
+# target runs even when another fails.
 CI_LOGS := $(BUILD)/ci
+CI_NICE := 10
 
 ci:
 	@mkdir -p $(CI_LOGS)
@@ -69,33 +71,45 @@ ci:
 	  return $$status; \
 	}; \
 	failed=0; \
-	{ status=0; step lint || status=1; step elab || status=1; step formal || status=1; \
+	{ status=0; step test || status=1; step coverage || status=1; exit $$status; } & tests=$$!; \
+	{ status=0; renice -n $(CI_NICE) -p $$BASHPID > /dev/null || true; \
+	  step lint || status=1; step elab || status=1; step formal || status=1; \
 	  exit $$status; } & checks=$$!; \
-	step test || failed=1; \
-	step coverage || failed=1; \
-	step mutants || failed=1; \
+	{ renice -n $(CI_NICE) -p $$BASHPID > /dev/null || true; step mutants; } & mutants=$$!; \
+	wait $$tests || failed=1; \
 	wait $$checks || failed=1; \
+	wait $$mutants || failed=1; \
 	echo "ci: $$([ $$failed -eq 0 ] && echo passed || echo FAILED) in $$SECONDS s"; \
 	exit $$failed
 
+# Each build is linted by both tools in a job of its own, up to JOBS at once,
+# and the verdicts are printed in the order of the list
 lint: check-lists
 	@mkdir -p $(BUILD)/lint
 	@for tool in verilator slang; do \
 	  command -v $$tool > /dev/null || { echo "lint: $$tool is not on PATH"; exit 1; }; \
 	done
 	$(PYTHON) sw/gen_regs.py --check
-	@clean=0; failed=0; \
+	@rm -f $(BUILD)/lint/*.status; \
 	while read -r name top parameters; do \
-	  overrides=""; \
-	  for parameter in $$parameters; do overrides+=" -G$$parameter"; done; \
+	  while [ $$(jobs -rp | wc -l) -ge $(JOBS) ]; do wait -n || true; done; \
+	  ( overrides=""; \
+	    for parameter in $$parameters; do overrides+=" -G$$parameter"; done; \
+	    log=$(BUILD)/lint/$$name.log; \
+	    status=0; \
+	    $(VERILATOR_LINT) --top-module $$top $$overrides < /dev/null > $$log 2>&1 || status=1; \
+	    $(SLANG_LINT) --top $$top $$overrides < /dev/null >> $$log 2>&1 || status=1; \
+	    echo $$status > $(BUILD)/lint/$$name.status ) & \
+	done < $(BUILD)/checks/lint.txt; \
+	wait; \
+	clean=0; failed=0; \
+	while read -r name top parameters; do \
 	  log=$(BUILD)/lint/$$name.log; \
-	  status=0; \
-	  $(VERILATOR_LINT) --top-module $$top $$overrides < /dev/null > $$log 2>&1 || status=1; \
-	  $(SLANG_LINT) --top $$top $$overrides < /dev/null >> $$log 2>&1 || status=1; \
-	  if [ $$status -eq 0 ]; then \
+	  if [ "$$(cat $(BUILD)/lint/$$name.status 2> /dev/null)" = 0 ]; then \
 	    echo "lint clean   $$name"; clean=$$((clean + 1)); \
 	  else \
-	    cat $$log; echo "lint FAILED  $$name (log in $$log)"; failed=$$((failed + 1)); \
+	    cat $$log 2> /dev/null || true; \
+	    echo "lint FAILED  $$name (log in $$log)"; failed=$$((failed + 1)); \
 	  fi; \
 	done < $(BUILD)/checks/lint.txt; \
 	if [ $$((clean + failed)) -eq 0 ]; then \
