@@ -45,7 +45,8 @@ CHECK_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?%(Error|Fatal): .*Assertion failed
 
 DEFAULT_TIMEOUT = int(os.environ.get("JK_TEST_TIMEOUT", "900"))
 
-# C++ optimization of each model's evaluation code, Verilator's OPT_FAST. A
+# C++ optimization of each model's evaluation code and of Verilator's run-time
+# library (OPT_FAST and OPT_GLOBAL). A
 # model that few runs share is built without optimization, because its build
 # at -Os takes several times the processor time of its runs at -O0. A model
 # that at least SHARED_RUNS runs share is optimized, because its runs then
@@ -260,7 +261,8 @@ _builds = {}
 def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False,
                  optimization=OPTIMIZE_SINGLE):
     """Builds or reuses the model; returns (exit code or None, model folder, log)."""
-    options = (COVERAGE_BUILD if coverage else []) + ["-MAKEFLAGS", f"OPT_FAST={optimization}"]
+    options = (COVERAGE_BUILD if coverage else []) + [
+        "-MAKEFLAGS", f"OPT_FAST={optimization}", "-MAKEFLAGS", f"OPT_GLOBAL={optimization}"]
     key = hashlib.sha1(f"{test.top}\n{options}\n{Path(filelist).read_text()}".encode()).hexdigest()[:16]
     with _builds_lock:
         entry = _builds.setdefault(key, {"lock": threading.Lock(), "done": False, "code": None,
