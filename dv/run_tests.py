@@ -180,6 +180,21 @@ class Outcome:
     cpu: float = 0.0       # processor seconds of the simulation, without the build
 
 
+def keep_niceness(command):
+    """Carries a raised niceness into the command's own session.
+
+    Where the kernel groups the processes of each session for scheduling, a
+    new session starts at the default weight, so the niceness that make ci
+    gives the mutants would be lost. The command then sets its group's
+    niceness before it starts.
+    """
+    niceness = os.nice(0)
+    if niceness <= 0 or not Path("/proc/self/autogroup").exists():
+        return command
+    return ["sh", "-c", f'echo {niceness} > /proc/self/autogroup 2> /dev/null; exec "$@"',
+            "sh"] + [str(word) for word in command]
+
+
 def run_command(command, cwd, log_path, timeout, usage=None):
     """Runs a command in its own process group. Returns the exit code or None on time-out.
 
@@ -187,8 +202,9 @@ def run_command(command, cwd, log_path, timeout, usage=None):
     and of every process under it.
     """
     with open(log_path, "w") as log:
-        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        process = subprocess.Popen(keep_niceness(command), cwd=cwd, stdout=log,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
     deadline = time.monotonic() + timeout
     pause = 0.02
     code = None
