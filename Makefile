@@ -54,15 +54,27 @@ check-lists: | $(BUILD)/checks
 # mutants on their own. The coverage report follows the tests. Each target
 # writes its own log, shown when the target ends with its time, and every
 # target runs even when another fails.
+#
+# Where the kernel schedules each session as a group, niceness only counts
+# inside the group, so a target of lower priority runs in a session of its
+# own whose group is given the same niceness.
 CI_LOGS := $(BUILD)/ci
 CI_NICE := 10
 
 ci:
 	@mkdir -p $(CI_LOGS)
 	@: > $(BUILD)/ci_times.txt
-	@step() { \
+	@lowered() { \
+	  setsid -w sh -c 'echo $(CI_NICE) > /proc/self/autogroup 2> /dev/null; \
+	    exec nice -n $(CI_NICE) "$$@"' sh "$$@"; \
+	}; \
+	step() { \
 	  local start=$$(date +%s) status=0 verdict=passed; \
-	  $(MAKE) $$1 > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
+	  if [ -n "$${side:-}" ]; then \
+	    lowered $(MAKE) $$1 > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
+	  else \
+	    $(MAKE) $$1 > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
+	  fi; \
 	  [ $$status -eq 0 ] || verdict=FAILED; \
 	  local line="ci: $$1 $$verdict in $$(( $$(date +%s) - start )) s"; \
 	  echo "$$line" >> $(BUILD)/ci_times.txt; \
@@ -72,10 +84,9 @@ ci:
 	}; \
 	failed=0; \
 	{ status=0; step test || status=1; step coverage || status=1; exit $$status; } & tests=$$!; \
-	{ status=0; renice -n $(CI_NICE) -p $$BASHPID > /dev/null || true; \
-	  step lint || status=1; step elab || status=1; step formal || status=1; \
+	{ side=1; status=0; step lint || status=1; step elab || status=1; step formal || status=1; \
 	  exit $$status; } & checks=$$!; \
-	{ renice -n $(CI_NICE) -p $$BASHPID > /dev/null || true; step mutants; } & mutants=$$!; \
+	{ side=1; step mutants; } & mutants=$$!; \
 	wait $$tests || failed=1; \
 	wait $$checks || failed=1; \
 	wait $$mutants || failed=1; \
