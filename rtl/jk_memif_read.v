@@ -584,9 +584,15 @@ module jk_memif_read #(
 
   wire [SLOTS-1:0] drain_ready = slot_busy_reg & slot_complete_reg & ~slot_waiting_reg &
       ~single_leaving;
+  // A context slot drains ahead of the round robin, so that the stream reads
+  // of running engines do not spread a load's beats
+  wire [CONTEXT_SLOTS-1:0] drain_context = drain_ready[0+:CONTEXT_SLOTS];
+  wire drain_context_ready = |drain_context;
   wire [SLOTS-1:0] drain_masked = drain_ready & drain_mask_reg;
-  wire [SLOTS-1:0] drain_pick = (|drain_masked) ? (drain_masked & (~drain_masked + 1'b1)) :
+  wire [SLOTS-1:0] drain_shared = (|drain_masked) ? (drain_masked & (~drain_masked + 1'b1)) :
       (drain_ready & (~drain_ready + 1'b1));
+  wire [SLOTS-1:0] drain_pick = drain_context_ready ?
+      {{SHARED_SLOTS{1'b0}}, drain_context & (~drain_context + 1'b1)} : drain_shared;
   wire drain_start = !drain_second_reg && (|drain_ready);
 
   reg [SLOT_W-1:0] drain_pick_slot;
@@ -615,7 +621,7 @@ module jk_memif_read #(
     end else begin
       drain_second_reg <= drain_start && drain_two_beats;
       drain_single_reg <= drain_start && !drain_two_beats;
-      if (drain_start) begin
+      if (drain_start && !drain_context_ready) begin
         drain_mask_reg <= ~(drain_pick | (drain_pick - 1'b1));
       end
     end
