@@ -61,19 +61,18 @@ module jk_ctx #(
   localparam INDEX_W = `JK_CONTEXT_INDEX_W;
   localparam STATE_W = `JK_CONTEXT_STATE_W;
 
-  // Issue order of the 64-byte reads. It spreads the beats of partitions 2
-  // and 3, the banks that write longest, over the whole return, which keeps
-  // their FIFOs in the staging unit at five beats.
+  // Issue order of the 64-byte reads. Partitions 3 and 2, whose banks write
+  // longest, come first and alternate, the small banks fill the gaps, and
+  // the three lines that feed no bank come last.
   // verilog_format: off
   localparam [4*READS-1:0] READ_ORDER = {
-    4'd10, 4'd5, 4'd13, 4'd7, 4'd15, 4'd8, 4'd14, 4'd9,
-    4'd12, 4'd2, 4'd3,  4'd11, 4'd1, 4'd0, 4'd6,  4'd4
+    4'd15, 4'd14, 4'd13, 4'd1, 4'd5, 4'd11, 4'd4, 4'd10,
+    4'd12, 4'd9,  4'd3,  4'd8, 4'd0, 4'd7,  4'd2, 4'd6
   };
   // verilog_format: on
 
-  // Partition 3 holds more than 64 contexts: even and odd halves
-  localparam SPLIT_PARTITION = 3;
-  localparam ODD_LANE = PARTITIONS;
+  // Partitions 2 and 3 take two image writes a cycle: even and odd halves
+  localparam [PARTITIONS-1:0] SPLIT_PARTITIONS = 5'b01100;
   localparam ODD_GROUP_W = 16;
   localparam ODD_COPIES = (STATE_W + ODD_GROUP_W - 1) / ODD_GROUP_W;
 
@@ -196,10 +195,12 @@ module jk_ctx #(
       wire [FIELD_W-1:0] image_first = image_write_fields[FIELD_W*bank+:FIELD_W];
       wire image_write = image_mine && image_write_enable[bank];
 
-      if (bank == SPLIT_PARTITION) begin : g_halves
+      if (SPLIT_PARTITIONS[bank]) begin : g_halves
         // =====================================================================
         // Even and odd halves, each a full macro, two image writes a cycle
         // =====================================================================
+        localparam ODD_LANE = (bank == 3) ? PARTITIONS : PARTITIONS + 1;
+
         wire [FIELD_W-1:0] image_second = image_write_fields[FIELD_W*ODD_LANE+:FIELD_W];
         wire image_write_second = image_mine && image_write_enable[ODD_LANE];
 

@@ -34,7 +34,6 @@ module jk_ctx_stage #(
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam NE = NUM_ENGINES;
   localparam BEATS = 32;
   localparam PARTITIONS = `JK_PARTITIONS;
   localparam FIELD_W = `JK_IMAGE_FIELD_W;
@@ -46,15 +45,15 @@ module jk_ctx_stage #(
   // Issue order of the loader's 64-byte reads, as in jk_ctx
   // verilog_format: off
   localparam [4*16-1:0] READ_ORDER = {
-    4'd10, 4'd5, 4'd13, 4'd7, 4'd15, 4'd8, 4'd14, 4'd9,
-    4'd12, 4'd2, 4'd3,  4'd11, 4'd1, 4'd0, 4'd6,  4'd4
+    4'd15, 4'd14, 4'd13, 4'd1, 4'd5, 4'd11, 4'd4, 4'd10,
+    4'd12, 4'd9,  4'd3,  4'd8, 4'd0, 4'd7,  4'd2, 4'd6
   };
   // verilog_format: on
 
-  // Staging depth in beats, packed by partition: one image, and in
-  // partitions 2 and 3 four beats more for the tail of the load ahead that a
-  // new turn may find
-  localparam [32*PARTITIONS-1:0] STAGING_DEPTHS = {32'd2, 32'd16, 32'd12, 32'd2, 32'd2};
+  // Staging depth in beats, packed by partition: one image, and four beats
+  // more in partition 3 and two in partition 2 for the tail of the load ahead
+  // that a new turn may find
+  localparam [32*PARTITIONS-1:0] STAGING_DEPTHS = {32'd2, 32'd16, 32'd10, 32'd2, 32'd2};
   localparam [7:0] BASE_0 = `JK_IMAGE_BASE_0;
   localparam [7:0] BASE_1 = `JK_IMAGE_BASE_1;
   localparam [7:0] BASE_2 = `JK_IMAGE_BASE_2;
@@ -68,31 +67,30 @@ module jk_ctx_stage #(
   localparam [8*PARTITIONS-1:0] BASES = {BASE_4, BASE_3, BASE_2, BASE_1, BASE_0};
   localparam [8*PARTITIONS-1:0] COUNTS = {COUNT_4, COUNT_3, COUNT_2, COUNT_1, COUNT_0};
 
-  // Partition 3 holds more than 64 contexts: even and odd halves
-  localparam SPLIT_PARTITION = 3;
-  localparam ODD_LANE = PARTITIONS;
+  // Partitions 2 and 3 take two image writes a cycle: even and odd halves
+  localparam [PARTITIONS-1:0] SPLIT_PARTITIONS = 5'b01100;
 
   // ===========================================================================
   // Turn order: the oldest waiting request first
   // ===========================================================================
   // An engine is served from its turn until it drops its request, a cycle
   // after its image is written, so it never waits for a second turn
-  reg  [NE-1:0] served_reg;
-  reg  [NE-1:0] waiting_reg;
-  reg  [NE-1:0] older_reg   [0:NE-1];
+  reg     [NUM_ENGINES-1:0] served_reg;
+  reg     [NUM_ENGINES-1:0] waiting_reg;
+  reg     [NUM_ENGINES-1:0] older_reg                            [0:NUM_ENGINES-1];
 
-  wire [NE-1:0] waiting = load_request & ~served_reg;
-  wire [NE-1:0] arriving = waiting & ~waiting_reg;
+  wire    [NUM_ENGINES-1:0] waiting = load_request & ~served_reg;
+  wire    [NUM_ENGINES-1:0] arriving = waiting & ~waiting_reg;
 
   // older[j][i]: engine j has waited longer than engine i. Requests of the
   // same cycle are ordered by engine.
-  reg  [NE-1:0] older       [0:NE-1];
-  reg  [NE-1:0] oldest;
-  integer i;
-  integer j;
+  reg     [NUM_ENGINES-1:0] older                                [0:NUM_ENGINES-1];
+  reg     [NUM_ENGINES-1:0] oldest;
+  integer                   i;
+  integer                   j;
   always @(*) begin
-    for (j = 0; j < NE; j = j + 1) begin
-      for (i = 0; i < NE; i = i + 1) begin
+    for (j = 0; j < NUM_ENGINES; j = j + 1) begin
+      for (i = 0; i < NUM_ENGINES; i = i + 1) begin
         if (arriving[i] && arriving[j]) begin
           older[j][i] = j < i;
         end else if (arriving[i]) begin
@@ -104,9 +102,9 @@ module jk_ctx_stage #(
         end
       end
     end
-    for (i = 0; i < NE; i = i + 1) begin
+    for (i = 0; i < NUM_ENGINES; i = i + 1) begin
       oldest[i] = waiting[i];
-      for (j = 0; j < NE; j = j + 1) begin
+      for (j = 0; j < NUM_ENGINES; j = j + 1) begin
         if (j != i && waiting[j] && older[j][i]) begin
           oldest[i] = 1'b0;
         end
@@ -116,9 +114,9 @@ module jk_ctx_stage #(
 
   integer row;
   always @(posedge clk) begin
-    for (row = 0; row < NE; row = row + 1) begin
+    for (row = 0; row < NUM_ENGINES; row = row + 1) begin
       if (!rst_n) begin
-        older_reg[row] <= {NE{1'b0}};
+        older_reg[row] <= {NUM_ENGINES{1'b0}};
       end else begin
         older_reg[row] <= older[row];
       end
@@ -128,7 +126,7 @@ module jk_ctx_stage #(
   // ===========================================================================
   // Beats of the load whose turn it is
   // ===========================================================================
-  reg [NE-1:0] grant_reg;
+  reg [NUM_ENGINES-1:0] grant_reg;
   reg tag_reg;
   reg [5:0] received_reg;
 
@@ -158,19 +156,19 @@ module jk_ctx_stage #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      served_reg   <= {NE{1'b0}};
-      waiting_reg  <= {NE{1'b0}};
-      grant_reg    <= {NE{1'b0}};
+      served_reg   <= {NUM_ENGINES{1'b0}};
+      waiting_reg  <= {NUM_ENGINES{1'b0}};
+      grant_reg    <= {NUM_ENGINES{1'b0}};
       tag_reg      <= 1'b0;
       received_reg <= 6'd0;
     end else begin
-      served_reg  <= (served_reg | (oldest & {NE{give}})) & load_request;
-      waiting_reg <= waiting & ~(oldest & {NE{give}});
+      served_reg  <= (served_reg | (oldest & {NUM_ENGINES{give}})) & load_request;
+      waiting_reg <= waiting & ~(oldest &{NUM_ENGINES{give}});
       if (give) begin
         grant_reg    <= oldest;
         received_reg <= 6'd0;
       end else if (last_beat) begin
-        grant_reg    <= {NE{1'b0}};
+        grant_reg    <= {NUM_ENGINES{1'b0}};
         tag_reg      <= ~tag_reg;
         received_reg <= BEATS[5:0];
       end else if (beat_taken) begin
@@ -187,8 +185,8 @@ module jk_ctx_stage #(
   reg [1:0] pending_reg;
   reg write_tag_reg;
   reg written_reg;
-  reg [NE-1:0] tag_mask_reg[0:1];
-  reg [NE-1:0] image_mask_reg;
+  reg [NUM_ENGINES-1:0] tag_mask_reg[0:1];
+  reg [NUM_ENGINES-1:0] image_mask_reg;
 
   // A load is written once its last entry leaves every bank, so the written
   // pulse goes out with the last lane writes
@@ -218,8 +216,8 @@ module jk_ctx_stage #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tag_mask_reg[0] <= {NE{1'b0}};
-      tag_mask_reg[1] <= {NE{1'b0}};
+      tag_mask_reg[0] <= {NUM_ENGINES{1'b0}};
+      tag_mask_reg[1] <= {NUM_ENGINES{1'b0}};
     end else if (first_beat) begin
       tag_mask_reg[tag_reg] <= return_engine_mask;
     end
@@ -230,7 +228,7 @@ module jk_ctx_stage #(
   // from the bus brings its own mask.
   always @(posedge clk) begin
     if (!rst_n) begin
-      image_mask_reg <= {NE{1'b0}};
+      image_mask_reg <= {NUM_ENGINES{1'b0}};
     end else if (first_beat && (tag_reg == write_tag_reg)) begin
       image_mask_reg <= return_engine_mask;
     end else begin
@@ -280,7 +278,8 @@ module jk_ctx_stage #(
       localparam integer COUNT_W = $clog2(DEPTH + 1);
       localparam [31:0] ROOM_VALUE = DEPTH - {24'd0, IMAGE_BEATS};
       localparam [COUNT_W-1:0] ROOM = ROOM_VALUE[COUNT_W-1:0];
-      localparam SPLIT = (bank == SPLIT_PARTITION);
+      localparam SPLIT = SPLIT_PARTITIONS[bank];
+      localparam ODD_LANE = (bank == 3) ? PARTITIONS : PARTITIONS + 1;
       localparam [2:0] LAST_STEP = SPLIT ? 3'd3 : 3'd7;
 
       // Staging

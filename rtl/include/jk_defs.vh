@@ -244,9 +244,9 @@
 `define JK_IMAGE_SHIFT1_MSB    23
 `define JK_IMAGE_SHIFT1_LSB    20
 // Image writes of the staging unit: estimate and both shifts of a word, one
-// lane per bank and a sixth for the odd half of partition 3's bank
+// lane per bank and two more for the odd halves of partitions 3 and 2
 `define JK_IMAGE_FIELD_W       23
-`define JK_IMAGE_LANES         6
+`define JK_IMAGE_LANES         7
 `define JK_IMAGE_FIELDS_W      (`JK_IMAGE_LANES * `JK_IMAGE_FIELD_W)
 
 // -----------------------------------------------------------------------------
