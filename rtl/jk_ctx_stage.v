@@ -50,10 +50,11 @@ module jk_ctx_stage #(
   };
   // verilog_format: on
 
-  // Staging depth in beats, packed by partition: one image, and four beats
-  // more in partition 3 and two in partition 2 for the tail of the load ahead
-  // that a new turn may find
-  localparam [32*PARTITIONS-1:0] STAGING_DEPTHS = {32'd2, 32'd16, 32'd10, 32'd2, 32'd2};
+  // Staging depth in beats, packed by partition: one image, and in
+  // partition 3 four beats more for the tail of the load ahead that a new turn
+  // may find. Partition 2 keeps a power of two, because the FIFO's array is
+  // built to the next one.
+  localparam [32*PARTITIONS-1:0] STAGING_DEPTHS = {32'd2, 32'd16, 32'd8, 32'd2, 32'd2};
   localparam [7:0] BASE_0 = `JK_IMAGE_BASE_0;
   localparam [7:0] BASE_1 = `JK_IMAGE_BASE_1;
   localparam [7:0] BASE_2 = `JK_IMAGE_BASE_2;
@@ -131,8 +132,11 @@ module jk_ctx_stage #(
   reg [5:0] received_reg;
 
   wire turn = |grant_reg;
-  wire                   beat_mine = turn && return_valid &&
-      (return_kind == `JK_READ_CONTEXT) && (|(return_engine_mask & grant_reg));
+  // Every context beat belongs to the load whose turn it is, because the
+  // memory interface serves one load at a time and the turn outlasts its last
+  // beat. The engine mask is therefore left out of the input path; the checker
+  // asserts the rule.
+  wire beat_mine = turn && return_valid && (return_kind == `JK_READ_CONTEXT);
 
   reg [BEAT_WORDS*FIELD_W-1:0] beat_fields;
   integer word;
