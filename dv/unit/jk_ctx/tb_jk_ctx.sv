@@ -536,6 +536,13 @@ module tb_jk_ctx;
     @(posedge clk);
   endtask
 
+  // Longest load from its first memory read at the budget latency
+  int worst_budget_load = 0;
+
+  function automatic void note_budget_load(int load_cycles);
+    if (load_cycles > worst_budget_load) worst_budget_load = load_cycles;
+  endfunction
+
   // ===========================================================================
   // One load of a fresh image by the gang, and optionally by engine 3 at once
   // ===========================================================================
@@ -570,6 +577,11 @@ module tb_jk_ctx;
     wait_done(members);
     load_time = int'(done_cycle[issuer] - first_request[issuer]);
     check_reads(issuers);
+    if (latency == BudgetLatency && ready == 100 && gaps == 0 && noise == 0) begin
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (issuers[engine]) note_budget_load(int'(done_cycle[engine] - first_take[engine]));
+      end
+    end
 
     // The lower engine is served first
     if (both && done_cycle[Single] < done_cycle[issuer] && issuer < Single) begin
@@ -673,6 +685,7 @@ module tb_jk_ctx;
       wait_cycles = int'(first_take[engine] - request_cycle[engine]);
       if (load_cycles > worst_load) worst_load = load_cycles;
       if (wait_cycles > worst_wait) worst_wait = wait_cycles;
+      if (bounds) note_budget_load(load_cycles);
 
       // Loads requested before this one and not ended at its request
       ahead = 0;
@@ -806,6 +819,13 @@ module tb_jk_ctx;
         exercise_banks(i % NumEngines, 300);
         mark_unused(i % NumEngines);
       end
+    end
+
+    $display("tb_jk_ctx: worst load time %0d cycles from the first memory read at a %0d-cycle latency, limit %0d",
+             worst_budget_load, BudgetLatency, BudgetCycles);
+    if (worst_budget_load == 0) begin
+      $error("tb_jk_ctx: no load was timed at the budget latency");
+      errors++;
     end
 
     if (errors == 0) begin
