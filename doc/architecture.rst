@@ -126,9 +126,14 @@ error, leaves no engine waiting.
 
 The beats are staged once for the whole block in jk_ctx_stage, which keeps a
 FIFO per bank and broadcasts one context per bank and cycle to the banks of
-every engine in the beats' engine mask. Partition 3's bank holds 94 contexts
-and is built as even and odd halves, so it takes two per cycle and the load
-stays within 300 cycles of the first request at a 200-cycle read latency.
+every engine in the beats' engine mask. The banks of partitions 2 and 3 (64
+and 94 contexts) are built as even and odd halves on two lanes each, so they
+take two contexts per cycle, 32 and 48 cycles for a whole image. The loader
+reads the lines of these two banks first, alternating between them, then the
+lines of the small banks, and the three lines that feed no bank last. With
+the beats back to back, partition 3's bank finishes 48 cycles after the first
+beat and about 17 cycles after the last, and the load ends about 250 cycles
+after its first memory read at a 200-cycle read latency.
 A loader issues its reads only while it holds the staging unit's grant, and
 the grant goes to one load at a time, the oldest request first. It passes to
 the next load at the last image beat of the current one, once every FIFO has
@@ -139,12 +144,13 @@ Each FIFO entry carries a tag of its load, and the entries of a load are
 written only after the load ahead has been written, because the banks of
 every engine share one set of write lanes and one engine mask.
 
-The FIFOs of partitions 0, 1 and 4 hold two beats, at least one image, and
-those of partitions 2 and 3 hold one image and four beats more (12 and 16
-beats). A turn can therefore pass when the load ahead still has four beats to
-write in each of these two banks, which takes up to 32 cycles in partition 2.
-Deeper FIFOs would pass the turn sooner, down to the last image beat, at 189
-flops a beat.
+The FIFOs of partitions 0, 1 and 4 hold two beats, at least one image.
+Partition 2's holds one image and two beats more (10 beats), and partition
+3's one image and four beats more (16 beats), which covers the beats still
+waiting in that bank at the last image beat of a load. A turn can therefore
+pass when the load ahead still has two and four beats to write in these banks,
+which takes up to 8 and 16 cycles. Deeper FIFOs would pass the turn sooner,
+down to the last image beat, at 189 flops a beat.
 
 3.4 Partition Front End
 -----------------------
@@ -325,7 +331,9 @@ the data, so returned data always drains at once and no waiting requester
 can hold the slots that another needs. Context loads own 16 slots and are
 served one at a time. All other reads share the other 16 slots. The arbiter
 serves the context load first, then header and descriptor reads, then the
-prefetch streams round-robin. Every request is checked against its channel's
+prefetch streams round-robin. The return bus likewise drains a completed
+context read ahead of the round robin of the other slots, so the stream reads
+of running engines do not spread a load's beats. Every request is checked against its channel's
 window. A refused read returns poisoned data and a refused write fails.
 Record writes of one lane are combined into 64-byte bursts.
 
@@ -407,12 +415,12 @@ the e2c4 build are listed below.
    ================================  ===============  ==================
    Array                             Macros per unit  Count in e2c4
    ================================  ===============  ==================
-   Context banks 0 to 4 (jk_ctx),    6                12
-   bank 3 in two halves
+   Context banks 0 to 4 (jk_ctx),    7                14
+   banks 2 and 3 in two halves
    Line buffer (jk_se_neighbor)      1                2
    Read return buffer, 256 bits      4                4
    wide (jk_memif)
-   Total                                              18
+   Total                                              20
    ================================  ===============  ==================
 
 The macro has some 200 pins on M4 along one edge, beside its own M4 supply
@@ -452,6 +460,11 @@ and taps, after repair, and slack is in picoseconds.
    jk_rec          8,419   1,068.7   0       +326.9   +19.8  +953.7   +34.7  9,990   0    proved
    jk_gang         3,390   455.3     0       +1015.9  +51.2  +1277.4  +42.8  3,556   0    proved
    ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
+
+The figures of this section, the whole build's and the rows of jk_ctx and
+jk_memif among them, were taken before partition 2's bank was built in
+halves and before context reads drained first, so jk_ctx had 6 macros and
+the e2c4 build 18. They have not been taken again since.
 
 The routed netlist of jk_memif was proved equal to its RTL, but the copy with
 the planted difference ran out of its budget of 1,800 s undecided, so that

@@ -779,11 +779,28 @@ fails requests no turn and leaves every engine of its gang idle.
 
 Turns are given in the order of the requests, the lowest first engine first
 for requests made in the same cycle. A load issues its reads only during its
-turn. The turn passes to the next load once the last image beat of the load
+turn, one a cycle, and the memory interface takes them ahead of every other
+read. The turn passes to the next load once the last image beat of the load
 has returned and the staging FIFOs have room for a whole image, so a load is
 written to the banks while the reads of the next load are out. The memory
 interface keeps the reads of one load in flight at a time, so the reads of
 the next load reach memory as the data of the load ahead returns.
+
+The image is read in the order of the lines below, which gives the banks of
+partitions 3 and 2 their data first. Both banks take two contexts a cycle and
+the others one. A returned image beat leaves the memory interface ahead of
+any stream beat, so the beats of a load reach the staging unit back to back
+when memory returns them so.
+
+.. table:: Image read order
+
+   ==========  ======================================  ========================
+   Reads       Lines (64 bytes each)                   Banks fed
+   ==========  ======================================  ========================
+   1 to 8      6, 2, 7, 0, 8, 3, 9, 12                 3, 2, 3, 0, 3, 2, 3, 4
+   9 to 13     10, 4, 11, 5, 1                         3, 2, 3, 2, 1
+   14 to 16    13, 14, 15                              none
+   ==========  ======================================  ========================
 
 The bounds below are measured at the ports of the block's units. A load's
 request is its first engine's request to the staging unit, its first read
@@ -808,10 +825,13 @@ its load done.
    ===============================================  ==============================
 
 A load ahead is one whose request came before this load's request and which
-has not ended by then. With no other traffic on the read return, each load
-ahead adds about 245 cycles at a 200-cycle read latency. The wait from the
-gang's start to the request includes the header read and is reported
-separately.
+has not ended by then. As built, the write-out of a load ends 48 cycles after
+its first image beat reaches the staging unit when the beats arrive back to
+back, so a load ends about 250 cycles after its first memory read at a
+200-cycle read latency. With no other traffic on the read return, each load
+ahead adds about 235 cycles to the wait, because the next load's reads reach
+memory only as the data of the load ahead returns. The wait from the gang's
+start to the request includes the header read and is reported separately.
 
 10.6 Disable
 ------------
