@@ -57,9 +57,11 @@ The faults of the first review are given below.
        per ID.
      - high
      - Context loads own 16 return slots, reads complete in any order, the
-       context set is at most 256 words, and a bank of more than 64
-       contexts is written as even and odd halves.
-     - Context store unit test (``jk_ctx``, 265 cycles at 200-cycle
+       context set is at most 256 words, the banks of partitions 2 and 3
+       are written as even and odd halves, the image lines of those banks
+       are read first, and a load's beats leave the memory interface ahead
+       of stream beats.
+     - Context store unit test (``jk_ctx``, 249 cycles at 200-cycle
        latency, with the loads of four gangs overlapped) and
        memory-interface unit test (``jk_memif``). At the top level
        ``top_ctx_two_gangs`` (two gangs loading together) and

@@ -71,15 +71,19 @@ Item  Kind            Reason
                       held-credit rule of item 1 addresses.
 3     failing test    top_ctx_two_gangs and top_ctx_eight_gangs time every context
                       load from its first memory read against the 300 cycles of
-                      section 10.5 of the interface specification. With the
-                      overlapped loads the team simulator sees at most 299 and 295
-                      cycles, but Verilator sees one load of 302 cycles in
-                      top_ctx_two_gangs and one of 309 in top_ctx_eight_gangs. The
-                      waits before the first read stay within the 305 cycles per
-                      load ahead that section 10.5 states. The loads share the
-                      return bus with the stream reads of running engines, and
-                      partition 2's bank takes 64 cycles of writes after its first
-                      beat, so a load whose beats return late ends past 300.
+                      section 10.5 of the interface specification. Partition 2's
+                      bank now takes two writes a cycle, the lines of the two
+                      largest banks are read first, and a load's beats leave the
+                      memory interface ahead of stream beats. The team simulator
+                      then sees at most 285 cycles in top_ctx_two_gangs and 278 in
+                      top_ctx_eight_gangs (it saw 299 and 295 before), and the
+                      jk_ctx unit test 249 cycles (265 before). The Verilator runs
+                      of both tests on this design were not finished, so the tests
+                      stay marked. Before the change Verilator saw 302 and 309
+                      cycles. A load still ends about 48 cycles after the first
+                      beat of partition 3's bank, and the test memory picks at
+                      random among the due reads, so that beat can wait behind up
+                      to 32 stream beats.
 4     failing test    top_isolation misses the 5 % limit on the other channels'
                       rates, and top_isolation_loaded fails its premise in
                       Verilator. In top_isolation the healthy channels are
@@ -172,10 +176,11 @@ Item  Kind            Reason
                       so the next load's reads go out only as the previous load's
                       data returns. A gang therefore still waits about one read
                       latency for each load ahead of it (235 cycles in the jk_ctx
-                      unit test and 252 to 278 at the top level, at a 200-cycle
-                      latency), not only for their write-out. The staging grew from
-                      5,453 to 8,441 registers once per block (``make synth-unit
-                      UNIT=jk_ctx_stage``).
+                      unit test and 250 to 270 in top_ctx_eight_gangs in the team
+                      simulator, at a 200-cycle latency), not only for their
+                      write-out. The staging holds 6,948 registers once per block
+                      (``make synth-unit UNIT=jk_ctx_stage``), down from 8,441 now
+                      that partition 2's FIFO holds one image.
 12    weakness        While the channel under the scheduler's pointer has credit but
                       no free engine, other channels may start only frames that fit
                       the free engines, and none is admitted while its next
@@ -219,4 +224,16 @@ Item  Kind            Reason
                       stored read data, and every reader qualifies that data with
                       its own valid flag. A reset needs a new port on every instance
                       of the wrapper.
+17    weakness        Partition 2's context bank is built as two halves, so jk_ctx
+                      has 7 register-file macros instead of 6, and a context read
+                      drains ahead of the stream reads in jk_memif. The layout of
+                      both units, the whole-build synthesis figures and the e2c4
+                      macro count predate these changes. ``make equiv-unit
+                      UNIT=jk_ctx`` proved the new jk_ctx. ``make equiv-unit
+                      UNIT=jk_memif`` proved the new jk_memif equal to its netlist
+                      in 147 s, but its check of the planted difference ran out of
+                      its budget after 1,922 s on the loaded machine, so it counts
+                      as failed. The slice engine's slack moved from -101.0 to
+                      -121.6 ps (``make synth-unit UNIT=jk_se``), and none of its
+                      twelve worst paths enters bank 2.
 ====  ==============  ==============================================================
