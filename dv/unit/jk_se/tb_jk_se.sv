@@ -127,8 +127,8 @@ module tb_jk_se #(
   wire  [             NE-1:0] image_grant;
   wire  [             NE-1:0] image_mask;
   wire  [`JK_IMAGE_LANES-1:0] image_write_enable;
-  wire  [            5*7-1:0] image_write_index;
-  wire  [           6*23-1:0] image_write_fields;
+  wire  [`JK_PARTITIONS*`JK_CONTEXT_INDEX_W-1:0] image_write_index;
+  wire  [`JK_IMAGE_FIELDS_W-1:0] image_write_fields;
   wire                        image_written;
 
   jk_se #(
