@@ -77,10 +77,11 @@ Item  Kind            Reason
                       memory interface ahead of stream beats. The team simulator
                       then sees at most 285 cycles in top_ctx_two_gangs and 278 in
                       top_ctx_eight_gangs (it saw 299 and 295 before), and the
-                      jk_ctx unit test 249 cycles (265 before). The Verilator runs
-                      of both tests on this design were not finished, so the tests
-                      stay marked. Before the change Verilator saw 302 and 309
-                      cycles. A load still ends about 48 cycles after the first
+                      jk_ctx unit test 249 cycles (265 before). The Verilator build
+                      of the 8-engine model stopped at its 3,600 s limit on the
+                      loaded machine, so neither test has run in Verilator on this
+                      design and both stay marked. Before the change Verilator saw
+                      302 and 309 cycles. A load still ends about 48 cycles after the first
                       beat of partition 3's bank, and the test memory picks at
                       random among the due reads, so that beat can wait behind up
                       to 32 stream beats.
@@ -235,5 +236,9 @@ Item  Kind            Reason
                       its budget after 1,922 s on the loaded machine, so it counts
                       as failed. The slice engine's slack moved from -101.0 to
                       -121.6 ps (``make synth-unit UNIT=jk_se``), and none of its
-                      twelve worst paths enters bank 2.
+                      twelve worst paths enters bank 2. top_throughput, top_e8_frames
+                      and top_reset_busy have not run in Verilator on these changes,
+                      and top_throughput not in the team simulator either, whose run
+                      passed its 900 s limit on the loaded machine, so its rate is
+                      not known for them.
 ====  ==============  ==============================================================
