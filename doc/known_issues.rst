@@ -237,8 +237,9 @@ Item  Kind            Reason
                       as failed. The slice engine's slack moved from -101.0 to
                       -121.6 ps (``make synth-unit UNIT=jk_se``), and none of its
                       twelve worst paths enters bank 2. top_throughput, top_e8_frames
-                      and top_reset_busy have not run in Verilator on these changes,
-                      and top_throughput not in the team simulator either, whose run
-                      passed its 900 s limit on the loaded machine, so its rate is
-                      not known for them.
+                      and top_reset_busy have not run in Verilator on these changes.
+                      top_throughput passed its 900 s limit in the team simulator on
+                      the loaded machine, and the same case run there without the
+                      limit passed at 12.355 bins per cycle, against 12.354 before
+                      the changes.
 ====  ==============  ==============================================================
