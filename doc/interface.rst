@@ -670,21 +670,36 @@ descriptor is queued in its ring, being fetched or in its head slot, unless
 its head frame's reservation does not fit its output ring. A channel is
 selectable when it is ready and, while a head-of-line reservation exists, is
 not the holder and has a free aligned block of its head frame's size outside
-the reserved engines. When some channel with a head frame that is not DESC is
-selectable and none of these has a positive deficit, every backlogged channel
-gains WEIGHT x 512. The next such grant is made no sooner than three cycles
-later. A channel that is not backlogged keeps at most one quantum: a larger
-deficit is cut to 512, and charges still apply. A channel whose WEIGHT is 0
-gains nothing, so it starts no frame that uses engines.
+the reserved engines. A channel holds credit while its deficit is positive
+and one of the following holds: CONTROL.RUN and its ENABLE are 1 and its
+next descriptor is queued or being fetched while no checked head is in its
+slot, its head is not DESC and is ready (also when it waits out another
+channel's reservation) or waits for its output-ring check, or it holds the
+reservation. A head held back only by its own channel's frames in flight or
+by the frame slots does not hold credit, because it can wait for as long as
+those frames run. When some channel with a head frame that is not DESC is
+selectable and no channel holds credit, every backlogged channel gains
+WEIGHT x 512. A channel that is briefly without a ready head therefore keeps
+its turn. The next grant is made no sooner than three cycles later. A
+channel that is not backlogged keeps at most one quantum: a larger deficit is
+cut to 512, and charges still apply. A channel whose WEIGHT is 0 gains
+nothing, so it starts no frame that uses engines.
 
 Charges reach the deficits four cycles after the engine-cycles that they
 count, and grants three cycles after their decision. Every channel's deficit
 is updated in every cycle, so these fixed delays add no error to the shares.
 
-A pointer selects among the selectable channels with a positive deficit or a
-DESC head. It stays on a channel while that channel can start frames and then
-moves to the next such channel in increasing index order, wrapping at
-NUM_CHANNELS. While the channel under the pointer has a positive deficit and
+A channel is eligible when it is selectable and has a positive deficit or a
+DESC head, or when it takes over the reservation (see below). The widest
+gang is picked first. Among the eligible channels whose heads use engines,
+only those whose head frame has the largest number of slices are
+candidates, and every eligible DESC head is a candidate too. A pointer
+selects among the candidates. It stays on a channel while that channel is a
+candidate and otherwise moves to the next candidate in increasing index
+order, wrapping at NUM_CHANNELS. The pointer is always left on the channel
+that it selected last, so a wide head picked ahead of narrower ones also
+moves the pointer, and the round robin continues from the wide head's
+channel. While the channel under the pointer has a positive deficit and
 backlog but is not ready, it keeps its turn: other channels may start frames
 that fit the free engines, but none of them makes a reservation, and when the
 pointer's channel has no frame running on an engine, no other channel is
@@ -699,9 +714,23 @@ The frame selected next is the head. When no aligned block of its size is
 free, the block reserves the aligned block of that size with the fewest busy
 engines (the lowest on a tie), among the blocks that lie wholly below
 NUM_ENGINES. At most one reservation exists at a time. The channel that holds
-it stays the head until its frame starts or the reservation is cancelled, and
-its frame starts whatever its deficit. No other frame is placed on a reserved
-engine, and other frames can still be placed outside the block. The head
+it stays the head until its frame starts, the reservation is cancelled or a
+wider head takes it over, and its frame starts whatever its deficit. No
+other frame is placed on a reserved engine, and other frames can still be
+placed outside the block.
+
+A takeover is made by a ready channel other than the holder that has a
+positive deficit and a head wider than the reserved block, when no aligned
+block of that head's size is free. The holder is selected first whenever it
+can start, so a takeover happens only while the holder waits. The taker
+becomes the head in the cycle after its selection, and in the next cycle the
+reservation moves to the aligned block of the taker's size with the fewest
+busy engines, chosen as above. Until then the old block stays reserved. The
+former holder's frame stays in its head slot and competes again like any
+other. Each takeover widens the reserved block, so a reservation passes at
+most three times before its head starts.
+
+The head
 starts on the lowest free aligned block of its size as soon as one is free, at
 most 16 cycles after the last engine of its reserved block is freed while RUN
 is 1, so it waits no longer than the longest frame running on that block when
@@ -739,7 +768,11 @@ engine_busy shows its gang, together with reserve_valid when the frame holds
 the reservation. It also falls when the reservation is cancelled, or in the
 cycle after an admission that does not commit for a frame without a
 reservation. A frame selected while another channel holds the reservation is
-not shown, because the holder remains the head. DESC frames are never shown.
+not shown, because the holder remains the head, unless it takes the
+reservation over. A taker shows as the head in the cycle after its
+selection, and reserve_channel and reserve_engines change to the taker and
+its block one cycle later, while reserve_valid stays 1. DESC frames are never
+shown.
 
 10.3 Gangs
 ----------

@@ -234,6 +234,15 @@ module jk_sched_formal #(
     end
   endfunction
 
+  function automatic [3:0] lemma_count;
+    input [7:0] mask;
+    integer i;
+    begin
+      lemma_count = 4'd0;
+      for (i = 0; i < 8; i = i + 1) lemma_count = lemma_count + {3'd0, mask[i]};
+    end
+  endfunction
+
   reg lemma_started = 1'b0;
   always @(posedge clk) begin
     if (!rst_n) lemma_started <= 1'b1;
@@ -314,9 +323,18 @@ module jk_sched_formal #(
           PHASE_IDLE && dut.frame.pending_size_reg == admit_size));
       lemma_claim :
       assert (!dut.admit.claim_reg ||
-                            (!dut.admit.reserve_valid_reg &&
-                             dut.admit.claim_size_reg <= GANG_LOG2_MAX &&
-                             dut.admit.reserve_channel_reg < NUM_CHANNELS));
+                            (dut.admit.claim_size_reg <= GANG_LOG2_MAX &&
+                             dut.admit.claim_channel_reg < NUM_CHANNELS &&
+                             (!dut.admit.reserve_valid_reg ||
+                              (dut.admit.reserve_channel_reg < NUM_CHANNELS &&
+                               dut.admit.claim_channel_reg != dut.admit.reserve_channel_reg &&
+                               (4'd1 << dut.admit.claim_size_reg) >
+                               lemma_count(dut.admit.reserve_mask_reg)))));
+      // A standing reservation is a block of the last claimed size
+      lemma_reserve_size :
+      assert (dut.admit.claim_reg || !dut.admit.reserve_valid_reg ||
+                                   lemma_count(dut.admit.reserve_mask_reg) ==
+                                   (4'd1 << dut.admit.claim_size_reg));
     end
   end
 

@@ -101,6 +101,15 @@ module jk_sched_proof #(
     end
   end
 
+  function automatic [3:0] block_count;
+    input [7:0] mask;
+    integer i;
+    begin
+      block_count = 4'd0;
+      for (i = 0; i < 8; i = i + 1) block_count = block_count + {3'd0, mask[i]};
+    end
+  endfunction
+
   reg       reserve_valid_last = 1'b0;
   reg [3:0] reserve_channel_last;
   reg [7:0] reserve_mask_last;
@@ -117,11 +126,14 @@ module jk_sched_proof #(
       assert (reserve_valid ? (aligned_reserve && (reserve_mask >> NUM_ENGINES) == 8'd0 &&
                                                reserve_channel < NUM_CHANNELS) :
                                               reserve_mask == 8'd0);
-      // A reservation is never replaced by another while it stands
+      // A standing reservation keeps its holder and block, or passes to
+      // another channel's wider block, so at most one exists
       reserve_single :
       assert (!(reserve_valid_last && reserve_valid) ||
                                (reserve_channel == reserve_channel_last &&
-                                reserve_mask == reserve_mask_last));
+                                reserve_mask == reserve_mask_last) ||
+                               (reserve_channel != reserve_channel_last &&
+                                block_count(reserve_mask) > block_count(reserve_mask_last)));
       // No other frame is placed on a reserved engine
       reserve_kept : assert (!placed || holder_placed || (placed_mask & reserve_mask) == 8'd0);
     end

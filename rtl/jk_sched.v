@@ -161,6 +161,7 @@ module jk_sched #(
   wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit;
   wire [              NUM_CHANNELS-1:0] backlogged;
   wire [              NUM_CHANNELS-1:0] credit_request;
+  wire [              NUM_CHANNELS-1:0] credit_hold;
   wire [              NUM_CHANNELS-1:0] ring_blocked;
   wire [              NUM_CHANNELS-1:0] channel_slot_held;
   wire [              POOL_COUNT_W-1:0] pool_used;
@@ -278,6 +279,7 @@ module jk_sched #(
       .deficit_positive         (deficit_positive),
       .backlogged               (backlogged),
       .credit_request           (credit_request),
+      .credit_hold              (credit_hold),
       .ring_blocked             (ring_blocked),
       .channel_slot_held        (channel_slot_held),
       .pool_used                (pool_used),
@@ -505,12 +507,14 @@ module jk_sched #(
       .fetch_busy      (fetch_busy),
       .desc_queued     (desc_queued),
       .ring_blocked    (ring_blocked),
+      .head_ready      (head_ready),
       .channel_engines (count_engines),
       .engine_owned    (engine_owned),
       .reserve_valid   (reserve_valid),
       .reserve_channel (reserve_channel),
       .reserve_mask    (reserve_mask),
       .credit_request  (credit_request),
+      .credit_hold     (credit_hold),
       .deficit_positive(deficit_positive),
       .deficit         (deficit),
       .backlogged      (backlogged)

@@ -50,6 +50,7 @@ module jk_sched_admit #(
     input  wire [NUM_CHANNELS-1:0] deficit_positive,
     input  wire [NUM_CHANNELS-1:0] backlogged,
     output wire [NUM_CHANNELS-1:0] credit_request,
+    output wire [NUM_CHANNELS-1:0] credit_hold,
     output wire [NUM_CHANNELS-1:0] ring_blocked,
     input  wire [NUM_CHANNELS-1:0] channel_slot_held,
     input  wire [POOL_COUNT_W-1:0] pool_used,
@@ -367,8 +368,10 @@ module jk_sched_admit #(
   reg [NUM_CHANNELS-1:0] channel_ready;
   reg [NUM_CHANNELS-1:0] fits_free;
   reg [NUM_CHANNELS-1:0] selectable;
+  reg [NUM_CHANNELS-1:0] taker;
   reg [NUM_CHANNELS-1:0] eligible;
   reg holder_go;
+  reg [1:0] claim_size_reg;
   always @(*) begin
     holder_go = 1'b0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
@@ -379,6 +382,12 @@ module jk_sched_admit #(
       fits_free[c] = head_error[c] || gang_available[head_slices_log2[c*2+:2]];
       selectable[c] = channel_ready[c] && (!reserve_valid_reg ||
           (!is_holder[c] && (head_error[c] || gang_open[head_slices_log2[c*2+:2]])));
+      // A wider head with credit and no free block of its size takes the
+      // reservation over. The claimed size is the reserved one while no
+      // claim is under way, and no pick is made during a claim.
+      taker[c] = reserve_valid_reg && channel_ready[c] && !is_holder[c] && !head_error[c] &&
+          deficit_positive[c] && !fits_free[c] &&
+          (head_slices_log2[c*2+:2] > claim_size_reg);
       if (is_holder[c] && channel_ready[c] && fits_free[c]) begin
         holder_go = 1'b1;
       end
@@ -419,8 +428,31 @@ module jk_sched_admit #(
 
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      eligible[c] = selectable[c] && (deficit_positive[c] || head_error[c]) &&
-          (!pointer_waiting_reg || (fits_free[c] && pointer_engines));
+      eligible[c] = taker[c] || (selectable[c] && (deficit_positive[c] || head_error[c]) &&
+          (!pointer_waiting_reg || (fits_free[c] && pointer_engines)));
+    end
+  end
+
+  // Widest first: only heads of the widest gang among the eligible ones, and
+  // DESC heads, go round the pointer
+  reg [             3:1] width_present;
+  reg [             1:0] widest;
+  reg [NUM_CHANNELS-1:0] candidate;
+  always @(*) begin
+    width_present = 3'd0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (eligible[c] && !head_error[c]) begin
+        case (head_slices_log2[c*2+:2])
+          2'd3: width_present[3] = 1'b1;
+          2'd2: width_present[2] = 1'b1;
+          2'd1: width_present[1] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+    widest = width_present[3] ? 2'd3 : width_present[2] ? 2'd2 : width_present[1] ? 2'd1 : 2'd0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      candidate[c] = eligible[c] && (head_error[c] || head_slices_log2[c*2+:2] == widest);
     end
   end
 
@@ -437,12 +469,12 @@ module jk_sched_admit #(
     pick_lowest = {`JK_CHANNEL_W{1'b0}};
     pick_lowest_above = {`JK_CHANNEL_W{1'b0}};
     for (c = NUM_CHANNELS - 1; c >= 0; c = c - 1) begin
-      pick_above[c] = eligible[c] && (c[`JK_CHANNEL_W-1:0] >= last_pick_reg);
-      if (eligible[c]) pick_lowest = c[`JK_CHANNEL_W-1:0];
+      pick_above[c] = candidate[c] && (c[`JK_CHANNEL_W-1:0] >= last_pick_reg);
+      if (candidate[c]) pick_lowest = c[`JK_CHANNEL_W-1:0];
       if (pick_above[c]) pick_lowest_above = c[`JK_CHANNEL_W-1:0];
     end
     rotate_channel = (|pick_above) ? pick_lowest_above : pick_lowest;
-    pick_found = holder_go || (|eligible);
+    pick_found = holder_go || (|candidate);
     pick_channel = holder_go ? reserve_channel_reg : rotate_channel;
   end
 
@@ -454,11 +486,11 @@ module jk_sched_admit #(
     pick_size = 2'd0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (rotate_channel == c[`JK_CHANNEL_W-1:0]) begin
-        pick_fits = fits_free[c];
+        pick_fits = reserve_valid_reg ? !taker[c] : fits_free[c];
         pick_size = head_slices_log2[c*2+:2];
       end
     end
-    if (holder_go || reserve_valid_reg) begin
+    if (holder_go) begin
       pick_fits = 1'b1;
     end
   end
@@ -468,7 +500,7 @@ module jk_sched_admit #(
   // together miss the clock
   reg commit_last_reg;
   reg claim_reg;
-  reg [1:0] claim_size_reg;
+  reg [`JK_CHANNEL_W-1:0] claim_channel_reg;
   wire pick_fire = (state_reg == STATE_IDLE) && pick_found && !commit_last_reg && !claim_reg;
   wire pick_admit = pick_fire && pick_fits;
   wire pick_reserve = pick_fire && !pick_fits;
@@ -480,6 +512,8 @@ module jk_sched_admit #(
   // because the pick and the read together miss the clock
   assign head_read_enable = state_reg == STATE_READ;
   assign credit_request   = selectable & ~head_error;
+  assign credit_hold      = (channel_ready | (head_ready & ~credit_checked_reg)) & ~head_error |
+      is_holder;
   assign ring_blocked     = head_ready & credit_checked_reg & ~credit_ok_reg;
 
   // ---------------------------------------------------------------------------
@@ -687,25 +721,28 @@ module jk_sched_admit #(
     end
   end
 
-  // Reservation, made for a head that does not fit and dropped when that
-  // head starts or its channel is disabled
+  // Reservation, made for a head that does not fit, moved to a wider head
+  // that takes it over, and dropped when its head starts or its channel is
+  // disabled. A takeover keeps the old block until the new one is claimed.
   wire holder_start = commit_fire && chosen_holder;
   wire holder_cancel = reserve_valid_reg && (!holder_enable || !holder_head_ready);
   always @(posedge clk) begin
     if (!rst_n) begin
       claim_reg           <= 1'b0;
       claim_size_reg      <= 2'd0;
+      claim_channel_reg   <= {`JK_CHANNEL_W{1'b0}};
       reserve_valid_reg   <= 1'b0;
       reserve_channel_reg <= {`JK_CHANNEL_W{1'b0}};
       reserve_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
     end else if (pick_reserve) begin
       claim_reg           <= 1'b1;
       claim_size_reg      <= pick_size;
-      reserve_channel_reg <= pick_channel;
+      claim_channel_reg   <= pick_channel;
     end else if (claim_reg) begin
-      claim_reg         <= 1'b0;
-      reserve_valid_reg <= 1'b1;
-      reserve_mask_reg  <= claim_mask;
+      claim_reg           <= 1'b0;
+      reserve_valid_reg   <= 1'b1;
+      reserve_channel_reg <= claim_channel_reg;
+      reserve_mask_reg    <= claim_mask;
     end else if (holder_start || holder_cancel) begin
       reserve_valid_reg <= 1'b0;
       reserve_mask_reg  <= {`JK_MAX_ENGINES{1'b0}};
@@ -713,7 +750,8 @@ module jk_sched_admit #(
   end
 
   // Head frame, from its pick to its commit. A pick made beside a
-  // reservation is not the head, because the holder stays the head.
+  // reservation is not the head, because the holder stays the head until a
+  // wider head takes the reservation over.
   reg                     head_valid_reg;
   reg [`JK_CHANNEL_W-1:0] head_channel_reg;
   reg [              1:0] head_size_reg;
@@ -734,7 +772,7 @@ module jk_sched_admit #(
       head_valid_reg   <= 1'b0;
       head_channel_reg <= {`JK_CHANNEL_W{1'b0}};
       head_size_reg    <= 2'd0;
-    end else if (pick_fire && !reserve_valid_reg) begin
+    end else if (pick_reserve || (pick_fire && !reserve_valid_reg)) begin
       head_valid_reg   <= !pick_desc;
       head_channel_reg <= pick_channel;
       head_size_reg    <= pick_size;

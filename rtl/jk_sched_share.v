@@ -21,6 +21,7 @@ module jk_sched_share #(
     input wire [NUM_CHANNELS-1:0] fetch_busy,
     input wire [NUM_CHANNELS-1:0] desc_queued,
     input wire [NUM_CHANNELS-1:0] ring_blocked,
+    input wire [NUM_CHANNELS-1:0] head_ready,
 
     // Charges
     input wire [ NUM_CHANNELS*4-1:0] channel_engines,
@@ -31,6 +32,7 @@ module jk_sched_share #(
 
     // Selection
     input  wire [              NUM_CHANNELS-1:0] credit_request,
+    input  wire [              NUM_CHANNELS-1:0] credit_hold,
     output wire [              NUM_CHANNELS-1:0] deficit_positive,
     output wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit,
     output wire [              NUM_CHANNELS-1:0] backlogged
@@ -61,6 +63,8 @@ module jk_sched_share #(
   // Backlog and reservation idle time, registered
   // ---------------------------------------------------------------------------
   reg     [ NUM_CHANNELS-1:0] backlogged_reg;
+  reg     [ NUM_CHANNELS-1:0] fetching_reg;
+  reg     [ NUM_CHANNELS-1:0] credit_hold_reg;
   reg     [   `JK_ENGINE_W:0] idle_count_reg;
   reg     [`JK_CHANNEL_W-1:0] idle_channel_reg;
   reg     [   `JK_ENGINE_W:0] idle_count;
@@ -77,11 +81,16 @@ module jk_sched_share #(
   always @(posedge clk) begin
     if (!rst_n) begin
       backlogged_reg   <= {NUM_CHANNELS{1'b0}};
+      fetching_reg     <= {NUM_CHANNELS{1'b0}};
+      credit_hold_reg  <= {NUM_CHANNELS{1'b0}};
       idle_count_reg   <= {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= {`JK_CHANNEL_W{1'b0}};
     end else begin
       backlogged_reg <= {NUM_CHANNELS{run}} & channel_enable & ~ring_blocked &
           (fetch_busy | desc_queued);
+      fetching_reg <= {NUM_CHANNELS{run}} & channel_enable & ~head_ready &
+          (fetch_busy | desc_queued);
+      credit_hold_reg <= credit_hold;
       idle_count_reg <= reserve_valid ? idle_count : {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= reserve_channel;
     end
@@ -98,10 +107,16 @@ module jk_sched_share #(
     end
   end
 
+  // Credit is granted only when no channel that can still use it holds any:
+  // channels fetching their next descriptor, ready heads, heads waiting out
+  // the reservation and its holder. A head held back by its own frames in
+  // flight does not count, because it may wait for as long as they run.
+  // Both halves are registered in the same cycle, so that a head taken for
+  // admission passes from one to the other without a gap.
   reg replenish_reg;
   reg [1:0] cooldown_reg;
-  wire replenish_now = (|credit_request) && !(|(credit_request & positive)) &&
-      (cooldown_reg == 2'd0);
+  wire [NUM_CHANNELS-1:0] holding = (fetching_reg | credit_hold_reg) & positive;
+  wire replenish_now = (|credit_request) && !(|holding) && (cooldown_reg == 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin

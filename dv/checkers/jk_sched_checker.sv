@@ -247,11 +247,17 @@ module jk_sched_checker #(
   formal_reserve_single :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_valid && $past(
       reserve_valid
-  ) |-> $stable(
+  ) |-> ($stable(
       reserve_channel
   ) && $stable(
       reserve_mask
-  ))
+  )) || (!$stable(
+      reserve_channel
+  ) && $countones(
+      reserve_mask
+  ) > $countones(
+      $past(reserve_mask)
+  )))
   else $error("reservation replaced while it stands");
 
   // A free aligned block of the holder's size below NUM_ENGINES

@@ -17,7 +17,7 @@ module tb_jk_sched;
   localparam NE = `TB_ENGINES;
   localparam NC = 4;
   localparam GANG_LOG2 = (NE >= 8) ? 3 : (NE >= 4) ? 2 : (NE >= 2) ? 1 : 0;
-  localparam longint CYCLE_LIMIT = 400000;
+  localparam longint CYCLE_LIMIT = 1500000;
 
   // Status codes and locations
   localparam int OK = 0, DESC = 1, HEADER = 2, WINDOW = 3, READ = 4, SYNTAX = 5, OVERRUN = 6;
@@ -125,6 +125,12 @@ module tb_jk_sched;
   wire  [                   31:0] stop_status;
   wire  [               NC*9-1:0] count_bins;
   wire  [               NC*4-1:0] count_engines;
+  wire                            head_valid;
+  wire  [                    3:0] head_channel;
+  wire  [                    1:0] head_slices_log2;
+  wire                            reserve_valid;
+  wire  [                    3:0] reserve_channel;
+  wire  [                 NE-1:0] reserve_engines;
 
   // Memory side
   wire                            m_read_valid;
@@ -225,12 +231,12 @@ module tb_jk_sched;
       .stop_status          (stop_status),
       .count_bins           (count_bins),
       .count_engines        (count_engines),
-      .head_valid           (),
-      .head_channel         (),
-      .head_slices_log2     (),
-      .reserve_valid        (),
-      .reserve_channel      (),
-      .reserve_engines      (),
+      .head_valid           (head_valid),
+      .head_channel         (head_channel),
+      .head_slices_log2     (head_slices_log2),
+      .reserve_valid        (reserve_valid),
+      .reserve_channel      (reserve_channel),
+      .reserve_engines      (reserve_engines),
       .m_read_valid         (m_read_valid),
       .m_read_ready         (m_read_ready),
       .m_read_address       (m_read_address),
@@ -919,6 +925,56 @@ module tb_jk_sched;
     end
   end
 
+  // Engine-cycles charged by the rule of the interface specification: an
+  // owned engine to the channel of the frame started on it, from its
+  // admission until it is freed, and an idle reserved engine to the holder.
+  // The channel of an admitted gang is known at its start, a few cycles
+  // later, so the cycles in between wait in owner_pending.
+  longint charged[NC];
+  int owner_of[NE];
+  longint owner_pending[NE];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NE; e++) begin
+        owner_of[e] = -1;
+        owner_pending[e] = 0;
+      end
+    end else begin
+      for (int e = 0; e < NE; e++) begin
+        if (engine_busy[e]) begin
+          if (start_valid[e]) begin
+            owner_of[e] = start_channel[e*4+:4];
+            charged[owner_of[e]] += owner_pending[e];
+            owner_pending[e] = 0;
+          end
+          if (owner_of[e] >= 0) charged[owner_of[e]]++;
+          else owner_pending[e]++;
+        end else begin
+          owner_of[e] = -1;
+          if (reserve_valid && reserve_engines[e]) charged[reserve_channel]++;
+        end
+      end
+    end
+  end
+
+  // The charged totals at each frame start of a channel, while every
+  // channel is backlogged
+  longint charge_marks[NC][$];
+  bit mark_measure = 0;
+  always @(posedge clk) begin
+    if (rst_n && mark_measure) begin
+      for (int e = 0; e < NE; e++) begin
+        if (start_valid[e] && start_first[e]) begin
+          for (int c = 0; c < NC; c++) charge_marks[start_channel[e*4+:4]].push_back(charged[c]);
+        end
+      end
+    end
+  end
+
+  function automatic longint charge_at(int c, int frame, int channel);
+    return charge_marks[c][frame*NC+channel];
+  endfunction
+
   function automatic longint deficit_of(int c);
     return longint'($signed(dut.deficit[c*`JK_DEFICIT_W+:`JK_DEFICIT_W]));
   endfunction
@@ -1106,6 +1162,79 @@ module tb_jk_sched;
     setup_channel(3, 13, 4);
     consumer_delay[3] = 400;
     run <= 1'b1;
+
+    // Weights 1, 1, 2 and 4 on four backlogged channels with gangs of 1, 2,
+    // 4 and 8 slices. Over every window of 100 frames of a channel, its
+    // share of the charged engine-cycles is within 5 % of its weight share.
+    begin
+      int fair_weight[NC] = '{1, 1, 2, 4};
+      int fair_slices[NC];
+      int fair_total;
+      int fair_windows;
+      real worst;
+      fair_total = 0;
+      for (int c = 0; c < NC; c++) begin
+        fair_slices[c] = (c > GANG_LOG2) ? GANG_LOG2 : c;
+        fair_total += fair_weight[c];
+        weight[c*8+:8] <= 8'(fair_weight[c]);
+        consumer_delay[c] = 20;
+        feed_left[c] = 160;
+      end
+      wait_cycles(2);
+      // Each frame costs 600 engine-cycles per weight unit, more than a
+      // quantum as in the specification, so all four channels start frames
+      // at about the same rate
+      fork
+        feed(0, fair_slices[0], 600 * fair_weight[0] / (1 << fair_slices[0]));
+        feed(1, fair_slices[1], 600 * fair_weight[1] / (1 << fair_slices[1]));
+        feed(2, fair_slices[2], 600 * fair_weight[2] / (1 << fair_slices[2]));
+        feed(3, fair_slices[3], 600 * fair_weight[3] / (1 << fair_slices[3]));
+      join_none
+      mark_measure = 1;
+      while (1) begin
+        bit drained;
+        drained = 0;
+        for (int c = 0; c < NC; c++) if (feed_left[c] == 0 && unstarted(c) == 0) drained = 1;
+        if (drained) break;
+        @(posedge clk);
+      end
+      mark_measure = 0;
+      worst = 0.0;
+      fair_windows = 0;
+      for (int c = 0; c < NC; c++) begin
+        real expected;
+        expected = real'(fair_weight[c]) / real'(fair_total);
+        for (int k = 0; k + 100 < charge_marks[c].size() / NC; k++) begin
+          longint own;
+          longint all;
+          real share;
+          own = charge_at(c, k + 100, c) - charge_at(c, k, c);
+          all = 0;
+          for (int j = 0; j < NC; j++) all += charge_at(c, k + 100, j) - charge_at(c, k, j);
+          share = real'(own) / real'(all);
+          fair_windows++;
+          if ((share > expected ? share / expected - 1.0 : 1.0 - share / expected) > worst)
+            worst = share > expected ? share / expected - 1.0 : 1.0 - share / expected;
+          if (share < expected * 0.95 || share > expected * 1.05) begin
+            $error("channel %0d: share %0.4f in frames %0d to %0d, expected %0.4f", c, share, k,
+                   k + 99, expected);
+            errors++;
+          end
+        end
+        if (charge_marks[c].size() / NC < 101) begin
+          $error("channel %0d started only %0d frames while all were backlogged", c,
+                 charge_marks[c].size() / NC);
+          errors++;
+        end
+      end
+      $display("weights 1, 1, 2, 4: %0d windows of 100 frames, worst %0.2f %% from the weight share",
+               fair_windows, 100.0 * worst);
+      wait_quiet("weighted windows");
+      reads_of.delete();
+      for (int c = 0; c < NC; c++) weight[c*8+:8] <= 8'd1;
+      consumer_delay[3] = 400;
+    end
+
 
     // Mixed traffic over every channel and gang size
     for (int k = 0; k < 12; k++) begin
