@@ -655,29 +655,42 @@ channel in every cycle from its admission until its engines are freed, and a
 head-of-line reservation charges its idle engines to the waiting frame's
 channel (see below). The block's rule is deficit round robin by weight.
 
-Each channel has a signed 26-bit deficit, -2^25 to 2^25 - 1 engine-cycles,
-which is 0 after reset. Charges and grants saturate at the ends of this range.
+Each channel has a signed 72-bit deficit, -2^71 to 2^71 - 1 engine-cycles,
+which is 0 after reset. The width covers eight engines held idle through the
+longest frame that the limits allow. A frame of 68 by 128 CTUs, with five
+partitions at the BIN_CAP limit of 2^20 - 1 bins per CTU, holds at most
+4.56 x 10^10 bins. At one bin every 2^32 - 1 cycles, the slowest pace that
+the largest WATCHDOG_LIMIT lets pass, eight engines cost 1.57 x 10^21
+engine-cycles over it, which is less than 2^71. With the watchdog disabled a
+frame has no bound. Charges and grants saturate at the ends of the range.
+
 A channel may start a frame that uses engines only while its deficit is
-positive. A DESC frame uses no engine and is admitted whatever the deficit.
+positive. A DESC frame uses no engine and is admitted whatever the deficit,
+and its channel is charged one quantum when the frame retires, so that a
+channel that sends only bad descriptors loses its credit like any other.
 The quantum is 512 engine-cycles. That is less than the engine time of a
 one-slice frame at the 200-cycle read latency of the throughput target,
 because the frame's header read, context image load and completion write
 alone take longer. It is a power of two, so that WEIGHT times the quantum is
 a shift.
 
-A channel is backlogged while CONTROL.RUN and its ENABLE are 1 and a
-descriptor is queued in its ring, being fetched or in its head slot, unless
-its head frame's reservation does not fit its output ring. A channel is
+A channel is backlogged while CONTROL.RUN and its ENABLE are 1, it has not
+stopped on a failed completion write (section 10.7) and a descriptor is
+queued in its ring, being fetched or in its head slot, unless its head
+frame's reservation does not fit its output ring. A channel is
 selectable when it is ready and, while a head-of-line reservation exists, is
 not the holder and has a free aligned block of its head frame's size outside
-the reserved engines. A channel holds credit while its deficit is positive
-and one of the following holds: CONTROL.RUN and its ENABLE are 1 and its
-next descriptor is queued or being fetched while no checked head is in its
-slot, its head is not DESC and is ready (also when it waits out another
-channel's reservation) or waits for its output-ring check, or it holds the
-reservation. A head held back only by its own channel's frames in flight or
-by the frame slots does not hold credit, because it can wait for as long as
-those frames run. When some channel with a head frame that is not DESC is
+the reserved engines. A channel holds credit while CONTROL.RUN and its
+ENABLE are 1, it has not stopped on a failed completion write, its deficit
+is positive and one of the following holds: its next descriptor is queued or
+being fetched while no checked head is in its slot, its head is not DESC and
+is ready (also when it waits for a free block or out another channel's
+reservation) or waits for its output-ring check, or it holds the
+reservation. A head held back only by its own channel's frames in flight, by
+the frame slots or by a full output ring does not hold credit, because it
+can wait for as long as those frames run or the consumer stalls. Every hold
+ends in bounded time: a fetch returns, a ring check ends within 20 cycles, a
+DESC head is taken whatever its deficit and a wide head reserves its block. When some channel with a head frame that is not DESC is
 selectable and no channel holds credit, every backlogged channel gains
 WEIGHT x 512. A channel that is briefly without a ready head therefore keeps
 its turn. The next grant is made no sooner than three cycles later. A

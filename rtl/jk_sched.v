@@ -189,6 +189,8 @@ module jk_sched #(
 
   wire [ NUM_ENGINES*`JK_CHANNEL_W-1:0] engine_channel;
 
+  wire                                  retire_desc;
+
   wire [               NUM_ENGINES-1:0] gang_ready;
   wire [        NUM_ENGINES*SLOT_W-1:0] gang_ready_slot;
   wire [            NUM_ENGINES*32-1:0] gang_ready_status;
@@ -415,6 +417,7 @@ module jk_sched #(
       .retire_valid             (retire_valid),
       .retire_channel           (retire_channel),
       .retire_failed            (retire_failed),
+      .retire_desc              (retire_desc),
       .visible_valid            (visible_valid),
       .visible_channel          (visible_channel),
       .visible_tag              (visible_tag),
@@ -508,11 +511,14 @@ module jk_sched #(
       .desc_queued     (desc_queued),
       .ring_blocked    (ring_blocked),
       .head_ready      (head_ready),
+      .channel_stopped (channel_stopped),
       .channel_engines (count_engines),
       .engine_owned    (engine_owned),
       .reserve_valid   (reserve_valid),
       .reserve_channel (reserve_channel),
       .reserve_mask    (reserve_mask),
+      .retire_desc     (retire_desc),
+      .retire_channel  (retire_channel),
       .credit_request  (credit_request),
       .credit_hold     (credit_hold),
       .deficit_positive(deficit_positive),

@@ -479,21 +479,9 @@ module jk_sched_admit #(
   end
 
   // A head that finds no free block of its size reserves one
-  reg       pick_fits;
-  reg [1:0] pick_size;
-  always @(*) begin
-    pick_fits = 1'b0;
-    pick_size = 2'd0;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (rotate_channel == c[`JK_CHANNEL_W-1:0]) begin
-        pick_fits = reserve_valid_reg ? !taker[c] : fits_free[c];
-        pick_size = head_slices_log2[c*2+:2];
-      end
-    end
-    if (holder_go) begin
-      pick_fits = 1'b1;
-    end
-  end
+  wire       pick_fits = holder_go ||
+      (reserve_valid_reg ? !taker[rotate_channel] : fits_free[rotate_channel]);
+  wire [1:0] pick_size = head_slices_log2[rotate_channel*2+:2];
 
   // A reservation is claimed in the pick cycle and its block chosen in the
   // next, when no pick is made, because the pick and the block choice
@@ -511,46 +499,26 @@ module jk_sched_admit #(
   // The head memories are read a cycle after the pick, from the register,
   // because the pick and the read together miss the clock
   assign head_read_enable = state_reg == STATE_READ;
-  assign credit_request   = selectable & ~head_error;
-  assign credit_hold      = (channel_ready | (head_ready & ~credit_checked_reg)) & ~head_error |
-      is_holder;
-  assign ring_blocked     = head_ready & credit_checked_reg & ~credit_ok_reg;
+  assign credit_request = selectable & ~head_error;
+  assign credit_hold      = (channel_ready | ({NUM_CHANNELS{run}} & channel_enable & head_ready &
+      ~credit_checked_reg)) & ~head_error | is_holder;
+  assign ring_blocked = head_ready & credit_checked_reg & ~credit_ok_reg;
 
   // ---------------------------------------------------------------------------
   // Commit
   // ---------------------------------------------------------------------------
   reg [`JK_CHANNEL_W-1:0] chosen_reg;
 
-  reg [              1:0] chosen_slices;
-  reg [             31:0] chosen_total;
-  reg [             31:0] chosen_end;
-  reg [`JK_BIN_CAP_W-1:0] chosen_bin_cap;
-  reg [             31:0] chosen_start;
-  reg                     chosen_desc;
-  reg                     chosen_enable;
-  reg                     chosen_ready;
-  always @(*) begin
-    chosen_slices = 2'd0;
-    chosen_total = 32'd0;
-    chosen_bin_cap = {`JK_BIN_CAP_W{1'b0}};
-    chosen_end = 32'd0;
-    chosen_start = 32'd0;
-    chosen_desc = 1'b0;
-    chosen_enable = 1'b0;
-    chosen_ready = 1'b0;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (chosen_reg == c[`JK_CHANNEL_W-1:0]) begin
-        chosen_end = allocation_sum_reg[c];
-        chosen_slices = head_slices_log2[c*2+:2];
-        chosen_total = head_total[c*32+:32];
-        chosen_bin_cap = bin_cap[c*`JK_BIN_CAP_W+:`JK_BIN_CAP_W];
-        chosen_start = allocation_reg[c];
-        chosen_desc = head_error[c];
-        chosen_enable = channel_enable[c];
-        chosen_ready = head_ready[c];
-      end
-    end
-  end
+  // The chosen channel is always below NUM_CHANNELS, so these selects never
+  // leave their vectors
+  wire [1:0] chosen_slices = head_slices_log2[chosen_reg*2+:2];
+  wire [31:0] chosen_total = head_total[chosen_reg*32+:32];
+  wire [31:0] chosen_end = allocation_sum_reg[chosen_reg];
+  wire [`JK_BIN_CAP_W-1:0] chosen_bin_cap = bin_cap[chosen_reg*`JK_BIN_CAP_W+:`JK_BIN_CAP_W];
+  wire [31:0] chosen_start = allocation_reg[chosen_reg];
+  wire chosen_desc = head_error[chosen_reg];
+  wire chosen_enable = channel_enable[chosen_reg];
+  wire chosen_ready = head_ready[chosen_reg];
   wire commit_valid = (state_reg == STATE_COMMIT) && run && chosen_enable && chosen_ready;
   wire chosen_holder = reserve_valid_reg && (reserve_channel_reg == chosen_reg);
 
@@ -735,9 +703,9 @@ module jk_sched_admit #(
       reserve_channel_reg <= {`JK_CHANNEL_W{1'b0}};
       reserve_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
     end else if (pick_reserve) begin
-      claim_reg           <= 1'b1;
-      claim_size_reg      <= pick_size;
-      claim_channel_reg   <= pick_channel;
+      claim_reg         <= 1'b1;
+      claim_size_reg    <= pick_size;
+      claim_channel_reg <= pick_channel;
     end else if (claim_reg) begin
       claim_reg           <= 1'b0;
       reserve_valid_reg   <= 1'b1;
@@ -752,18 +720,10 @@ module jk_sched_admit #(
   // Head frame, from its pick to its commit. A pick made beside a
   // reservation is not the head, because the holder stays the head until a
   // wider head takes the reservation over.
-  reg                     head_valid_reg;
+  reg head_valid_reg;
   reg [`JK_CHANNEL_W-1:0] head_channel_reg;
-  reg [              1:0] head_size_reg;
-  reg                     pick_desc;
-  always @(*) begin
-    pick_desc = 1'b0;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (pick_channel == c[`JK_CHANNEL_W-1:0]) begin
-        pick_desc = head_error[c];
-      end
-    end
-  end
+  reg [1:0] head_size_reg;
+  wire pick_desc = head_error[pick_channel];
 
   wire head_commit = (state_reg == STATE_COMMIT) && (chosen_reg == head_channel_reg) &&
       (commit_valid || !chosen_holder);

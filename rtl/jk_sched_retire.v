@@ -63,6 +63,7 @@ module jk_sched_retire #(
     output wire                     retire_valid,
     output wire [`JK_CHANNEL_W-1:0] retire_channel,
     output wire                     retire_failed,
+    output wire                     retire_desc,
     output wire                     visible_valid,
     output wire [`JK_CHANNEL_W-1:0] visible_channel,
     output wire [             31:0] visible_tag,
@@ -498,6 +499,7 @@ module jk_sched_retire #(
   reg retire_valid_reg;
   reg [`JK_CHANNEL_W-1:0] retire_channel_reg;
   reg retire_failed_reg;
+  reg retire_desc_reg;
   reg visible_valid_reg;
   reg [`JK_CHANNEL_W-1:0] visible_channel_reg;
   reg [31:0] visible_tag_reg;
@@ -514,6 +516,7 @@ module jk_sched_retire #(
       retire_valid_reg    <= 1'b0;
       retire_channel_reg  <= {`JK_CHANNEL_W{1'b0}};
       retire_failed_reg   <= 1'b0;
+      retire_desc_reg     <= 1'b0;
       visible_valid_reg   <= 1'b0;
       visible_channel_reg <= {`JK_CHANNEL_W{1'b0}};
       visible_tag_reg     <= 32'd0;
@@ -525,9 +528,11 @@ module jk_sched_retire #(
     end else begin
       // Event fields change only with their event, so they never carry the
       // unknown contents of an empty answer FIFO
-      retire_valid_reg  <= answer_valid && (answer_written || answer_give_up);
+      retire_valid_reg <= answer_valid && (answer_written || answer_give_up);
+      retire_desc_reg   <= answer_valid && (answer_written || answer_give_up) &&
+          slot_desc_reg[answer_slot];
       visible_valid_reg <= apply_valid_reg;
-      stop_valid_reg    <= answer_valid && answer_give_up;
+      stop_valid_reg <= answer_valid && answer_give_up;
       if (answer_valid && (answer_written || answer_give_up)) begin
         retire_channel_reg <= slot_channel_reg[answer_slot];
         retire_failed_reg  <= answer_give_up || (answer_code != `JK_STATUS_OK);
@@ -548,6 +553,7 @@ module jk_sched_retire #(
   assign retire_valid     = retire_valid_reg;
   assign retire_channel   = retire_channel_reg;
   assign retire_failed    = retire_failed_reg;
+  assign retire_desc      = retire_desc_reg;
   assign visible_valid    = visible_valid_reg;
   assign visible_channel  = visible_channel_reg;
   assign visible_tag      = visible_tag_reg;
@@ -579,6 +585,6 @@ module jk_sched_retire #(
     end
   endgenerate
 
-  wire unused_signals = &{1'b0, answer_s_ready, slot_desc_reg};
+  wire unused_signals = &{1'b0, answer_s_ready};
 
 endmodule

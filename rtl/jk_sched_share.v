@@ -22,6 +22,7 @@ module jk_sched_share #(
     input wire [NUM_CHANNELS-1:0] desc_queued,
     input wire [NUM_CHANNELS-1:0] ring_blocked,
     input wire [NUM_CHANNELS-1:0] head_ready,
+    input wire [NUM_CHANNELS-1:0] channel_stopped,
 
     // Charges
     input wire [ NUM_CHANNELS*4-1:0] channel_engines,
@@ -29,6 +30,8 @@ module jk_sched_share #(
     input wire                       reserve_valid,
     input wire [  `JK_CHANNEL_W-1:0] reserve_channel,
     input wire [`JK_MAX_ENGINES-1:0] reserve_mask,
+    input wire                       retire_desc,
+    input wire [  `JK_CHANNEL_W-1:0] retire_channel,
 
     // Selection
     input  wire [              NUM_CHANNELS-1:0] credit_request,
@@ -44,8 +47,8 @@ module jk_sched_share #(
   localparam DEFICIT_W = `JK_DEFICIT_W;
   localparam QUANTUM_LOG2 = `JK_QUANTUM_LOG2;
   localparam ADDEND_W = `JK_WEIGHT_W + QUANTUM_LOG2 + 2;
-  localparam CHARGE_W = 5;
-  localparam LOW_W = 13;
+  localparam CHARGE_W = QUANTUM_LOG2 + 2;
+  localparam LOW_W = 20;
   localparam HIGH_W = DEFICIT_W + 1 - LOW_W;
 
   localparam [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
@@ -86,11 +89,11 @@ module jk_sched_share #(
       idle_count_reg   <= {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= {`JK_CHANNEL_W{1'b0}};
     end else begin
-      backlogged_reg <= {NUM_CHANNELS{run}} & channel_enable & ~ring_blocked &
+      backlogged_reg <= {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped &
+          ~ring_blocked & (fetch_busy | desc_queued);
+      fetching_reg <= {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped & ~head_ready &
           (fetch_busy | desc_queued);
-      fetching_reg <= {NUM_CHANNELS{run}} & channel_enable & ~head_ready &
-          (fetch_busy | desc_queued);
-      credit_hold_reg <= credit_hold;
+      credit_hold_reg <= credit_hold & ~channel_stopped;
       idle_count_reg <= reserve_valid ? idle_count : {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= reserve_channel;
     end
@@ -110,9 +113,10 @@ module jk_sched_share #(
   // Credit is granted only when no channel that can still use it holds any:
   // channels fetching their next descriptor, ready heads, heads waiting out
   // the reservation and its holder. A head held back by its own frames in
-  // flight does not count, because it may wait for as long as they run.
-  // Both halves are registered in the same cycle, so that a head taken for
-  // admission passes from one to the other without a gap.
+  // flight does not count, because it may wait for as long as they run, and
+  // neither does a channel stopped on a failed completion write. Both halves
+  // are registered in the same cycle, so that a head taken for admission
+  // passes from one to the other without a gap.
   reg replenish_reg;
   reg [1:0] cooldown_reg;
   wire [NUM_CHANNELS-1:0] holding = (fetching_reg | credit_hold_reg) & positive;
@@ -139,11 +143,15 @@ module jk_sched_share #(
   reg [CHARGE_W-1:0] charge    [0:NUM_CHANNELS-1];
   reg [ADDEND_W-1:0] grant     [0:NUM_CHANNELS-1];
 
+  // A DESC frame uses no engine, so it is charged one quantum as it retires
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      charge[c] = {1'b0, channel_engines[c*4+:4]};
+      charge[c] = {{(CHARGE_W - 4) {1'b0}}, channel_engines[c*4+:4]};
       if (idle_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
-        charge[c] = charge[c] + {1'b0, idle_count_reg};
+        charge[c] = charge[c] + {{(CHARGE_W - `JK_ENGINE_W - 1) {1'b0}}, idle_count_reg};
+      end
+      if (retire_desc && retire_channel == c[`JK_CHANNEL_W-1:0]) begin
+        charge[c] = charge[c] + QUANTUM[CHARGE_W-1:0];
       end
       grant[c] = {ADDEND_W{1'b0}};
       if (replenish_reg && backlogged_reg[c]) begin
@@ -165,23 +173,33 @@ module jk_sched_share #(
   // ---------------------------------------------------------------------------
   // Deficits
   // ---------------------------------------------------------------------------
-  // The sum is split in two halves with the upper one computed for both
-  // carries, because a ripple add of the whole width misses the clock.
+  // The addend fits the lower part, so the upper part only moves by the
+  // carry and the addend's sign. It is formed as an increment and a
+  // decrement beside the lower add, because a ripple add of the whole width
+  // misses the clock.
   function automatic [DEFICIT_W:0] split_sum;
     input [DEFICIT_W-1:0] value;
     input [ADDEND_W-1:0] addend;
     reg [DEFICIT_W:0] a;
-    reg [DEFICIT_W:0] b;
+    reg [LOW_W-1:0] b;
     reg [LOW_W:0] low;
-    reg [HIGH_W-1:0] high_carry;
-    reg [HIGH_W-1:0] high_plain;
+    reg [HIGH_W-1:0] high_up;
+    reg [HIGH_W-1:0] high_down;
+    reg [HIGH_W-1:0] high;
     begin
       a = {value[DEFICIT_W-1], value};
-      b = {{(DEFICIT_W + 1 - ADDEND_W) {addend[ADDEND_W-1]}}, addend};
+      b = {{(LOW_W - ADDEND_W) {addend[ADDEND_W-1]}}, addend};
       low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
-      high_plain = a[DEFICIT_W:LOW_W] + b[DEFICIT_W:LOW_W];
-      high_carry = a[DEFICIT_W:LOW_W] + b[DEFICIT_W:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
-      split_sum = {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+      high_up = a[DEFICIT_W:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      high_down = a[DEFICIT_W:LOW_W] - {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      case ({
+        addend[ADDEND_W-1], low[LOW_W]
+      })
+        2'b01:   high = high_up;
+        2'b10:   high = high_down;
+        default: high = a[DEFICIT_W:LOW_W];
+      endcase
+      split_sum = {high, low[LOW_W-1:0]};
     end
   endfunction
 

@@ -3,10 +3,12 @@
 // Assertions on the scheduler's handshakes and invariants
 // =============================================================================
 
+`include "jk_defs.vh"
+
 module jk_sched_checker #(
     parameter NUM_ENGINES  = 8,
     parameter NUM_CHANNELS = 16,
-    parameter DEFICIT_W    = 26
+    parameter DEFICIT_W    = `JK_DEFICIT_W
 ) (
     input wire clk,
     input wire rst_n,

@@ -29,7 +29,11 @@
 `define JK_CTU_SIZE            64
 `define JK_BIN_CAP_W           20
 `define JK_WEIGHT_W            8
-`define JK_DEFICIT_W           26
+// A frame of 68 x 128 CTUs, five partitions each at the 20-bit bin cap, is
+// 4.56e10 bins. At one bin in every 2^32 cycles, the slowest pace that the
+// largest WATCHDOG_LIMIT lets pass, eight engines held idle for it cost
+// 1.57e21 engine-cycles, which stays above the floor of -2^71.
+`define JK_DEFICIT_W           72
 `define JK_QUANTUM_LOG2        9
 
 // -----------------------------------------------------------------------------
