@@ -743,6 +743,16 @@ former holder's frame stays in its head slot and competes again like any
 other. Each takeover widens the reserved block, so a reservation passes at
 most three times before its head starts.
 
+A wider aligned block either holds a narrower one or shares no engine with
+it. When the taker's block holds the old block, the idle engine-cycles
+already charged for the reservation move from the old holder to the taker,
+so that the old holder never pays for engines that it did not get. A charge
+that moved in an earlier takeover moves again with the rest. The move
+reaches both deficits in steps of at most 65,535 engine-cycles a cycle,
+the first four cycles after reserve_channel changes. When the taker's block
+shares no engine with the old one, the old holder keeps its charge. No
+other takeover is made from the change of holder until the move ends.
+
 The head
 starts on the lowest free aligned block of its size as soon as one is free, at
 most 16 cycles after the last engine of its reserved block is freed while RUN

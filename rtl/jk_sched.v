@@ -162,6 +162,7 @@ module jk_sched #(
   wire [              NUM_CHANNELS-1:0] backlogged;
   wire [              NUM_CHANNELS-1:0] credit_request;
   wire [              NUM_CHANNELS-1:0] credit_hold;
+  wire                                  transfer_busy;
   wire [              NUM_CHANNELS-1:0] ring_blocked;
   wire [              NUM_CHANNELS-1:0] channel_slot_held;
   wire [              POOL_COUNT_W-1:0] pool_used;
@@ -282,6 +283,7 @@ module jk_sched #(
       .backlogged               (backlogged),
       .credit_request           (credit_request),
       .credit_hold              (credit_hold),
+      .transfer_busy            (transfer_busy),
       .ring_blocked             (ring_blocked),
       .channel_slot_held        (channel_slot_held),
       .pool_used                (pool_used),
@@ -521,6 +523,7 @@ module jk_sched #(
       .retire_channel  (retire_channel),
       .credit_request  (credit_request),
       .credit_hold     (credit_hold),
+      .transfer_busy   (transfer_busy),
       .deficit_positive(deficit_positive),
       .deficit         (deficit),
       .backlogged      (backlogged)

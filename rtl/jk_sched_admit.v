@@ -51,6 +51,7 @@ module jk_sched_admit #(
     input  wire [NUM_CHANNELS-1:0] backlogged,
     output wire [NUM_CHANNELS-1:0] credit_request,
     output wire [NUM_CHANNELS-1:0] credit_hold,
+    input  wire                    transfer_busy,
     output wire [NUM_CHANNELS-1:0] ring_blocked,
     input  wire [NUM_CHANNELS-1:0] channel_slot_held,
     input  wire [POOL_COUNT_W-1:0] pool_used,
@@ -385,7 +386,7 @@ module jk_sched_admit #(
       // A wider head with credit and no free block of its size takes the
       // reservation over. The claimed size is the reserved one while no
       // claim is under way, and no pick is made during a claim.
-      taker[c] = reserve_valid_reg && channel_ready[c] && !is_holder[c] && !head_error[c] &&
+      taker[c] = reserve_valid_reg && !transfer_busy && channel_ready[c] && !is_holder[c] && !head_error[c] &&
           deficit_positive[c] && !fits_free[c] &&
           (head_slices_log2[c*2+:2] > claim_size_reg);
       if (is_holder[c] && channel_ready[c] && fits_free[c]) begin

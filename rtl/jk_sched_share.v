@@ -36,6 +36,7 @@ module jk_sched_share #(
     // Selection
     input  wire [              NUM_CHANNELS-1:0] credit_request,
     input  wire [              NUM_CHANNELS-1:0] credit_hold,
+    output wire                                  transfer_busy,
     output wire [              NUM_CHANNELS-1:0] deficit_positive,
     output wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit,
     output wire [              NUM_CHANNELS-1:0] backlogged
@@ -48,6 +49,7 @@ module jk_sched_share #(
   localparam QUANTUM_LOG2 = `JK_QUANTUM_LOG2;
   localparam ADDEND_W = `JK_WEIGHT_W + QUANTUM_LOG2 + 2;
   localparam CHARGE_W = QUANTUM_LOG2 + 2;
+  localparam MOVE_W = 16;
   localparam LOW_W = 20;
   localparam HIGH_W = DEFICIT_W + 1 - LOW_W;
 
@@ -59,18 +61,20 @@ module jk_sched_share #(
   // next decision waits until the positive flags show it
   localparam [1:0] COOLDOWN_CYCLES = 2'd2;
 
-  integer                     c;
-  integer                     e;
+  integer                       c;
+  integer                       e;
 
   // ---------------------------------------------------------------------------
   // Backlog and reservation idle time, registered
   // ---------------------------------------------------------------------------
-  reg     [ NUM_CHANNELS-1:0] backlogged_reg;
-  reg     [ NUM_CHANNELS-1:0] fetching_reg;
-  reg     [ NUM_CHANNELS-1:0] credit_hold_reg;
-  reg     [   `JK_ENGINE_W:0] idle_count_reg;
-  reg     [`JK_CHANNEL_W-1:0] idle_channel_reg;
-  reg     [   `JK_ENGINE_W:0] idle_count;
+  reg     [   NUM_CHANNELS-1:0] backlogged_reg;
+  reg     [   NUM_CHANNELS-1:0] fetching_reg;
+  reg     [   NUM_CHANNELS-1:0] credit_hold_reg;
+  reg     [     `JK_ENGINE_W:0] idle_count_reg;
+  reg     [  `JK_CHANNEL_W-1:0] idle_channel_reg;
+  reg                           idle_valid_reg;
+  reg     [`JK_MAX_ENGINES-1:0] idle_mask_reg;
+  reg     [     `JK_ENGINE_W:0] idle_count;
 
   always @(*) begin
     idle_count = {(`JK_ENGINE_W + 1) {1'b0}};
@@ -88,6 +92,8 @@ module jk_sched_share #(
       credit_hold_reg  <= {NUM_CHANNELS{1'b0}};
       idle_count_reg   <= {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= {`JK_CHANNEL_W{1'b0}};
+      idle_valid_reg   <= 1'b0;
+      idle_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
     end else begin
       backlogged_reg <= {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped &
           ~ring_blocked & (fetch_busy | desc_queued);
@@ -96,6 +102,59 @@ module jk_sched_share #(
       credit_hold_reg <= credit_hold & ~channel_stopped;
       idle_count_reg <= reserve_valid ? idle_count : {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= reserve_channel;
+      idle_valid_reg <= reserve_valid;
+      idle_mask_reg <= reserve_mask;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Idle charge moved on a takeover
+  // ---------------------------------------------------------------------------
+  // A wider block either holds the narrower one or misses it, so the idle
+  // charge of the reservation is kept as one sum. When a taker's block holds
+  // the old one, the sum so far moves from the old holder to the taker, in
+  // steps of at most 2^16 - 1 that ride on the addends. No other takeover is
+  // made from the change of holder until the move ends.
+  reg [DEFICIT_W-1:0] idle_sum_reg;
+  reg idle_seen_reg;
+  reg [`JK_CHANNEL_W-1:0] idle_holder_reg;
+  reg [`JK_MAX_ENGINES-1:0] idle_block_reg;
+  reg [DEFICIT_W-1:0] move_left_reg;
+  reg [`JK_CHANNEL_W-1:0] move_from_reg;
+  reg [`JK_CHANNEL_W-1:0] move_to_reg;
+
+  wire takeover = idle_valid_reg && idle_seen_reg && idle_channel_reg != idle_holder_reg;
+  wire block_kept = (idle_mask_reg & idle_block_reg) == idle_block_reg;
+  wire [DEFICIT_W-1:0] idle_step = {{(DEFICIT_W - `JK_ENGINE_W - 1) {1'b0}}, idle_count_reg};
+  wire move_more = |move_left_reg[DEFICIT_W-1:MOVE_W];
+  wire [MOVE_W-1:0] move_step = move_more ? {MOVE_W{1'b1}} : move_left_reg[MOVE_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_sum_reg    <= {DEFICIT_W{1'b0}};
+      idle_seen_reg   <= 1'b0;
+      idle_holder_reg <= {`JK_CHANNEL_W{1'b0}};
+      idle_block_reg  <= {`JK_MAX_ENGINES{1'b0}};
+      move_left_reg   <= {DEFICIT_W{1'b0}};
+      move_from_reg   <= {`JK_CHANNEL_W{1'b0}};
+      move_to_reg     <= {`JK_CHANNEL_W{1'b0}};
+    end else begin
+      idle_seen_reg   <= idle_valid_reg;
+      idle_holder_reg <= idle_channel_reg;
+      idle_block_reg  <= idle_mask_reg;
+      if (!idle_valid_reg || (takeover && !block_kept)) begin
+        idle_sum_reg <= idle_valid_reg ? idle_step : {DEFICIT_W{1'b0}};
+      end else begin
+        idle_sum_reg <= idle_sum_reg + idle_step;
+      end
+
+      if (takeover && block_kept) begin
+        move_left_reg <= idle_sum_reg;
+        move_from_reg <= idle_holder_reg;
+        move_to_reg   <= idle_channel_reg;
+      end else begin
+        move_left_reg <= move_left_reg - {{(DEFICIT_W - MOVE_W) {1'b0}}, move_step};
+      end
     end
   end
 
@@ -142,6 +201,7 @@ module jk_sched_share #(
   reg [ADDEND_W-1:0] addend_reg[0:NUM_CHANNELS-1];
   reg [CHARGE_W-1:0] charge    [0:NUM_CHANNELS-1];
   reg [ADDEND_W-1:0] grant     [0:NUM_CHANNELS-1];
+  reg [ADDEND_W-1:0] moved     [0:NUM_CHANNELS-1];
 
   // A DESC frame uses no engine, so it is charged one quantum as it retires
   always @(*) begin
@@ -157,6 +217,13 @@ module jk_sched_share #(
       if (replenish_reg && backlogged_reg[c]) begin
         grant[c] = {2'b00, weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W], {QUANTUM_LOG2{1'b0}}};
       end
+      moved[c] = {ADDEND_W{1'b0}};
+      if (move_from_reg == c[`JK_CHANNEL_W-1:0]) begin
+        moved[c] = moved[c] + {{(ADDEND_W - MOVE_W) {1'b0}}, move_step};
+      end
+      if (move_to_reg == c[`JK_CHANNEL_W-1:0]) begin
+        moved[c] = moved[c] - {{(ADDEND_W - MOVE_W) {1'b0}}, move_step};
+      end
     end
   end
 
@@ -165,7 +232,7 @@ module jk_sched_share #(
       if (!rst_n) begin
         addend_reg[c] <= {ADDEND_W{1'b0}};
       end else begin
-        addend_reg[c] <= grant[c] - {{(ADDEND_W - CHARGE_W) {1'b0}}, charge[c]};
+        addend_reg[c] <= grant[c] + moved[c] - {{(ADDEND_W - CHARGE_W) {1'b0}}, charge[c]};
       end
     end
   end
@@ -236,6 +303,8 @@ module jk_sched_share #(
   // Outputs
   // ---------------------------------------------------------------------------
   assign backlogged = backlogged_reg;
+  assign transfer_busy = (reserve_valid && idle_valid_reg && reserve_channel != idle_channel_reg) ||
+      takeover || (|move_left_reg);
 
   genvar h;
   generate

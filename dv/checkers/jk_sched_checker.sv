@@ -53,7 +53,8 @@ module jk_sched_checker #(
 );
 
   localparam QUANTUM = 512;
-  localparam STEP_MAX = 255 * QUANTUM + 16;
+  // A grant, a step of a takeover's moved idle charge and a cycle's charges
+  localparam STEP_MAX = 255 * QUANTUM + 65535 + 16 + QUANTUM;
   // Cycles from a free reserved block to the head's commit: an admission
   // under way, the cycle after it and the head's own pick
   localparam START_LIMIT = 16;
