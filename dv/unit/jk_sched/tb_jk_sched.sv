@@ -17,7 +17,7 @@ module tb_jk_sched;
   localparam NE = `TB_ENGINES;
   localparam NC = 4;
   localparam GANG_LOG2 = (NE >= 8) ? 3 : (NE >= 4) ? 2 : (NE >= 2) ? 1 : 0;
-  localparam longint CYCLE_LIMIT = 1500000;
+  localparam longint CYCLE_LIMIT = 8000000;
 
   // Status codes and locations
   localparam int OK = 0, DESC = 1, HEADER = 2, WINDOW = 3, READ = 4, SYNTAX = 5, OVERRUN = 6;
@@ -929,17 +929,43 @@ module tb_jk_sched;
   // owned engine to the channel of the frame started on it, from its
   // admission until it is freed, and an idle reserved engine to the holder.
   // The channel of an admitted gang is known at its start, a few cycles
-  // later, so the cycles in between wait in owner_pending.
+  // later, so the cycles in between wait in owner_pending. When a wider head
+  // takes the reservation over, the idle charge already made on the engines
+  // of its block moves from the old holder to it (rule_idle keeps the idle
+  // part alone).
   longint charged[NC];
+  longint rule_idle[NC];
+  longint idle_on[NE];
+  int idle_holder;
   int owner_of[NE];
   longint owner_pending[NE];
   always @(posedge clk) begin
     if (!rst_n) begin
+      idle_holder = -1;
       for (int e = 0; e < NE; e++) begin
         owner_of[e] = -1;
         owner_pending[e] = 0;
+        idle_on[e] = 0;
       end
     end else begin
+      if (!reserve_valid) begin
+        idle_holder = -1;
+        for (int e = 0; e < NE; e++) idle_on[e] = 0;
+      end else begin
+        if (idle_holder >= 0 && reserve_channel != idle_holder) begin
+          for (int e = 0; e < NE; e++) begin
+            if (reserve_engines[e]) begin
+              charged[idle_holder] -= idle_on[e];
+              rule_idle[idle_holder] -= idle_on[e];
+              charged[reserve_channel] += idle_on[e];
+              rule_idle[reserve_channel] += idle_on[e];
+            end else begin
+              idle_on[e] = 0;
+            end
+          end
+        end
+        idle_holder = reserve_channel;
+      end
       for (int e = 0; e < NE; e++) begin
         if (engine_busy[e]) begin
           if (start_valid[e]) begin
@@ -951,7 +977,11 @@ module tb_jk_sched;
           else owner_pending[e]++;
         end else begin
           owner_of[e] = -1;
-          if (reserve_valid && reserve_engines[e]) charged[reserve_channel]++;
+          if (reserve_valid && reserve_engines[e]) begin
+            charged[reserve_channel]++;
+            rule_idle[reserve_channel]++;
+            idle_on[e]++;
+          end
         end
       end
     end
@@ -1178,7 +1208,7 @@ module tb_jk_sched;
         fair_total += fair_weight[c];
         weight[c*8+:8] <= 8'(fair_weight[c]);
         consumer_delay[c] = 20;
-        feed_left[c] = 160;
+        feed_left[c] = 260;
       end
       wait_cycles(2);
       // Each frame costs 600 engine-cycles per weight unit, more than a
@@ -1546,6 +1576,127 @@ module tb_jk_sched;
       wait_quiet("pair reservation");
     end
 
+    // A half-width head reserves the lower half on a tie of busy engines.
+    // The upper half frees first, and the head starts there at once.
+    if (NE >= 4) begin
+      longint upper_release;
+      younger.delete();
+      for (int k = 0; k < NE; k++) begin
+        f = plain_frame(0, 0, (k < NE / 2) ? 4000 : 1000);
+        post(f);
+        younger.push_back(f);
+      end
+      while (!younger[NE-1].started) @(posedge clk);
+      elder = plain_frame(1, GANG_LOG2 - 1, 200);
+      post(elder);
+      while (!reserve_valid && !elder.started) @(posedge clk);
+      if (!elder.started && (reserve_channel != 1 || reserve_engines != NE'((1 << (NE / 2)) - 1))) begin
+        $error("half-width head reserved %b for channel %0d, expected the lower half",
+               reserve_engines, reserve_channel);
+        errors++;
+      end
+      while (!elder.started) @(posedge clk);
+      upper_release = 0;
+      for (int k = NE / 2; k < NE; k++) begin
+        if (!younger[k].retired) begin
+          $error("half-width head started before engine %0d was freed", k);
+          errors++;
+        end else if (younger[k].retire_cycle > upper_release) begin
+          upper_release = younger[k].retire_cycle;
+        end
+      end
+      if (elder.start_base != NE / 2 || younger[0].retired) begin
+        $error("half-width head started at engine %0d, expected %0d ahead of the reserved block",
+               elder.start_base, NE / 2);
+        errors++;
+      end
+      if (cycle > upper_release + 60) begin
+        $error("half-width head started %0d cycles after the free block", cycle - upper_release);
+        errors++;
+      end
+      wait_quiet("free block beside the reservation");
+    end
+
+    // A one-engine gap under a pair reservation is charged to its holder
+    // until a full-width head takes the reservation over. The charge made
+    // on the engines of the new block moves to the taker, so the old holder
+    // pays only for its own frame.
+    if (NE >= 4) begin
+      longint deficit_before[NC];
+      longint charged_before[NC];
+      longint idle_before[NC];
+      longint granted[NC];
+      bit     grant_count;
+      bit     pair_seen;
+      bit     taken;
+      // A heavy weight leaves the taker with credit after one short frame
+      weight[2*8+:8] <= 8'd255;
+      f = plain_frame(2, 0, 50);
+      post(f);
+      wait_quiet("taker credit");
+      weight[2*8+:8] <= 8'd1;
+      younger.delete();
+      for (int k = 0; k < NE; k++) begin
+        f = plain_frame(0, 0, (k == 0) ? 1500 : 8000);
+        post(f);
+        younger.push_back(f);
+      end
+      while (!younger[NE-1].started) @(posedge clk);
+      wait_cycles(10);
+      for (int c = 0; c < NC; c++) begin
+        deficit_before[c] = deficit_of(c);
+        charged_before[c] = charged[c];
+        idle_before[c] = rule_idle[c];
+        granted[c] = 0;
+      end
+      grant_count = 1;
+      fork
+        while (grant_count) begin
+          @(posedge clk);
+          for (int c = 0; c < NC; c++)
+            if (dut.share.replenish_reg && dut.share.backlogged_reg[c])
+              granted[c] += 512 * longint'(weight[c*8+:8]);
+        end
+      join_none
+      elder = plain_frame(1, 1, 200);
+      post(elder);
+      for (int k = 0; k < 1000 && !reserve_valid; k++) @(posedge clk);
+      pair_seen = reserve_valid && reserve_channel == 1 && reserve_engines == NE'(3) &&
+          !younger[0].retired;
+      while (!younger[0].retired) @(posedge clk);
+      wait_cycles(400);
+      f = plain_frame(2, GANG_LOG2, 200);
+      post(f);
+      taken = 0;
+      for (int k = 0; k < 1000 && !taken; k++) begin
+        @(posedge clk);
+        if (reserve_valid && reserve_channel == 2) taken = 1;
+      end
+      wait_cycles(10);
+      if (!pair_seen || !taken || elder.started || f.started) begin
+        $error("takeover case did not form: pair %0d, taken %0d", pair_seen, taken);
+        errors++;
+      end
+      $display("takeover: idle charge %0d on the holder and %0d on the taker by the rule",
+               rule_idle[1] - idle_before[1], rule_idle[2] - idle_before[2]);
+      if (rule_idle[1] != idle_before[1] || rule_idle[2] - idle_before[2] < 400) begin
+        $error("takeover left %0d idle engine-cycles on the holder and %0d on the taker",
+               rule_idle[1] - idle_before[1], rule_idle[2] - idle_before[2]);
+        errors++;
+      end
+      wait_quiet("takeover");
+      grant_count = 0;
+      for (int c = 1; c <= 2; c++) begin
+        longint expected_change;
+        expected_change = granted[c] - (charged[c] - charged_before[c]);
+        if (deficit_of(c) - deficit_before[c] != expected_change) begin
+          $error("channel %0d: deficit moved by %0d over the takeover, expected %0d", c,
+                 deficit_of(c) - deficit_before[c], expected_change);
+          errors++;
+        end
+      end
+    end
+
     // Disabling the holder cancels its reservation, and the narrow frames
     // behind it start on the first freed engine
     younger.delete();
@@ -1631,6 +1782,62 @@ module tb_jk_sched;
       end
       wait_quiet("slot isolation");
     end
+
+    // A full-width head waits under its reservation while one engine runs a
+    // long frame. The idle engines are charged to the head exactly, and in
+    // the default build the charge passes the 2^25 floor of a 26-bit deficit.
+    if (NE >= 2) begin
+      real    bound;
+      longint long_cycles;
+      longint charged_before;
+      longint deficit_before;
+      longint grants_seen;
+      longint expected_change;
+      bit     grant_count;
+      // Width against the longest frame of the specification: 68 x 128 CTUs,
+      // five partitions at the 20-bit bin cap, a bin each 2^32 - 1 cycles
+      bound = 68.0 * 128.0 * 5.0 * (2.0 ** 20 - 1.0) * (2.0 ** 32 - 1.0) * 8.0;
+      if (2.0 ** (`JK_DEFICIT_W - 1) <= bound) begin
+        $error("a %0d-bit deficit reaches its floor at %e engine-cycles", `JK_DEFICIT_W, bound);
+        errors++;
+      end
+      long_cycles = (NE >= 8) ? 5000000 : 300000;
+      f = plain_frame(0, 0, int'(long_cycles));
+      post(f);
+      while (!f.started) @(posedge clk);
+      elder = plain_frame(1, GANG_LOG2, 300);
+      post(elder);
+      while (!reserve_valid) @(posedge clk);
+      charged_before = charged[1];
+      deficit_before = deficit_of(1);
+      grants_seen = 0;
+      grant_count = 1;
+      fork
+        while (grant_count) begin
+          @(posedge clk);
+          if (dut.share.replenish_reg && dut.share.backlogged_reg[1]) grants_seen++;
+        end
+      join_none
+      while (!elder.retired) @(posedge clk);
+      wait_cycles(20);
+      grant_count = 0;
+      expected_change = grants_seen * 512 * longint'(weight[1*8+:8]) -
+          (charged[1] - charged_before);
+      $display("long frame under a reservation: holder charged %0d engine-cycles, deficit moved by %0d",
+               charged[1] - charged_before, deficit_of(1) - deficit_before);
+      if (deficit_of(1) - deficit_before != expected_change) begin
+        $error("holder's deficit moved by %0d, expected %0d", deficit_of(1) - deficit_before,
+               expected_change);
+        errors++;
+      end
+      if (charged[1] - charged_before < (NE - 1) * (long_cycles - 100)) begin
+        $error("holder charged only %0d engine-cycles beside a %0d-cycle frame",
+               charged[1] - charged_before, long_cycles);
+        errors++;
+      end
+      wait_quiet("long frame under a reservation");
+    end
+
 
     // Totals
     wait_cycles(20);
