@@ -27,39 +27,34 @@ target, not built or weakness.
 Item  Kind            Reason
 ====  ==============  ==============================================================
 1     failing test    top_fairness fails on the scheduler: the weight-1 channels
-                      take far more than their share. With the reserved idle engines
-                      charged to their holder, the weight-1 channels took 0.1851 of
-                      the engine-cycles against 0.125 in their worst window of 100
-                      frames (48 %, team simulator) and 0.2030 (62 %, Verilator,
-                      with the earlier 112, 112, 130 and 180 frames), and the
-                      weight-2 and weight-4 channels had no whole window before the
-                      first channel ran dry, which fails the test on its own.
-                      top_wait_wide passes in both simulators now that the wait is
-                      taken from the scheduler's head outputs. A second credit rule
-                      was built, measured in the team simulator (its Verilator
-                      builds did not finish on the loaded machine) and taken back.
-                      Its grant of WEIGHT x 512 waited while any channel with a
-                      positive deficit still held credit, that is, while it was
-                      fetching its next descriptor with no checked head, had a ready
-                      head other than DESC (also one waiting out a reservation or
-                      its output-ring check) or held the reservation; a head held
-                      back only by its own frames in flight or by the frame slots
-                      did not count. Only eligible heads of the widest gang, and
-                      DESC heads, went round the pointer, which moved to the channel
-                      picked, and a ready channel with credit whose head was wider
-                      than the reserved block and found no free block took the
-                      reservation over while the holder could not start, the old
-                      block staying reserved until the new one was claimed. Its unit
-                      case with weights 1, 1, 2 and 4 stayed within 2.5 % over every
-                      100-frame window at 8, 4 and 1 engines, and top_fairness, with
-                      150, 170 and 220 frames for weights 1, 2 and 4 so that every
-                      channel has whole windows, reached 5.4 % and 6.1 % for the
-                      weight-1 channels and 2.3 % and 1.4 % for the others (team
-                      simulator). Together with the overlapped context loads it left
-                      channel 2 of top_wide_header_errors at 0.3145 of the engines
-                      against 0.3333 in a 6-frame window (5.7 % below, team
-                      simulator), a check that passes with either change alone, so
-                      the rule was not kept.
+                      take more than their share. With the held-credit rule of
+                      section 10.2 of the interface specification, before the
+                      takeover moved the idle charge, the weight-1 channels took
+                      0.1317 and 0.1326 of the charged engine-cycles against
+                      0.125 in their worst windows of 100 frames (5.4 % and
+                      6.1 %, team simulator), and the weight-2 and weight-4
+                      channels 2.3 % and 1.4 %. A grant monitor (the share
+                      monitor of the debug folder) found no cut to one quantum
+                      and no missed grant while the four channels were
+                      backlogged: 138 of the 139 grants of that span reached all
+                      four, and the last came as channel 1 left the backlog. The
+                      excess comes from the deficit swing of the wide channels.
+                      At the grants the weight-4 channel stood between -11,919
+                      and 0 engine-cycles and the weight-2 channel between -5,394
+                      and 0, because an 8-slice frame with the idle engines of
+                      its reservation costs up to about 12,000 engine-cycles,
+                      while a weight-1 channel's own share of a window is about
+                      48,700. Without the takeover the weight-1 channels reached
+                      4.6 % and 5.5 %, but the weight-2 channel had no whole
+                      window before the first channel ran dry, which fails the
+                      test, so the takeover is kept. Picking the most-owed
+                      channel (largest deficit over weight) instead of the next
+                      in pointer order gave 5.3 % and 3.0 %, and neither the
+                      weight-2 nor the weight-4 channel had a whole window, so
+                      it was not kept. The top-level fairness charge counts the
+                      idle engines of a reservation for the channel that held
+                      it in that cycle and does not follow the move of that
+                      charge to a taker.
 2     failing test    top_credit_fetching checks every window of 100 frames of a
                       weight-4 and a weight-1 channel within 5 %, with a 400-cycle
                       descriptor fetch. The weight-1 channel takes 0.2634 against
@@ -219,4 +214,9 @@ Item  Kind            Reason
                       stored read data, and every reader qualifies that data with
                       its own valid flag. A reset needs a new port on every instance
                       of the wrapper.
+17    weakness        The 72-bit deficit covers eight engines held idle through
+                      the longest frame at the largest WATCHDOG_LIMIT. With the
+                      watchdog disabled a frame has no bound, and a holder's
+                      deficit saturates at -2^71 after that many idle
+                      engine-cycles.
 ====  ==============  ==============================================================
