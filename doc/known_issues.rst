@@ -51,10 +51,12 @@ Item  Kind            Reason
                       channel (largest deficit over weight) instead of the next
                       in pointer order gave 5.3 % and 3.0 %, and neither the
                       weight-2 nor the weight-4 channel had a whole window, so
-                      it was not kept. The top-level fairness charge counts the
-                      idle engines of a reservation for the channel that held
-                      it in that cycle and does not follow the move of that
-                      charge to a taker.
+                      it was not kept. With the idle charge moved to the taker,
+                      the weight-1 channels reached 5.9 % and 4.5 % and the
+                      others 0.1 % and 1.8 % (team simulator). The top-level
+                      fairness charge counts the idle engines of a reservation
+                      for the channel that held it in that cycle and does not
+                      follow the move of that charge to a taker.
 2     failing test    top_credit_fetching checks every window of 100 frames of a
                       weight-4 and a weight-1 channel within 5 %, with a 400-cycle
                       descriptor fetch. The weight-1 channel takes 0.2634 against
