@@ -690,8 +690,9 @@ reservation. A head held back only by its own channel's frames in flight, by
 the frame slots or by a full output ring does not hold credit, because it
 can wait for as long as those frames run or the consumer stalls. Every hold
 ends in bounded time: a fetch returns, a ring check ends within 20 cycles, a
-DESC head is taken whatever its deficit and a wide head reserves its block. When some channel with a head frame that is not DESC is
-selectable and no channel holds credit, every backlogged channel gains
+DESC head is taken whatever its deficit and a wide head reserves its block.
+When some channel with a head frame that is not DESC is selectable and no
+channel holds credit, every backlogged channel gains
 WEIGHT x 512. A channel that is briefly without a ready head therefore keeps
 its turn. The next grant is made no sooner than three cycles later. A
 channel that is not backlogged keeps at most one quantum: a larger deficit is
