@@ -66,7 +66,7 @@ module jk_sched_share_monitor #(
           cut_total[c] += longint'($signed(deficit[c*DEFICIT_W+:DEFICIT_W])) -
               longint'($signed(capped[c]));
         end
-        if (holding[c] && !(reserve_valid && reserve_channel == c)) hold_free[c]++;
+        if (holding[c] && !(reserve_valid && int'(reserve_channel) == c)) hold_free[c]++;
       end
     end
   end
