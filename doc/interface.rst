@@ -655,36 +655,65 @@ channel in every cycle from its admission until its engines are freed, and a
 head-of-line reservation charges its idle engines to the waiting frame's
 channel (see below). The block's rule is deficit round robin by weight.
 
-Each channel has a signed 26-bit deficit, -2^25 to 2^25 - 1 engine-cycles,
-which is 0 after reset. Charges and grants saturate at the ends of this range.
+Each channel has a signed 72-bit deficit, -2^71 to 2^71 - 1 engine-cycles,
+which is 0 after reset. The width covers eight engines held idle through the
+longest frame that the limits allow. A frame of 68 by 128 CTUs, with five
+partitions at the BIN_CAP limit of 2^20 - 1 bins per CTU, holds at most
+4.56 x 10^10 bins. At one bin every 2^32 - 1 cycles, the slowest pace that
+the largest WATCHDOG_LIMIT lets pass, eight engines cost 1.57 x 10^21
+engine-cycles over it, which is less than 2^71. With the watchdog disabled a
+frame has no bound. Charges and grants saturate at the ends of the range.
+
 A channel may start a frame that uses engines only while its deficit is
-positive. A DESC frame uses no engine and is admitted whatever the deficit.
+positive. A DESC frame uses no engine and is admitted whatever the deficit,
+and its channel is charged one quantum when the frame retires, so that a
+channel that sends only bad descriptors loses its credit like any other.
 The quantum is 512 engine-cycles. That is less than the engine time of a
 one-slice frame at the 200-cycle read latency of the throughput target,
 because the frame's header read, context image load and completion write
 alone take longer. It is a power of two, so that WEIGHT times the quantum is
 a shift.
 
-A channel is backlogged while CONTROL.RUN and its ENABLE are 1 and a
-descriptor is queued in its ring, being fetched or in its head slot, unless
-its head frame's reservation does not fit its output ring. A channel is
+A channel is backlogged while CONTROL.RUN and its ENABLE are 1, it has not
+stopped on a failed completion write (section 10.7) and a descriptor is
+queued in its ring, being fetched or in its head slot, unless its head
+frame's reservation does not fit its output ring. A channel is
 selectable when it is ready and, while a head-of-line reservation exists, is
 not the holder and has a free aligned block of its head frame's size outside
-the reserved engines. When some channel with a head frame that is not DESC is
-selectable and none of these has a positive deficit, every backlogged channel
-gains WEIGHT x 512. The next such grant is made no sooner than three cycles
-later. A channel that is not backlogged keeps at most one quantum: a larger
-deficit is cut to 512, and charges still apply. A channel whose WEIGHT is 0
-gains nothing, so it starts no frame that uses engines.
+the reserved engines. A channel holds credit while CONTROL.RUN and its
+ENABLE are 1, it has not stopped on a failed completion write, its deficit
+is positive and one of the following holds: its next descriptor is queued or
+being fetched while no checked head is in its slot, its head is not DESC and
+is ready (also when it waits for a free block or out another channel's
+reservation) or waits for its output-ring check, or it holds the
+reservation. A head held back only by its own channel's frames in flight, by
+the frame slots or by a full output ring does not hold credit, because it
+can wait for as long as those frames run or the consumer stalls. Every hold
+ends in bounded time: a fetch returns, a ring check ends within 20 cycles, a
+DESC head is taken whatever its deficit and a wide head reserves its block.
+When some channel with a head frame that is not DESC is selectable and no
+channel holds credit, every backlogged channel gains
+WEIGHT x 512. A channel that is briefly without a ready head therefore keeps
+its turn. The next grant is made no sooner than three cycles later. A
+channel that is not backlogged keeps at most one quantum: a larger deficit is
+cut to 512, and charges still apply. A channel whose WEIGHT is 0 gains
+nothing, so it starts no frame that uses engines.
 
 Charges reach the deficits four cycles after the engine-cycles that they
 count, and grants three cycles after their decision. Every channel's deficit
 is updated in every cycle, so these fixed delays add no error to the shares.
 
-A pointer selects among the selectable channels with a positive deficit or a
-DESC head. It stays on a channel while that channel can start frames and then
-moves to the next such channel in increasing index order, wrapping at
-NUM_CHANNELS. While the channel under the pointer has a positive deficit and
+A channel is eligible when it is selectable and has a positive deficit or a
+DESC head, or when it takes over the reservation (see below). The widest
+gang is picked first. Among the eligible channels whose heads use engines,
+only those whose head frame has the largest number of slices are
+candidates, and every eligible DESC head is a candidate too. A pointer
+selects among the candidates. It stays on a channel while that channel is a
+candidate and otherwise moves to the next candidate in increasing index
+order, wrapping at NUM_CHANNELS. The pointer is always left on the channel
+that it selected last, so a wide head picked ahead of narrower ones also
+moves the pointer, and the round robin continues from the wide head's
+channel. While the channel under the pointer has a positive deficit and
 backlog but is not ready, it keeps its turn: other channels may start frames
 that fit the free engines, but none of them makes a reservation, and when the
 pointer's channel has no frame running on an engine, no other channel is
@@ -699,9 +728,33 @@ The frame selected next is the head. When no aligned block of its size is
 free, the block reserves the aligned block of that size with the fewest busy
 engines (the lowest on a tie), among the blocks that lie wholly below
 NUM_ENGINES. At most one reservation exists at a time. The channel that holds
-it stays the head until its frame starts or the reservation is cancelled, and
-its frame starts whatever its deficit. No other frame is placed on a reserved
-engine, and other frames can still be placed outside the block. The head
+it stays the head until its frame starts, the reservation is cancelled or a
+wider head takes it over, and its frame starts whatever its deficit. No
+other frame is placed on a reserved engine, and other frames can still be
+placed outside the block.
+
+A takeover is made by a ready channel other than the holder that has a
+positive deficit and a head wider than the reserved block, when no aligned
+block of that head's size is free. The holder is selected first whenever it
+can start, so a takeover happens only while the holder waits. The taker
+becomes the head in the cycle after its selection, and in the next cycle the
+reservation moves to the aligned block of the taker's size with the fewest
+busy engines, chosen as above. Until then the old block stays reserved. The
+former holder's frame stays in its head slot and competes again like any
+other. Each takeover widens the reserved block, so a reservation passes at
+most three times before its head starts.
+
+A wider aligned block either holds a narrower one or shares no engine with
+it. When the taker's block holds the old block, the idle engine-cycles
+already charged for the reservation move from the old holder to the taker,
+so that the old holder never pays for engines that it did not get. A charge
+that moved in an earlier takeover moves again with the rest. The move
+reaches both deficits in steps of at most 65,535 engine-cycles a cycle,
+the first four cycles after reserve_channel changes. When the taker's block
+shares no engine with the old one, the old holder keeps its charge. No
+other takeover is made from the change of holder until the move ends.
+
+The head
 starts on the lowest free aligned block of its size as soon as one is free, at
 most 16 cycles after the last engine of its reserved block is freed while RUN
 is 1, so it waits no longer than the longest frame running on that block when
@@ -739,7 +792,11 @@ engine_busy shows its gang, together with reserve_valid when the frame holds
 the reservation. It also falls when the reservation is cancelled, or in the
 cycle after an admission that does not commit for a frame without a
 reservation. A frame selected while another channel holds the reservation is
-not shown, because the holder remains the head. DESC frames are never shown.
+not shown, because the holder remains the head, unless it takes the
+reservation over. A taker shows as the head in the cycle after its
+selection, and reserve_channel and reserve_engines change to the taker and
+its block one cycle later, while reserve_valid stays 1. DESC frames are never
+shown.
 
 10.3 Gangs
 ----------

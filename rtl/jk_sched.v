@@ -161,6 +161,8 @@ module jk_sched #(
   wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit;
   wire [              NUM_CHANNELS-1:0] backlogged;
   wire [              NUM_CHANNELS-1:0] credit_request;
+  wire [              NUM_CHANNELS-1:0] credit_hold;
+  wire                                  transfer_busy;
   wire [              NUM_CHANNELS-1:0] ring_blocked;
   wire [              NUM_CHANNELS-1:0] channel_slot_held;
   wire [              POOL_COUNT_W-1:0] pool_used;
@@ -187,6 +189,8 @@ module jk_sched #(
   wire [              `JK_ENGINE_W-1:0] gang_start_base;
 
   wire [ NUM_ENGINES*`JK_CHANNEL_W-1:0] engine_channel;
+
+  wire                                  retire_desc;
 
   wire [               NUM_ENGINES-1:0] gang_ready;
   wire [        NUM_ENGINES*SLOT_W-1:0] gang_ready_slot;
@@ -278,6 +282,8 @@ module jk_sched #(
       .deficit_positive         (deficit_positive),
       .backlogged               (backlogged),
       .credit_request           (credit_request),
+      .credit_hold              (credit_hold),
+      .transfer_busy            (transfer_busy),
       .ring_blocked             (ring_blocked),
       .channel_slot_held        (channel_slot_held),
       .pool_used                (pool_used),
@@ -413,6 +419,7 @@ module jk_sched #(
       .retire_valid             (retire_valid),
       .retire_channel           (retire_channel),
       .retire_failed            (retire_failed),
+      .retire_desc              (retire_desc),
       .visible_valid            (visible_valid),
       .visible_channel          (visible_channel),
       .visible_tag              (visible_tag),
@@ -505,12 +512,18 @@ module jk_sched #(
       .fetch_busy      (fetch_busy),
       .desc_queued     (desc_queued),
       .ring_blocked    (ring_blocked),
+      .head_ready      (head_ready),
+      .channel_stopped (channel_stopped),
       .channel_engines (count_engines),
       .engine_owned    (engine_owned),
       .reserve_valid   (reserve_valid),
       .reserve_channel (reserve_channel),
       .reserve_mask    (reserve_mask),
+      .retire_desc     (retire_desc),
+      .retire_channel  (retire_channel),
       .credit_request  (credit_request),
+      .credit_hold     (credit_hold),
+      .transfer_busy   (transfer_busy),
       .deficit_positive(deficit_positive),
       .deficit         (deficit),
       .backlogged      (backlogged)

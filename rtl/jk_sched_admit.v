@@ -50,6 +50,8 @@ module jk_sched_admit #(
     input  wire [NUM_CHANNELS-1:0] deficit_positive,
     input  wire [NUM_CHANNELS-1:0] backlogged,
     output wire [NUM_CHANNELS-1:0] credit_request,
+    output wire [NUM_CHANNELS-1:0] credit_hold,
+    input  wire                    transfer_busy,
     output wire [NUM_CHANNELS-1:0] ring_blocked,
     input  wire [NUM_CHANNELS-1:0] channel_slot_held,
     input  wire [POOL_COUNT_W-1:0] pool_used,
@@ -367,8 +369,10 @@ module jk_sched_admit #(
   reg [NUM_CHANNELS-1:0] channel_ready;
   reg [NUM_CHANNELS-1:0] fits_free;
   reg [NUM_CHANNELS-1:0] selectable;
+  reg [NUM_CHANNELS-1:0] taker;
   reg [NUM_CHANNELS-1:0] eligible;
   reg holder_go;
+  reg [1:0] claim_size_reg;
   always @(*) begin
     holder_go = 1'b0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
@@ -379,6 +383,12 @@ module jk_sched_admit #(
       fits_free[c] = head_error[c] || gang_available[head_slices_log2[c*2+:2]];
       selectable[c] = channel_ready[c] && (!reserve_valid_reg ||
           (!is_holder[c] && (head_error[c] || gang_open[head_slices_log2[c*2+:2]])));
+      // A wider head with credit and no free block of its size takes the
+      // reservation over. The claimed size is the reserved one while no
+      // claim is under way, and no pick is made during a claim.
+      taker[c] = reserve_valid_reg && !transfer_busy && channel_ready[c] && !is_holder[c] && !head_error[c] &&
+          deficit_positive[c] && !fits_free[c] &&
+          (head_slices_log2[c*2+:2] > claim_size_reg);
       if (is_holder[c] && channel_ready[c] && fits_free[c]) begin
         holder_go = 1'b1;
       end
@@ -419,8 +429,31 @@ module jk_sched_admit #(
 
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      eligible[c] = selectable[c] && (deficit_positive[c] || head_error[c]) &&
-          (!pointer_waiting_reg || (fits_free[c] && pointer_engines));
+      eligible[c] = taker[c] || (selectable[c] && (deficit_positive[c] || head_error[c]) &&
+          (!pointer_waiting_reg || (fits_free[c] && pointer_engines)));
+    end
+  end
+
+  // Widest first: only heads of the widest gang among the eligible ones, and
+  // DESC heads, go round the pointer
+  reg [             3:1] width_present;
+  reg [             1:0] widest;
+  reg [NUM_CHANNELS-1:0] candidate;
+  always @(*) begin
+    width_present = 3'd0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (eligible[c] && !head_error[c]) begin
+        case (head_slices_log2[c*2+:2])
+          2'd3: width_present[3] = 1'b1;
+          2'd2: width_present[2] = 1'b1;
+          2'd1: width_present[1] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+    widest = width_present[3] ? 2'd3 : width_present[2] ? 2'd2 : width_present[1] ? 2'd1 : 2'd0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      candidate[c] = eligible[c] && (head_error[c] || head_slices_log2[c*2+:2] == widest);
     end
   end
 
@@ -437,38 +470,26 @@ module jk_sched_admit #(
     pick_lowest = {`JK_CHANNEL_W{1'b0}};
     pick_lowest_above = {`JK_CHANNEL_W{1'b0}};
     for (c = NUM_CHANNELS - 1; c >= 0; c = c - 1) begin
-      pick_above[c] = eligible[c] && (c[`JK_CHANNEL_W-1:0] >= last_pick_reg);
-      if (eligible[c]) pick_lowest = c[`JK_CHANNEL_W-1:0];
+      pick_above[c] = candidate[c] && (c[`JK_CHANNEL_W-1:0] >= last_pick_reg);
+      if (candidate[c]) pick_lowest = c[`JK_CHANNEL_W-1:0];
       if (pick_above[c]) pick_lowest_above = c[`JK_CHANNEL_W-1:0];
     end
     rotate_channel = (|pick_above) ? pick_lowest_above : pick_lowest;
-    pick_found = holder_go || (|eligible);
+    pick_found = holder_go || (|candidate);
     pick_channel = holder_go ? reserve_channel_reg : rotate_channel;
   end
 
   // A head that finds no free block of its size reserves one
-  reg       pick_fits;
-  reg [1:0] pick_size;
-  always @(*) begin
-    pick_fits = 1'b0;
-    pick_size = 2'd0;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (rotate_channel == c[`JK_CHANNEL_W-1:0]) begin
-        pick_fits = fits_free[c];
-        pick_size = head_slices_log2[c*2+:2];
-      end
-    end
-    if (holder_go || reserve_valid_reg) begin
-      pick_fits = 1'b1;
-    end
-  end
+  wire       pick_fits = holder_go ||
+      (reserve_valid_reg ? !taker[rotate_channel] : fits_free[rotate_channel]);
+  wire [1:0] pick_size = head_slices_log2[rotate_channel*2+:2];
 
   // A reservation is claimed in the pick cycle and its block chosen in the
   // next, when no pick is made, because the pick and the block choice
   // together miss the clock
   reg commit_last_reg;
   reg claim_reg;
-  reg [1:0] claim_size_reg;
+  reg [`JK_CHANNEL_W-1:0] claim_channel_reg;
   wire pick_fire = (state_reg == STATE_IDLE) && pick_found && !commit_last_reg && !claim_reg;
   wire pick_admit = pick_fire && pick_fits;
   wire pick_reserve = pick_fire && !pick_fits;
@@ -479,44 +500,26 @@ module jk_sched_admit #(
   // The head memories are read a cycle after the pick, from the register,
   // because the pick and the read together miss the clock
   assign head_read_enable = state_reg == STATE_READ;
-  assign credit_request   = selectable & ~head_error;
-  assign ring_blocked     = head_ready & credit_checked_reg & ~credit_ok_reg;
+  assign credit_request = selectable & ~head_error;
+  assign credit_hold      = (channel_ready | ({NUM_CHANNELS{run}} & channel_enable & head_ready &
+      ~credit_checked_reg)) & ~head_error | is_holder;
+  assign ring_blocked = head_ready & credit_checked_reg & ~credit_ok_reg;
 
   // ---------------------------------------------------------------------------
   // Commit
   // ---------------------------------------------------------------------------
   reg [`JK_CHANNEL_W-1:0] chosen_reg;
 
-  reg [              1:0] chosen_slices;
-  reg [             31:0] chosen_total;
-  reg [             31:0] chosen_end;
-  reg [`JK_BIN_CAP_W-1:0] chosen_bin_cap;
-  reg [             31:0] chosen_start;
-  reg                     chosen_desc;
-  reg                     chosen_enable;
-  reg                     chosen_ready;
-  always @(*) begin
-    chosen_slices = 2'd0;
-    chosen_total = 32'd0;
-    chosen_bin_cap = {`JK_BIN_CAP_W{1'b0}};
-    chosen_end = 32'd0;
-    chosen_start = 32'd0;
-    chosen_desc = 1'b0;
-    chosen_enable = 1'b0;
-    chosen_ready = 1'b0;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (chosen_reg == c[`JK_CHANNEL_W-1:0]) begin
-        chosen_end = allocation_sum_reg[c];
-        chosen_slices = head_slices_log2[c*2+:2];
-        chosen_total = head_total[c*32+:32];
-        chosen_bin_cap = bin_cap[c*`JK_BIN_CAP_W+:`JK_BIN_CAP_W];
-        chosen_start = allocation_reg[c];
-        chosen_desc = head_error[c];
-        chosen_enable = channel_enable[c];
-        chosen_ready = head_ready[c];
-      end
-    end
-  end
+  // The chosen channel is always below NUM_CHANNELS, so these selects never
+  // leave their vectors
+  wire [1:0] chosen_slices = head_slices_log2[chosen_reg*2+:2];
+  wire [31:0] chosen_total = head_total[chosen_reg*32+:32];
+  wire [31:0] chosen_end = allocation_sum_reg[chosen_reg];
+  wire [`JK_BIN_CAP_W-1:0] chosen_bin_cap = bin_cap[chosen_reg*`JK_BIN_CAP_W+:`JK_BIN_CAP_W];
+  wire [31:0] chosen_start = allocation_reg[chosen_reg];
+  wire chosen_desc = head_error[chosen_reg];
+  wire chosen_enable = channel_enable[chosen_reg];
+  wire chosen_ready = head_ready[chosen_reg];
   wire commit_valid = (state_reg == STATE_COMMIT) && run && chosen_enable && chosen_ready;
   wire chosen_holder = reserve_valid_reg && (reserve_channel_reg == chosen_reg);
 
@@ -687,25 +690,28 @@ module jk_sched_admit #(
     end
   end
 
-  // Reservation, made for a head that does not fit and dropped when that
-  // head starts or its channel is disabled
+  // Reservation, made for a head that does not fit, moved to a wider head
+  // that takes it over, and dropped when its head starts or its channel is
+  // disabled. A takeover keeps the old block until the new one is claimed.
   wire holder_start = commit_fire && chosen_holder;
   wire holder_cancel = reserve_valid_reg && (!holder_enable || !holder_head_ready);
   always @(posedge clk) begin
     if (!rst_n) begin
       claim_reg           <= 1'b0;
       claim_size_reg      <= 2'd0;
+      claim_channel_reg   <= {`JK_CHANNEL_W{1'b0}};
       reserve_valid_reg   <= 1'b0;
       reserve_channel_reg <= {`JK_CHANNEL_W{1'b0}};
       reserve_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
     end else if (pick_reserve) begin
-      claim_reg           <= 1'b1;
-      claim_size_reg      <= pick_size;
-      reserve_channel_reg <= pick_channel;
+      claim_reg         <= 1'b1;
+      claim_size_reg    <= pick_size;
+      claim_channel_reg <= pick_channel;
     end else if (claim_reg) begin
-      claim_reg         <= 1'b0;
-      reserve_valid_reg <= 1'b1;
-      reserve_mask_reg  <= claim_mask;
+      claim_reg           <= 1'b0;
+      reserve_valid_reg   <= 1'b1;
+      reserve_channel_reg <= claim_channel_reg;
+      reserve_mask_reg    <= claim_mask;
     end else if (holder_start || holder_cancel) begin
       reserve_valid_reg <= 1'b0;
       reserve_mask_reg  <= {`JK_MAX_ENGINES{1'b0}};
@@ -713,19 +719,12 @@ module jk_sched_admit #(
   end
 
   // Head frame, from its pick to its commit. A pick made beside a
-  // reservation is not the head, because the holder stays the head.
-  reg                     head_valid_reg;
+  // reservation is not the head, because the holder stays the head until a
+  // wider head takes the reservation over.
+  reg head_valid_reg;
   reg [`JK_CHANNEL_W-1:0] head_channel_reg;
-  reg [              1:0] head_size_reg;
-  reg                     pick_desc;
-  always @(*) begin
-    pick_desc = 1'b0;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (pick_channel == c[`JK_CHANNEL_W-1:0]) begin
-        pick_desc = head_error[c];
-      end
-    end
-  end
+  reg [1:0] head_size_reg;
+  wire pick_desc = head_error[pick_channel];
 
   wire head_commit = (state_reg == STATE_COMMIT) && (chosen_reg == head_channel_reg) &&
       (commit_valid || !chosen_holder);
@@ -734,7 +733,7 @@ module jk_sched_admit #(
       head_valid_reg   <= 1'b0;
       head_channel_reg <= {`JK_CHANNEL_W{1'b0}};
       head_size_reg    <= 2'd0;
-    end else if (pick_fire && !reserve_valid_reg) begin
+    end else if (pick_reserve || (pick_fire && !reserve_valid_reg)) begin
       head_valid_reg   <= !pick_desc;
       head_channel_reg <= pick_channel;
       head_size_reg    <= pick_size;

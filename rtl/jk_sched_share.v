@@ -21,6 +21,8 @@ module jk_sched_share #(
     input wire [NUM_CHANNELS-1:0] fetch_busy,
     input wire [NUM_CHANNELS-1:0] desc_queued,
     input wire [NUM_CHANNELS-1:0] ring_blocked,
+    input wire [NUM_CHANNELS-1:0] head_ready,
+    input wire [NUM_CHANNELS-1:0] channel_stopped,
 
     // Charges
     input wire [ NUM_CHANNELS*4-1:0] channel_engines,
@@ -28,9 +30,13 @@ module jk_sched_share #(
     input wire                       reserve_valid,
     input wire [  `JK_CHANNEL_W-1:0] reserve_channel,
     input wire [`JK_MAX_ENGINES-1:0] reserve_mask,
+    input wire                       retire_desc,
+    input wire [  `JK_CHANNEL_W-1:0] retire_channel,
 
     // Selection
     input  wire [              NUM_CHANNELS-1:0] credit_request,
+    input  wire [              NUM_CHANNELS-1:0] credit_hold,
+    output wire                                  transfer_busy,
     output wire [              NUM_CHANNELS-1:0] deficit_positive,
     output wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit,
     output wire [              NUM_CHANNELS-1:0] backlogged
@@ -42,8 +48,9 @@ module jk_sched_share #(
   localparam DEFICIT_W = `JK_DEFICIT_W;
   localparam QUANTUM_LOG2 = `JK_QUANTUM_LOG2;
   localparam ADDEND_W = `JK_WEIGHT_W + QUANTUM_LOG2 + 2;
-  localparam CHARGE_W = 5;
-  localparam LOW_W = 13;
+  localparam CHARGE_W = QUANTUM_LOG2 + 2;
+  localparam MOVE_W = 16;
+  localparam LOW_W = 20;
   localparam HIGH_W = DEFICIT_W + 1 - LOW_W;
 
   localparam [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
@@ -54,16 +61,20 @@ module jk_sched_share #(
   // next decision waits until the positive flags show it
   localparam [1:0] COOLDOWN_CYCLES = 2'd2;
 
-  integer                     c;
-  integer                     e;
+  integer                       c;
+  integer                       e;
 
   // ---------------------------------------------------------------------------
   // Backlog and reservation idle time, registered
   // ---------------------------------------------------------------------------
-  reg     [ NUM_CHANNELS-1:0] backlogged_reg;
-  reg     [   `JK_ENGINE_W:0] idle_count_reg;
-  reg     [`JK_CHANNEL_W-1:0] idle_channel_reg;
-  reg     [   `JK_ENGINE_W:0] idle_count;
+  reg     [   NUM_CHANNELS-1:0] backlogged_reg;
+  reg     [   NUM_CHANNELS-1:0] fetching_reg;
+  reg     [   NUM_CHANNELS-1:0] credit_hold_reg;
+  reg     [     `JK_ENGINE_W:0] idle_count_reg;
+  reg     [  `JK_CHANNEL_W-1:0] idle_channel_reg;
+  reg                           idle_valid_reg;
+  reg     [`JK_MAX_ENGINES-1:0] idle_mask_reg;
+  reg     [     `JK_ENGINE_W:0] idle_count;
 
   always @(*) begin
     idle_count = {(`JK_ENGINE_W + 1) {1'b0}};
@@ -77,13 +88,73 @@ module jk_sched_share #(
   always @(posedge clk) begin
     if (!rst_n) begin
       backlogged_reg   <= {NUM_CHANNELS{1'b0}};
+      fetching_reg     <= {NUM_CHANNELS{1'b0}};
+      credit_hold_reg  <= {NUM_CHANNELS{1'b0}};
       idle_count_reg   <= {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= {`JK_CHANNEL_W{1'b0}};
+      idle_valid_reg   <= 1'b0;
+      idle_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
     end else begin
-      backlogged_reg <= {NUM_CHANNELS{run}} & channel_enable & ~ring_blocked &
+      backlogged_reg <= {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped &
+          ~ring_blocked & (fetch_busy | desc_queued);
+      fetching_reg <= {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped & ~head_ready &
           (fetch_busy | desc_queued);
+      credit_hold_reg <= credit_hold & ~channel_stopped;
       idle_count_reg <= reserve_valid ? idle_count : {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= reserve_channel;
+      idle_valid_reg <= reserve_valid;
+      idle_mask_reg <= reserve_mask;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Idle charge moved on a takeover
+  // ---------------------------------------------------------------------------
+  // A wider block either holds the narrower one or misses it, so the idle
+  // charge of the reservation is kept as one sum. When a taker's block holds
+  // the old one, the sum so far moves from the old holder to the taker, in
+  // steps of at most 2^16 - 1 that ride on the addends. No other takeover is
+  // made from the change of holder until the move ends.
+  reg [DEFICIT_W-1:0] idle_sum_reg;
+  reg idle_seen_reg;
+  reg [`JK_CHANNEL_W-1:0] idle_holder_reg;
+  reg [`JK_MAX_ENGINES-1:0] idle_block_reg;
+  reg [DEFICIT_W-1:0] move_left_reg;
+  reg [`JK_CHANNEL_W-1:0] move_from_reg;
+  reg [`JK_CHANNEL_W-1:0] move_to_reg;
+
+  wire takeover = idle_valid_reg && idle_seen_reg && idle_channel_reg != idle_holder_reg;
+  wire block_kept = (idle_mask_reg & idle_block_reg) == idle_block_reg;
+  wire [DEFICIT_W-1:0] idle_step = {{(DEFICIT_W - `JK_ENGINE_W - 1) {1'b0}}, idle_count_reg};
+  wire move_more = |move_left_reg[DEFICIT_W-1:MOVE_W];
+  wire [MOVE_W-1:0] move_step = move_more ? {MOVE_W{1'b1}} : move_left_reg[MOVE_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_sum_reg    <= {DEFICIT_W{1'b0}};
+      idle_seen_reg   <= 1'b0;
+      idle_holder_reg <= {`JK_CHANNEL_W{1'b0}};
+      idle_block_reg  <= {`JK_MAX_ENGINES{1'b0}};
+      move_left_reg   <= {DEFICIT_W{1'b0}};
+      move_from_reg   <= {`JK_CHANNEL_W{1'b0}};
+      move_to_reg     <= {`JK_CHANNEL_W{1'b0}};
+    end else begin
+      idle_seen_reg   <= idle_valid_reg;
+      idle_holder_reg <= idle_channel_reg;
+      idle_block_reg  <= idle_mask_reg;
+      if (!idle_valid_reg || (takeover && !block_kept)) begin
+        idle_sum_reg <= idle_valid_reg ? idle_step : {DEFICIT_W{1'b0}};
+      end else begin
+        idle_sum_reg <= idle_sum_reg + idle_step;
+      end
+
+      if (takeover && block_kept) begin
+        move_left_reg <= idle_sum_reg;
+        move_from_reg <= idle_holder_reg;
+        move_to_reg   <= idle_channel_reg;
+      end else begin
+        move_left_reg <= move_left_reg - {{(DEFICIT_W - MOVE_W) {1'b0}}, move_step};
+      end
     end
   end
 
@@ -98,10 +169,17 @@ module jk_sched_share #(
     end
   end
 
+  // Credit is granted only when no channel that can still use it holds any:
+  // channels fetching their next descriptor, ready heads, heads waiting out
+  // the reservation and its holder. A head held back by its own frames in
+  // flight does not count, because it may wait for as long as they run, and
+  // neither does a channel stopped on a failed completion write. Both halves
+  // are registered in the same cycle, so that a head taken for admission
+  // passes from one to the other without a gap.
   reg replenish_reg;
   reg [1:0] cooldown_reg;
-  wire replenish_now = (|credit_request) && !(|(credit_request & positive)) &&
-      (cooldown_reg == 2'd0);
+  wire [NUM_CHANNELS-1:0] holding = (fetching_reg | credit_hold_reg) & positive;
+  wire replenish_now = (|credit_request) && !(|holding) && (cooldown_reg == 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -123,16 +201,28 @@ module jk_sched_share #(
   reg [ADDEND_W-1:0] addend_reg[0:NUM_CHANNELS-1];
   reg [CHARGE_W-1:0] charge    [0:NUM_CHANNELS-1];
   reg [ADDEND_W-1:0] grant     [0:NUM_CHANNELS-1];
+  reg [ADDEND_W-1:0] moved     [0:NUM_CHANNELS-1];
 
+  // A DESC frame uses no engine, so it is charged one quantum as it retires
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      charge[c] = {1'b0, channel_engines[c*4+:4]};
+      charge[c] = {{(CHARGE_W - 4) {1'b0}}, channel_engines[c*4+:4]};
       if (idle_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
-        charge[c] = charge[c] + {1'b0, idle_count_reg};
+        charge[c] = charge[c] + {{(CHARGE_W - `JK_ENGINE_W - 1) {1'b0}}, idle_count_reg};
+      end
+      if (retire_desc && retire_channel == c[`JK_CHANNEL_W-1:0]) begin
+        charge[c] = charge[c] + QUANTUM[CHARGE_W-1:0];
       end
       grant[c] = {ADDEND_W{1'b0}};
       if (replenish_reg && backlogged_reg[c]) begin
         grant[c] = {2'b00, weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W], {QUANTUM_LOG2{1'b0}}};
+      end
+      moved[c] = {ADDEND_W{1'b0}};
+      if (move_from_reg == c[`JK_CHANNEL_W-1:0]) begin
+        moved[c] = moved[c] + {{(ADDEND_W - MOVE_W) {1'b0}}, move_step};
+      end
+      if (move_to_reg == c[`JK_CHANNEL_W-1:0]) begin
+        moved[c] = moved[c] - {{(ADDEND_W - MOVE_W) {1'b0}}, move_step};
       end
     end
   end
@@ -142,7 +232,7 @@ module jk_sched_share #(
       if (!rst_n) begin
         addend_reg[c] <= {ADDEND_W{1'b0}};
       end else begin
-        addend_reg[c] <= grant[c] - {{(ADDEND_W - CHARGE_W) {1'b0}}, charge[c]};
+        addend_reg[c] <= grant[c] + moved[c] - {{(ADDEND_W - CHARGE_W) {1'b0}}, charge[c]};
       end
     end
   end
@@ -150,23 +240,33 @@ module jk_sched_share #(
   // ---------------------------------------------------------------------------
   // Deficits
   // ---------------------------------------------------------------------------
-  // The sum is split in two halves with the upper one computed for both
-  // carries, because a ripple add of the whole width misses the clock.
+  // The addend fits the lower part, so the upper part only moves by the
+  // carry and the addend's sign. It is formed as an increment and a
+  // decrement beside the lower add, because a ripple add of the whole width
+  // misses the clock.
   function automatic [DEFICIT_W:0] split_sum;
     input [DEFICIT_W-1:0] value;
     input [ADDEND_W-1:0] addend;
     reg [DEFICIT_W:0] a;
-    reg [DEFICIT_W:0] b;
+    reg [LOW_W-1:0] b;
     reg [LOW_W:0] low;
-    reg [HIGH_W-1:0] high_carry;
-    reg [HIGH_W-1:0] high_plain;
+    reg [HIGH_W-1:0] high_up;
+    reg [HIGH_W-1:0] high_down;
+    reg [HIGH_W-1:0] high;
     begin
       a = {value[DEFICIT_W-1], value};
-      b = {{(DEFICIT_W + 1 - ADDEND_W) {addend[ADDEND_W-1]}}, addend};
+      b = {{(LOW_W - ADDEND_W) {addend[ADDEND_W-1]}}, addend};
       low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
-      high_plain = a[DEFICIT_W:LOW_W] + b[DEFICIT_W:LOW_W];
-      high_carry = a[DEFICIT_W:LOW_W] + b[DEFICIT_W:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
-      split_sum = {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+      high_up = a[DEFICIT_W:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      high_down = a[DEFICIT_W:LOW_W] - {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      case ({
+        addend[ADDEND_W-1], low[LOW_W]
+      })
+        2'b01:   high = high_up;
+        2'b10:   high = high_down;
+        default: high = a[DEFICIT_W:LOW_W];
+      endcase
+      split_sum = {high, low[LOW_W-1:0]};
     end
   endfunction
 
@@ -203,6 +303,8 @@ module jk_sched_share #(
   // Outputs
   // ---------------------------------------------------------------------------
   assign backlogged = backlogged_reg;
+  assign transfer_busy = (reserve_valid && idle_valid_reg && reserve_channel != idle_channel_reg) ||
+      takeover || (|move_left_reg);
 
   genvar h;
   generate

@@ -3,10 +3,12 @@
 // Assertions on the scheduler's handshakes and invariants
 // =============================================================================
 
+`include "jk_defs.vh"
+
 module jk_sched_checker #(
     parameter NUM_ENGINES  = 8,
     parameter NUM_CHANNELS = 16,
-    parameter DEFICIT_W    = 26
+    parameter DEFICIT_W    = `JK_DEFICIT_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,7 +53,8 @@ module jk_sched_checker #(
 );
 
   localparam QUANTUM = 512;
-  localparam STEP_MAX = 255 * QUANTUM + 16;
+  // A grant, a step of a takeover's moved idle charge and a cycle's charges
+  localparam STEP_MAX = 255 * QUANTUM + 65535 + 16 + QUANTUM;
   // Cycles from a free reserved block to the head's commit: an admission
   // under way, the cycle after it and the head's own pick
   localparam START_LIMIT = 16;
@@ -247,11 +250,17 @@ module jk_sched_checker #(
   formal_reserve_single :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_valid && $past(
       reserve_valid
-  ) |-> $stable(
+  ) |-> ($stable(
       reserve_channel
   ) && $stable(
       reserve_mask
-  ))
+  )) || (!$stable(
+      reserve_channel
+  ) && $countones(
+      reserve_mask
+  ) > $countones(
+      $past(reserve_mask)
+  )))
   else $error("reservation replaced while it stands");
 
   // A free aligned block of the holder's size below NUM_ENGINES
