@@ -150,9 +150,15 @@ def filelist_words(filelist, remap, base=ROOT, depth=0):
     return out
 
 
+# Every build may include the reference logic that a checker shares with the
+# proofs, whether or not its list names the checker folder
+CHECKER_INCLUDE = "+incdir+" + str(ROOT / "dv" / "checkers")
+
+
 def write_filelist(filelist, destination, remap=()):
     """Rewrites a file list with absolute paths, as the simulators run elsewhere."""
-    destination.write_text("\n".join(filelist_words(filelist, remap)) + "\n")
+    words = [CHECKER_INCLUDE] + filelist_words(filelist, remap)
+    destination.write_text("\n".join(words) + "\n")
     return destination
 
 
