@@ -22,9 +22,9 @@ progress: smtbmc yices
 reach: smtbmc yices
 
 [script]
-exclusive: read_slang -I include --top jk_sched_formal -f sources.f
-progress: read_slang -D JK_FORMAL_PROGRESS -I include --top jk_sched_formal -f sources.f
-reach: read_slang -D JK_FORMAL_COVER -I include --top jk_sched_formal -f sources.f
+exclusive: read_slang -I include -I checkers --top jk_sched_formal -f sources.f
+progress: read_slang -D JK_FORMAL_PROGRESS -I include -I checkers --top jk_sched_formal -f sources.f
+reach: read_slang -D JK_FORMAL_COVER -I include -I checkers --top jk_sched_formal -f sources.f
 prep -top jk_sched_formal
 memory_map
 opt -fast
@@ -44,6 +44,7 @@ jk_sched_formal.sv
 
 [files]
 include/jk_defs.vh ../rtl/include/jk_defs.vh
+checkers/jk_sched_reference.svh ../dv/checkers/jk_sched_reference.svh
 ../rtl/jk_sched_fetch.v
 ../rtl/jk_sched_admit.v
 ../rtl/jk_sched_frame.v

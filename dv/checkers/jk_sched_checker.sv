@@ -126,44 +126,64 @@ module jk_sched_checker #(
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Head-of-line reservation
+  // Gang blocks and reservation, shared with the formal proofs
   // ---------------------------------------------------------------------------
-  wire [7:0] placed_mask = ((8'd1 << (4'd1 << slot_allocate_slices_log2)) - 8'd1) <<
-      slot_allocate_base;
-  wire holder_placed = slot_allocate && reserve_valid && slot_allocate_channel == reserve_channel;
+  // Same expressions as the proof harness, so a simulation failure and a
+  // proof failure point at the same rule
+  `include "jk_sched_reference.svh"
 
-  function automatic bit aligned_block(input bit [7:0] mask);
-    for (int size = 0; size < 4; size++) begin
-      for (int base = 0; base < 8; base += (1 << size)) begin
-        if (mask == 8'(((9'd1 << (1 << size)) - 9'd1) << base)) return 1'b1;
-      end
+  generate
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_formal_engine
+      formal_gang_whole :
+      assert property (@(posedge clk) disable iff (!rst_n) rule_gang_whole[e])
+      else $error("engine %0d is in a gang that is not whole", e);
     end
-    return 1'b0;
-  endfunction
+  endgenerate
 
-  // One aligned block below NUM_ENGINES, present exactly while reserved
+  formal_placed_on_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rule_placed_on_free)
+  else $error("frame of channel %0d placed on owned engines", slot_allocate_channel);
+
+  // One aligned block below NUM_ENGINES held by a channel below
+  // NUM_CHANNELS, present exactly while reserved
   assert property (@(posedge clk) disable iff (!rst_n) reserve_valid == (reserve_mask != 8'd0))
   else $error("reservation mask and valid disagree");
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> aligned_block(
-      reserve_mask
-  ) && (reserve_mask >> NUM_ENGINES) == 8'd0)
-  else $error("reservation %b is not one aligned block of engines", reserve_mask);
+  formal_reserve_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) rule_reserve_block)
+  else
+    $error(
+        "reservation %b of channel %0d is not one aligned block of engines",
+        reserve_mask,
+        reserve_channel
+    );
+
+  formal_reserve_single :
+  assert property (@(posedge clk) disable iff (!rst_n) rule_reserve_single)
+  else $error("reservation replaced while it stands");
 
   // No other frame is placed on a reserved engine
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_allocate && !slot_allocate_desc && !holder_placed |-> (placed_mask & reserve_mask) == 8'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) rule_reserve_kept)
   else
     $error(
         "frame of channel %0d placed on reserved engines %b", slot_allocate_channel, reserve_mask
     );
 
+  formal_reserve_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) rule_reserve_progress)
+  else $error("reserved head of channel %0d waits on a free block", reserve_channel);
+
+  // ---------------------------------------------------------------------------
+  // Reserved head's start
+  // ---------------------------------------------------------------------------
+  // A DESC frame of the holder's channel also counts as its start here
+  wire holder_placed = slot_allocate && reserve_valid && slot_allocate_channel == reserve_channel;
+
   // The head starts once the engines busy on its block at the reservation
   // have all been freed
-  reg  [7:0] waiting_reg;
-  reg  [7:0] wait_count_reg;
-  reg        reserve_valid_last;
-  reg  [3:0] reserve_channel_last;
-  wire [7:0] owned_wide = 8'(engine_owned);
+  reg [7:0] waiting_reg;
+  reg [7:0] wait_count_reg;
+  reg reserve_valid_last;
+  reg [3:0] reserve_channel_last;
   always @(posedge clk) begin
     reserve_valid_last   <= rst_n && reserve_valid;
     reserve_channel_last <= reserve_channel;
@@ -171,11 +191,11 @@ module jk_sched_checker #(
       waiting_reg <= 8'd0;
       wait_count_reg <= 8'd0;
     end else if (!reserve_valid_last || reserve_channel != reserve_channel_last) begin
-      waiting_reg <= reserve_mask & owned_wide;
+      waiting_reg <= reserve_mask & reference_owned;
       wait_count_reg <= 8'd0;
     end else begin
-      waiting_reg <= waiting_reg & owned_wide;
-      if ((waiting_reg & owned_wide) == 8'd0 && run && wait_count_reg != 8'hFF) begin
+      waiting_reg <= waiting_reg & reference_owned;
+      if ((waiting_reg & reference_owned) == 8'd0 && run && wait_count_reg != 8'hFF) begin
         wait_count_reg <= wait_count_reg + 8'd1;
       end
     end
@@ -200,87 +220,6 @@ module jk_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       reserve_valid_last && !reserve_valid |-> holder_placed_last || !holder_enabled_last)
   else $error("reservation of channel %0d dropped", reserve_channel_last);
-
-  // ---------------------------------------------------------------------------
-  // Properties shared with the formal proofs
-  // ---------------------------------------------------------------------------
-  // Same expressions as the proof harness, so a simulation failure and a
-  // proof failure point at the same rule
-  localparam FORMAL_START_LIMIT = 16;
-
-  function automatic [7:0] gang_block(input [2:0] base, input [1:0] size_log2);
-    gang_block = 8'(((9'd1 << (4'd1 << size_log2)) - 9'd1) << base);
-  endfunction
-
-  generate
-    for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_formal_engine
-      wire [2:0] base = engine_gang_base[e*3+:3];
-      wire [1:0] size = engine_gang_size_log2[e*2+:2];
-      wire [7:0] block = gang_block(base, size);
-      reg        block_whole;
-      always @(*) begin
-        block_whole = (block >> NUM_ENGINES) == 8'd0;
-        for (int j = 0; j < NUM_ENGINES; j++) begin
-          if (block[j] && (!engine_owned[j] || engine_gang_base[j*3+:3] != base ||
-                           engine_gang_size_log2[j*2+:2] != size)) begin
-            block_whole = 1'b0;
-          end
-        end
-      end
-      formal_gang_whole :
-      assert property (@(posedge clk) disable iff (!rst_n) engine_owned[e] |-> block_whole)
-      else $error("engine %0d is in a gang that is not whole", e);
-    end
-  endgenerate
-
-  formal_placed_on_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_allocate && !slot_allocate_desc |-> (placed_mask & owned_wide) == 8'd0 &&
-      (placed_mask >> NUM_ENGINES) == 8'd0)
-  else $error("frame of channel %0d placed on owned engines", slot_allocate_channel);
-
-  formal_reserve_holder :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reserve_valid |-> reserve_channel < NUM_CHANNELS)
-  else $error("reservation held by channel %0d", reserve_channel);
-
-  formal_reserve_single :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid && $past(
-      reserve_valid
-  ) |-> $stable(
-      reserve_channel
-  ) && $stable(
-      reserve_mask
-  ))
-  else $error("reservation replaced while it stands");
-
-  // A free aligned block of the holder's size below NUM_ENGINES
-  reg       holder_fits;
-  reg [7:0] holder_block;
-  always @(*) begin
-    holder_fits = 1'b0;
-    for (int base = 0; base < NUM_ENGINES; base++) begin
-      holder_block = gang_block(3'(base), holder_size);
-      if ((base & ((1 << holder_size) - 1)) == 0 && (holder_block >> NUM_ENGINES) == 8'd0 &&
-          (holder_block & owned_wide) == 8'd0) begin
-        holder_fits = 1'b1;
-      end
-    end
-  end
-
-  // Consecutive cycles in which the holder may be admitted and an aligned
-  // block of its size is free
-  reg [4:0] formal_free_wait_reg;
-  always @(posedge clk) begin
-    if (!rst_n || !reserve_valid || holder_placed || !holder_ready || !holder_fits) begin
-      formal_free_wait_reg <= 5'd0;
-    end else if (formal_free_wait_reg != 5'd31) begin
-      formal_free_wait_reg <= formal_free_wait_reg + 5'd1;
-    end
-  end
-  formal_reserve_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) formal_free_wait_reg <= FORMAL_START_LIMIT)
-  else $error("reserved head of channel %0d waits on a free block", reserve_channel);
 
   // ---------------------------------------------------------------------------
   // Deficits

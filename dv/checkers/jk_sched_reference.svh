@@ -1,0 +1,152 @@
+// =============================================================================
+// jk_sched_reference.svh
+// Gang blocks and reserved-head wait of the scheduler
+// =============================================================================
+
+// Included in the body of the scheduler checker and of the scheduler proof,
+// so that simulation and the proofs check the same expressions. The
+// including module declares NUM_ENGINES and NUM_CHANNELS and the owner table,
+// reservation, frame placement and holder signals named below.
+
+// Cycles from a free block to the reserved head's commit
+localparam REFERENCE_WAIT_LIMIT = 16;
+
+// -----------------------------------------------------------------------------
+// Gang blocks
+// -----------------------------------------------------------------------------
+function automatic [7:0] reference_block;
+  input [2:0] base;
+  input [1:0] size_log2;
+  begin
+    reference_block = ((9'd1 << (4'd1 << size_log2)) - 9'd1) << base;
+  end
+endfunction
+
+reg [7:0] reference_owned;
+always @(*) begin
+  reference_owned = 8'd0;
+  reference_owned[NUM_ENGINES-1:0] = engine_owned;
+end
+
+// Every owned engine lies in an aligned block below NUM_ENGINES whose
+// engines are all owned with the same base and size
+reg     [NUM_ENGINES-1:0] reference_gang_whole;
+reg     [            7:0] reference_gang_mask;
+integer                   reference_engine;
+integer                   reference_member;
+always @(*) begin
+  reference_gang_mask = 8'd0;
+  for (
+      reference_engine = 0; reference_engine < NUM_ENGINES; reference_engine = reference_engine + 1
+  ) begin
+    reference_gang_whole[reference_engine] = 1'b1;
+    if (engine_owned[reference_engine]) begin
+      reference_gang_mask = reference_block(engine_gang_base[reference_engine*3+:3],
+                                            engine_gang_size_log2[reference_engine*2+:2]);
+      if ((engine_gang_base[reference_engine*3+:3] &
+           ((3'd1 << engine_gang_size_log2[reference_engine*2+:2]) - 3'd1)) != 3'd0) begin
+        reference_gang_whole[reference_engine] = 1'b0;
+      end
+      if (!reference_gang_mask[reference_engine] || (reference_gang_mask >> NUM_ENGINES) != 8'd0) begin
+        reference_gang_whole[reference_engine] = 1'b0;
+      end
+      for (
+          reference_member = 0;
+          reference_member < NUM_ENGINES;
+          reference_member = reference_member + 1
+      ) begin
+        if (reference_gang_mask[reference_member] && (!engine_owned[reference_member] ||
+            engine_gang_base[reference_member*3+:3] != engine_gang_base[reference_engine*3+:3] ||
+            engine_gang_size_log2[reference_member*2+:2] !=
+            engine_gang_size_log2[reference_engine*2+:2])) begin
+          reference_gang_whole[reference_engine] = 1'b0;
+        end
+      end
+    end
+  end
+end
+
+// Frame placed on engines, and the reservation holder's own placement
+wire [7:0] reference_placed_mask = reference_block(slot_allocate_base, slot_allocate_slices_log2);
+wire reference_placed = slot_allocate && !slot_allocate_desc;
+wire reference_holder_placed = reference_placed && reserve_valid &&
+    slot_allocate_channel == reserve_channel;
+
+// -----------------------------------------------------------------------------
+// Reservation
+// -----------------------------------------------------------------------------
+reg reference_reserve_aligned;
+integer reference_size;
+integer reference_base;
+always @(*) begin
+  reference_reserve_aligned = 1'b0;
+  for (reference_size = 0; reference_size < 4; reference_size = reference_size + 1) begin
+    for (reference_base = 0; reference_base < 8; reference_base = reference_base + 1) begin
+      if ((reference_base & ((1 << reference_size) - 1)) == 0 && reserve_mask == reference_block(
+              reference_base[2:0], reference_size[1:0]
+          )) begin
+        reference_reserve_aligned = 1'b1;
+      end
+    end
+  end
+end
+
+reg       reference_reserve_valid_last;
+reg [3:0] reference_reserve_channel_last;
+reg [7:0] reference_reserve_mask_last;
+always @(posedge clk) begin
+  reference_reserve_valid_last   <= rst_n && reserve_valid;
+  reference_reserve_channel_last <= reserve_channel;
+  reference_reserve_mask_last    <= reserve_mask;
+end
+
+// A free aligned block of the holder's size below NUM_ENGINES
+reg     [7:0] reference_holder_block;
+reg           reference_holder_fits;
+integer       reference_holder_base;
+always @(*) begin
+  reference_holder_block = 8'd0;
+  reference_holder_fits  = 1'b0;
+  for (
+      reference_holder_base = 0;
+      reference_holder_base < NUM_ENGINES;
+      reference_holder_base = reference_holder_base + 1
+  ) begin
+    reference_holder_block = reference_block(reference_holder_base[2:0], holder_size);
+    if ((reference_holder_base & ((1 << holder_size) - 1)) == 0 &&
+        (reference_holder_block >> NUM_ENGINES) == 8'd0 &&
+        (reference_holder_block & reference_owned) == 8'd0) begin
+      reference_holder_fits = 1'b1;
+    end
+  end
+end
+
+// Consecutive cycles in which the holder may be admitted and an aligned
+// block of its size is free
+reg [4:0] reference_free_wait_reg;
+always @(posedge clk) begin
+  if (!rst_n || !reserve_valid || reference_holder_placed || !holder_ready ||
+      !reference_holder_fits) begin
+    reference_free_wait_reg <= 5'd0;
+  end else if (reference_free_wait_reg != 5'd31) begin
+    reference_free_wait_reg <= reference_free_wait_reg + 5'd1;
+  end
+end
+
+// -----------------------------------------------------------------------------
+// Rules, true in every cycle outside reset
+// -----------------------------------------------------------------------------
+wire [NUM_ENGINES-1:0] rule_gang_whole = reference_gang_whole;
+wire rule_placed_on_free = !reference_placed ||
+    ((reference_placed_mask & reference_owned) == 8'd0 &&
+     (reference_placed_mask >> NUM_ENGINES) == 8'd0);
+wire rule_reserve_block = reserve_valid ?
+    (reference_reserve_aligned && (reserve_mask >> NUM_ENGINES) == 8'd0 &&
+     reserve_channel < NUM_CHANNELS) :
+    reserve_mask == 8'd0;
+wire rule_reserve_single = !(reference_reserve_valid_last && reserve_valid) ||
+    (reserve_channel == reference_reserve_channel_last &&
+     reserve_mask == reference_reserve_mask_last);
+wire rule_reserve_kept = !reference_placed || reference_holder_placed ||
+    (reference_placed_mask & reserve_mask) == 8'd0;
+wire rule_reserve_progress = reference_free_wait_reg <= REFERENCE_WAIT_LIMIT;
