@@ -66,10 +66,22 @@ module jk_sched_proof #(
   // ---------------------------------------------------------------------------
   // Reachability of the proved states
   // ---------------------------------------------------------------------------
+  // Reservation taken over since it was made
+  reg taken_over_reg;
+  always @(posedge clk) begin
+    if (!rst_n || !reserve_valid) begin
+      taken_over_reg <= 1'b0;
+    end else if (reference_takeover) begin
+      taken_over_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (reset_seen_reg && rst_n) begin
       cover_wide_gang :
       cover (engine_owned == {NUM_ENGINES{1'b1}} && engine_gang_size_log2[1:0] != 2'd0);
+      cover_takeover : cover (reference_takeover);
+      cover_takeover_wait : cover (taken_over_reg && reference_free_wait_reg != 5'd0);
     end
   end
 `endif

@@ -22,6 +22,15 @@ function automatic [7:0] reference_block;
   end
 endfunction
 
+function automatic [3:0] reference_count;
+  input [7:0] mask;
+  integer i;
+  begin
+    reference_count = 4'd0;
+    for (i = 0; i < 8; i = i + 1) reference_count = reference_count + {3'd0, mask[i]};
+  end
+endfunction
+
 reg [7:0] reference_owned;
 always @(*) begin
   reference_owned = 8'd0;
@@ -144,9 +153,15 @@ wire rule_reserve_block = reserve_valid ?
     (reference_reserve_aligned && (reserve_mask >> NUM_ENGINES) == 8'd0 &&
      reserve_channel < NUM_CHANNELS) :
     reserve_mask == 8'd0;
+// A wider head of another channel may take the reservation over
+wire reference_takeover = reference_reserve_valid_last && reserve_valid &&
+    reserve_channel != reference_reserve_channel_last;
+wire [3:0] reference_reserve_width = reference_count(reserve_mask);
+wire [3:0] reference_reserve_width_last = reference_count(reference_reserve_mask_last);
 wire rule_reserve_single = !(reference_reserve_valid_last && reserve_valid) ||
     (reserve_channel == reference_reserve_channel_last &&
-     reserve_mask == reference_reserve_mask_last);
+     reserve_mask == reference_reserve_mask_last) ||
+    (reference_takeover && reference_reserve_width > reference_reserve_width_last);
 wire rule_reserve_kept = !reference_placed || reference_holder_placed ||
     (reference_placed_mask & reserve_mask) == 8'd0;
 wire rule_reserve_progress = reference_free_wait_reg <= REFERENCE_WAIT_LIMIT;
