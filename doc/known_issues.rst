@@ -197,10 +197,16 @@ Item  Kind            Reason
                       nothing_lost stay bounded at 12 cycles of that build
                       (memif_returns_bmc12), because their induction did not end
                       within 400 s. The scheduler proofs run only at 4 engines and 2
-                      channels, and sched_progress bounds the reserved head's wait
-                      only while its holder stays admissible (credit, in-flight
-                      limit, pool slot), which depends on the host's consumer index
-                      and is assumed.
+                      channels, by k-induction at depth 6 (sched_exclusive) and 18
+                      (sched_progress), on the held-credit rule with the
+                      widest-first head and the takeover of a narrower reservation.
+                      sched_progress bounds the reserved head's wait only while its
+                      holder stays admissible (credit, in-flight limit, pool slot),
+                      which depends on the host's consumer index. A reservation
+                      taken over is held to the same bound under its new holder, but
+                      the head that lost it has no bound. sched_progress took 294 s
+                      of its 400 s limit on a loaded machine (58 s before the rule
+                      and the 72-bit deficit).
 15    weakness        ``make coverage`` runs in ``make ci`` on the Verilator runs of
                       ``make test``, which are built with coverage. Its figures
                       (99.4 % of lines, 98.6 % of branches, 15 of 15 cover points)
