@@ -7,6 +7,7 @@
 exclusive
 progress
 reach
+takeover
 
 [options]
 exclusive: mode prove
@@ -15,16 +16,20 @@ progress: mode prove
 progress: depth 18
 reach: mode cover
 reach: depth 40
+takeover: mode cover
+takeover: depth 60
 
 [engines]
 exclusive: smtbmc yices
 progress: smtbmc yices
 reach: smtbmc yices
+takeover: smtbmc yices
 
 [script]
 exclusive: read_slang -I include -I checkers --top jk_sched_formal -f sources.f
 progress: read_slang -D JK_FORMAL_PROGRESS -I include -I checkers --top jk_sched_formal -f sources.f
 reach: read_slang -D JK_FORMAL_COVER -I include -I checkers --top jk_sched_formal -f sources.f
+takeover: read_slang -D JK_FORMAL_TAKEOVER -I include -I checkers --top jk_sched_formal -f sources.f
 prep -top jk_sched_formal
 memory_map
 opt -fast

@@ -66,7 +66,18 @@ module jk_sched_proof #(
   // ---------------------------------------------------------------------------
   // Reachability of the proved states
   // ---------------------------------------------------------------------------
-  // Reservation taken over since it was made
+  always @(posedge clk) begin
+    if (reset_seen_reg && rst_n) begin
+      cover_wide_gang :
+      cover (engine_owned == {NUM_ENGINES{1'b1}} && engine_gang_size_log2[1:0] != 2'd0);
+    end
+  end
+`endif
+
+`ifdef JK_FORMAL_TAKEOVER
+  // ---------------------------------------------------------------------------
+  // Reachability of a takeover and of the wait counted after it
+  // ---------------------------------------------------------------------------
   reg taken_over_reg;
   always @(posedge clk) begin
     if (!rst_n || !reserve_valid) begin
@@ -78,8 +89,6 @@ module jk_sched_proof #(
 
   always @(posedge clk) begin
     if (reset_seen_reg && rst_n) begin
-      cover_wide_gang :
-      cover (engine_owned == {NUM_ENGINES{1'b1}} && engine_gang_size_log2[1:0] != 2'd0);
       cover_takeover : cover (reference_takeover);
       cover_takeover_wait : cover (taken_over_reg && reference_free_wait_reg != 5'd0);
     end
