@@ -204,9 +204,13 @@ Item  Kind            Reason
                       holder stays admissible (credit, in-flight limit, pool slot),
                       which depends on the host's consumer index. A reservation
                       taken over is held to the same bound under its new holder, but
-                      the head that lost it has no bound. sched_progress took 294 s
-                      of its 400 s limit on a loaded machine (58 s before the rule
-                      and the 72-bit deficit).
+                      the head that lost it has no bound. On a heavily loaded
+                      machine sched_progress took 83 s and, on an earlier state of
+                      the rule, 294 s of its 400 s limit (58 s before the rule and
+                      the 72-bit deficit). That the harness reaches a takeover at
+                      all is not shown: the takeover cover run, made by hand to
+                      depth 60 on an earlier state of the rule, reached neither of
+                      its covers up to depth 44 before it was stopped.
 15    weakness        ``make coverage`` runs in ``make ci`` on the Verilator runs of
                       ``make test``, which are built with coverage. Its figures
                       (99.4 % of lines, 98.6 % of branches, 15 of 15 cover points)
