@@ -104,12 +104,20 @@ OPTIONS = {
                                     # back and the faulty one send to the end
     "backlog_channel": -1,          # rings all its descriptors at once
     "busy_least_pct": 0,            # engines owned in the reference run
+    "share_limit_pct": 100,         # reference load of a checked channel below
+                                    # this part of its weight's share
     "stop_admission": 0,            # N: RUN = 0 once N gangs have started and
                                     # every engine has been owned
     "queue_loads": 0,               # context loads the case queues at once
     "queue_spread": 0,              # cycles their gangs may start apart
     "queue_wait_first": 0,          # turn request to first read request, plus
     "queue_wait_per_load": 0,       # this much for each load ahead
+    "desc_retire_bound": 0,         # nonzero: DESC frames retire within this
+                                    # many cycles of their descriptor's return
+    "backlog_busy_least_pct": 0,    # engines owned or reserved while every
+                                    # channel is backlogged
+    "fairness_whole_interval": 0,   # nonzero: a channel with fewer frames than
+                                    # a window takes the backlog as one window
 }
 
 

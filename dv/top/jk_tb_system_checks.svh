@@ -161,23 +161,78 @@
   endtask
 
   // ===========================================================================
+  // Backlogged interval
+  // ===========================================================================
+  // A channel whose frames all fail their descriptor check runs no gang and
+  // spends no engine-cycles, so it takes no part in the shares. It leaves the
+  // backlog when its last descriptor returns, and every other channel when
+  // its last frame starts. The interval opens once every channel that runs
+  // gangs has started one.
+  function automatic bit runs_gangs(int channel);
+    return u_sched_monitor.channel_frames_expected[channel] > 0;
+  endfunction
+
+  function automatic bit backlog_interval(output longint from, output longint to);
+    from = -1;
+    to   = -1;
+    for (int c = 0; c < channel_count; c++) begin
+      longint last;
+      if (channel_frames[c].size() == 0) continue;
+      if (runs_gangs(c)) begin
+        longint first = -1;
+        foreach (u_sched_monitor.gangs[g]) begin
+          if (u_sched_monitor.gangs[g].channel == c) begin
+            first = u_sched_monitor.gangs[g].start;
+            break;
+          end
+        end
+        last = u_sched_monitor.channel_last_start[c];
+        if (first < 0 || last < 0) begin
+          report($sformatf("backlog: channel %0d never started a frame", c));
+          return 1'b0;
+        end
+        if (first > from) from = first;
+      end else begin
+        int fetched_channel;
+        logic [31:0] tag = frame_word(channel_frames[c][channel_frames[c].size()-1], 5);
+        last = u_sched_monitor.fetch_of(tag, fetched_channel);
+        if (last < 0 || fetched_channel != c) begin
+          report($sformatf("backlog: the last descriptor of channel %0d (tag %08h) was not seen",
+                           c, tag));
+          return 1'b0;
+        end
+      end
+      if (to < 0 || last < to) to = last;
+    end
+    if (from < 0 || to <= from) begin
+      report($sformatf("backlog: no interval with every channel backlogged (from %0d to %0d)",
+                       from, to));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
   // Service share over windows of frames
   // ===========================================================================
   // The window of frames k to k + W - 1 of a channel spans from the start of
   // frame k to the release of frame k + W - 1. Windows count only while every
   // channel with frames is backlogged, that is up to the last start of the
-  // first channel to run dry.
-  function automatic real worst_window(int channel, int window, longint backlog_end, real target,
-                                       bit capacity, bit lower_only, int gang_list[$],
+  // first channel to run dry. With whole_interval a channel with fewer than W
+  // frames takes the backlogged interval as its one window.
+  function automatic real worst_window(int channel, int window, longint backlog_from,
+                                       longint backlog_end, real target, bit capacity,
+                                       bit lower_only, bit whole_interval, int gang_list[$],
                                        output int windows, output int worst_first,
                                        output real worst_share);
     real worst_deviation = 0.0;
+    bit whole = whole_interval && channel_frames[channel].size() < window;
     windows = 0;
     worst_first = -1;
     worst_share = -1.0;
-    for (int k = 0; k + window <= gang_list.size(); k++) begin
-      longint from = u_sched_monitor.gangs[gang_list[k]].start;
-      longint to = u_sched_monitor.gangs[gang_list[k+window-1]].free;
+    for (int k = 0; whole ? k == 0 : k + window <= gang_list.size(); k++) begin
+      longint from = whole ? backlog_from : u_sched_monitor.gangs[gang_list[k]].start;
+      longint to = whole ? backlog_end : u_sched_monitor.gangs[gang_list[k+window-1]].free;
       longint own;
       longint all;
       real share;
@@ -208,39 +263,37 @@
     longint checked = get("fairness_channels");
     bit lower_only = get("fairness_lower_only") != 0;
     bit capacity = get("fairness_capacity") != 0;
+    bit whole_interval = get("fairness_whole_interval") != 0;
     string basis = capacity ? "capacity" : "spent";
-    longint backlog_end = -1;
+    longint backlog_from;
+    longint backlog_end;
     int total_weight = 0;
     int gang_list[int][$];
     if (window <= 0) return;
+    if (!backlog_interval(backlog_from, backlog_end)) return;
     for (int c = 0; c < channel_count; c++) begin
-      longint last = u_sched_monitor.channel_last_start[c];
-      if (channel_frames[c].size() == 0) continue;
-      total_weight += channel_weight(c);
-      if (last < 0) begin
-        report($sformatf("fairness: channel %0d never started a frame", c));
-        return;
-      end
-      if (backlog_end < 0 || last < backlog_end) backlog_end = last;
+      if (channel_frames[c].size() > 0 && runs_gangs(c)) total_weight += channel_weight(c);
     end
     foreach (u_sched_monitor.gangs[g]) gang_list[u_sched_monitor.gangs[g].channel].push_back(g);
-    $display("FAIRNESS_SPAN backlog_end=%0d total_weight=%0d window=%0d reserved_idle=%0d",
-             backlog_end, total_weight, window, u_sched_monitor.reserved_idle_total);
+    $display("FAIRNESS_SPAN backlog_end=%0d total_weight=%0d window=%0d reserved_idle=%0d backlog_from=%0d",
+             backlog_end, total_weight, window, u_sched_monitor.reserved_idle_total, backlog_from);
     for (int c = 0; c < channel_count; c++) begin
       real target;
       real worst_share;
       real worst_deviation;
       int windows;
       int worst_first;
-      if (channel_frames[c].size() == 0) continue;
+      if (channel_frames[c].size() == 0 || !runs_gangs(c)) continue;
       if (checked >= 0 && !checked[c]) continue;
       target = real'(channel_weight(c)) / real'(total_weight);
-      worst_deviation = worst_window(c, window, backlog_end, target, capacity, lower_only,
-                                     gang_list[c], windows, worst_first, worst_share);
+      worst_deviation = worst_window(c, window, backlog_from, backlog_end, target, capacity,
+                                     lower_only, whole_interval, gang_list[c], windows,
+                                     worst_first, worst_share);
       $display(
-          "FAIRNESS channel=%0d weight=%0d windows=%0d worst_first_frame=%0d worst_share=%0.4f target=%0.4f worst_deviation_pct=%0.2f limit_pct=%0.1f basis=%s",
+          "FAIRNESS channel=%0d weight=%0d windows=%0d worst_first_frame=%0d worst_share=%0.4f target=%0.4f worst_deviation_pct=%0.2f limit_pct=%0.1f basis=%s%s",
           c, channel_weight(c), windows, worst_first, worst_share, target, 100.0 * worst_deviation,
-          100.0 * tolerance, basis);
+          100.0 * tolerance, basis,
+          whole_interval && channel_frames[c].size() < window ? " window=backlog" : "");
       if (windows == 0) begin
         report($sformatf("fairness: channel %0d has no whole window of %0d frames while backlogged",
                          c, window));
@@ -256,10 +309,12 @@
                ));
       end
 
-      // Shorter windows are printed for comparison and not checked
+      // Shorter windows, and the share of capacity, are printed for
+      // comparison and not checked
       if (report_window > 0) begin
-        worst_deviation = worst_window(c, report_window, backlog_end, target, capacity, lower_only,
-                                       gang_list[c], windows, worst_first, worst_share);
+        worst_deviation = worst_window(c, report_window, backlog_from, backlog_end, target,
+                                       capacity, lower_only, whole_interval, gang_list[c],
+                                       windows, worst_first, worst_share);
         $display(
             "FAIRNESS_SHORT channel=%0d weight=%0d window=%0d windows=%0d worst_first_frame=%0d worst_share=%0.4f target=%0.4f worst_deviation_pct=%0.2f basis=%s",
             c, channel_weight(c), report_window, windows, worst_first, worst_share, target,
@@ -269,7 +324,84 @@
                            c, report_window));
         end
       end
+      if (whole_interval && !capacity) begin
+        worst_deviation = worst_window(c, window, backlog_from, backlog_end, target, 1'b1,
+                                       1'b1, whole_interval, gang_list[c], windows, worst_first,
+                                       worst_share);
+        $display(
+            "FAIRNESS_CAPACITY channel=%0d weight=%0d windows=%0d worst_share=%0.4f target=%0.4f shortfall_pct=%0.2f basis=capacity",
+            c, channel_weight(c), windows, worst_share, target, 100.0 * worst_deviation);
+      end
     end
+  endtask
+
+  // ===========================================================================
+  // Engines in use while every channel is backlogged
+  // ===========================================================================
+  // Engine-cycles of gangs and of reserved idle engines over NUM_ENGINES times
+  // the backlogged interval
+  task automatic backlog_busy_checks();
+    real least = real'(get("backlog_busy_least_pct")) / 100.0;
+    longint from;
+    longint to;
+    longint running;
+    longint reserved;
+    real share;
+    if (get("backlog_busy_least_pct") == 0) return;
+    if (!backlog_interval(from, to)) return;
+    running = u_sched_monitor.cycles_between(-1, from, to);
+    reserved = u_sched_monitor.reserved_between(-1, from, to);
+    share = real'(running + reserved) / real'(longint'(NUM_ENGINES) * (to - from));
+    $display("BACKLOG_BUSY from=%0d to=%0d running=%0d reserved_idle=%0d busy_share=%0.4f least=%0.2f",
+             from, to, running, reserved, share, least);
+    if (share < least) begin
+      report($sformatf("backlog: the engines were in use %0.1f %% of the backlogged interval, %0.0f %% needed",
+                       100.0 * share, 100.0 * least));
+    end
+  endtask
+
+  // ===========================================================================
+  // Retire of DESC frames
+  // ===========================================================================
+  // From the return of the frame's descriptor, which the scheduler checks, to
+  // the last answer for its completion entry
+  task automatic desc_retire_checks();
+    int bound = int'(get("desc_retire_bound"));
+    longint worst = -1;
+    longint total = 0;
+    int worst_frame = -1;
+    int measured = 0;
+    if (bound == 0) return;
+    for (int f = 0; f < frame_total; f++) begin
+      int channel = frame_channel(f);
+      int fetched_channel;
+      logic [31:0] tag = frame_word(f, 5);
+      longint index = longint'(frame_word(f, 2));
+      longint check;
+      longint answer;
+      bit failed;
+      if (frame_status(f) != STATUS_DESC) continue;
+      check = u_sched_monitor.fetch_of(tag, fetched_channel);
+      answer = u_sched_monitor.answer_of(channel, index, failed);
+      if (check < 0 || fetched_channel != channel || answer < check || failed) begin
+        report($sformatf("channel %0d frame %0d (tag %08h, DESC): retire not measurable (returned %0d, answered %0d%s)",
+                         channel, frame_word(f, 4), tag, check, answer, failed ? ", failed" : ""));
+        continue;
+      end
+      measured++;
+      total += answer - check;
+      if (answer - check > worst) begin
+        worst = answer - check;
+        worst_frame = int'(frame_word(f, 4));
+      end
+      if (answer - check > longint'(bound)) begin
+        report($sformatf("channel %0d frame %0d (tag %08h, DESC): retired %0d cycles after its descriptor returned, bound %0d",
+                         channel, frame_word(f, 4), tag, answer - check, bound));
+      end
+    end
+    $display("DESC_RETIRE frames=%0d worst=%0d worst_frame=%0d mean=%0d bound=%0d", measured, worst,
+             worst_frame, measured == 0 ? 0 : total / measured, bound);
+    if (measured == 0) report("DESC retire: no DESC frame was measured");
   endtask
 
   // ===========================================================================
@@ -409,6 +541,8 @@
     retire_checks();
     cycle_counter_checks();
     fairness_checks();
+    backlog_busy_checks();
+    desc_retire_checks();
     wait_checks();
     throughput_checks();
     disable_checks();
@@ -575,17 +709,20 @@
   endtask
 
   // A checked channel needs fewer engines in the reference run than its
-  // weight's share of all of them, or its rate follows the others' traffic
+  // weight's share of all of them, or its rate follows the others' traffic.
+  // share_limit_pct can hold it further below its share.
   task automatic below_share(int channel);
     int total_weight = 0;
     real share;
+    real limit;
     for (int c = 0; c < channel_count; c++) total_weight += channel_weight(c);
     share = real'(NUM_ENGINES * channel_weight(channel)) / real'(total_weight);
-    $display("ISOLATION_LOAD channel=%0d reference_engines=%0.3f share_engines=%0.3f", channel,
-             reference_load[channel], share);
-    if (reference_load[channel] >= share) begin
-      report($sformatf("isolation: channel %0d needs %0.3f engines, its share is %0.3f", channel,
-                       reference_load[channel], share));
+    limit = share * real'(get("share_limit_pct")) / 100.0;
+    $display("ISOLATION_LOAD channel=%0d reference_engines=%0.3f share_engines=%0.3f limit_engines=%0.3f",
+             channel, reference_load[channel], share, limit);
+    if (reference_load[channel] >= limit) begin
+      report($sformatf("isolation: channel %0d needs %0.3f engines, its share is %0.3f and the limit %0.3f",
+                       channel, reference_load[channel], share, limit));
     end
   endtask
 
