@@ -624,6 +624,44 @@ def test_credit_fetching():
                     "poll_interval": 200}
 
 
+# Descriptor flood: channel 0 sends only descriptors that fail their check,
+# every kind but the poisoned read, whose entry carries no tag to match its
+# fetch by. Three backlogged channels of weights 1, 1 and 2 send ordinary
+# frames of one and two slices beside it, each long enough that a channel
+# needs fewer starts than its descriptor fetches allow. The lightest
+# channels have whole windows of 100 frames before any channel runs dry, and
+# channel 0, at about one descriptor each 250 cycles, outlasts them.
+FLOOD_KINDS = ["desc_alignment", "desc_rows_zero", "desc_rows_over", "desc_budget_zero",
+               "desc_length", "desc_window", "desc_ring"]
+FLOOD_DESCRIPTORS = 600
+FLOOD_WEIGHTS = [1, 1, 2]
+FLOOD_FRAMES = {1: 120, 2: 240}
+FLOOD_SHAPES = [(128, 128, 2), (256, 64, 1), (128, 128, 2), (192, 64, 1)]
+FLOOD_PICTURES = 12
+FLOOD_BUSY_LEAST_PCT = 85
+
+
+def test_desc_flood():
+    """A channel of failing descriptors, rung all at once, beside three
+    backlogged channels of ordinary frames. The engines must stay busy, every
+    DESC frame must retire soon after its check, and the three channels must
+    share the engines by weight."""
+    flood_picture = picture(64, 64, 1, 8000, "coarse")
+    flood = [FrameJob(flood_picture, FLOOD_KINDS[k % len(FLOOD_KINDS)])
+             for k in range(FLOOD_DESCRIPTORS)]
+    jobs = [ChannelJob(flood)]
+    for c, weight in enumerate(FLOOD_WEIGHTS):
+        pictures = [picture(*FLOOD_SHAPES[k % len(FLOOD_SHAPES)], 8100 + 100 * c + k, "coarse")
+                    for k in range(FLOOD_PICTURES)]
+        frames = [FrameJob(pictures[k % FLOOD_PICTURES]) for k in range(FLOOD_FRAMES[weight])]
+        jobs.append(ChannelJob(frames, weight=weight))
+    system = build_system(jobs, seed=32, fast=True)
+    assert all(s == DESC for s in statuses(system, 0)), statuses(system, 0)
+    assert all(s == OK for c in range(1, 4) for s in statuses(system, c))
+    return system, {"fairness_window": 100, "desc_retire_bound": 2000,
+                    "backlog_busy_least_pct": FLOOD_BUSY_LEAST_PCT, "poll_interval": 200}
+
+
 def test_disable_reserved():
     """Second-review case 2.3: the channel of a waiting 8-slice frame is
     disabled, once with its descriptor read in flight and once with the
@@ -841,6 +879,7 @@ TESTS = {
     "top_wide_header_errors": test_wide_header_errors,
     "top_wide_long_streams": test_wide_long_streams,
     "top_credit_fetching": test_credit_fetching,
+    "top_desc_flood": test_desc_flood,
     "top_disable_reserved": test_disable_reserved,
     "top_isolation": test_isolation,
     "top_isolation_paced": test_isolation_paced,
