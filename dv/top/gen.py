@@ -580,8 +580,10 @@ def test_wait_wide():
 
 def test_wide_header_errors():
     """Second-review case 2.2: 8-slice frames with corrupt headers among long
-    4-slice frames of two other channels. The narrow channels keep their
-    share of the engine capacity."""
+    4-slice frames of two other channels. The narrow channels keep at least
+    their share of the engine-cycles spent, the reserved idle engines charged
+    to the 8-slice channel. Each has fewer than 100 frames, so the backlogged
+    interval is its one window."""
     names = ["header_magic", "header_version", "header_rows", "header_length_past_end"]
     wide = [FrameJob(picture(128, 512, 8, 2300 + k), names[k % len(names)]) for k in range(12)]
     narrow = [[FrameJob(picture(256, 256, 4, 2400 + 100 * c + k)) for k in range(10)]
@@ -589,8 +591,8 @@ def test_wide_header_errors():
     jobs = [ChannelJob(wide)] + [ChannelJob(frames) for frames in narrow]
     system = build_system(jobs, seed=24, fast=True)
     assert all(s == HEADER for s in statuses(system, 0)), statuses(system, 0)
-    return system, {"fairness_window": 6, "fairness_channels": 0b110, "fairness_lower_only": 1,
-                    "fairness_capacity": 1}
+    return system, {"fairness_window": 100, "fairness_channels": 0b110, "fairness_lower_only": 1,
+                    "fairness_whole_interval": 1}
 
 
 def test_wide_long_streams():
