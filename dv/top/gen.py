@@ -760,7 +760,9 @@ def test_isolation_paced():
 # Loaded isolation test. Channel 0 rings all of its frames at once and stays
 # backlogged; its corrupted kinds go round five shapes, one in five 8-slice.
 # Four healthy channels of weight 2 ring one frame each LOADED_DELAY cycles,
-# each in its own mix of gangs of 1, 2 and 4, below their share of the engines.
+# each in its own mix of gangs of 1, 2 and 4, at most 90 % of their share of
+# the engines in the clean run, because their engine needs move by several
+# percent between runs and simulators.
 LOADED_FAULTS = ["truncated", "flip", "context_outside", "header_magic", "desc_window",
                  "header_rows", "header_length_past_end", "extended"]
 LOADED_BAD_SHAPES = [(64, 128, 8), (128, 64, 1), (128, 64, 2), (128, 64, 1), (128, 64, 2)]
@@ -771,7 +773,7 @@ LOADED_HEALTHY_SHAPES = [[(128, 128, 1), (192, 128, 1)],
 LOADED_BACKLOG = 112
 LOADED_FRAMES = 24
 LOADED_HELD = 12
-LOADED_DELAY = 3500
+LOADED_DELAY = 4400
 LOADED_STOP_AT = 2000
 LOADED_STOP_CYCLES = 60000
 
@@ -782,7 +784,7 @@ def test_isolation_loaded():
     Channel 0 rings every frame at once, corrupted in every kind in 8-slice
     and narrow gangs, so it takes the spare engine time to the end of the
     run. The consumer of channel 1 stops for most of the run. Channels 2 to 5
-    ring one frame each LOADED_DELAY cycles, below their share, and must keep
+    ring one frame each LOADED_DELAY cycles, below 90 % of their share, and must keep
     their rate of the clean reference run, in which the engines are owned at
     least 85 % of the time.
     """
@@ -811,7 +813,7 @@ def test_isolation_loaded():
                     "stop_consumer_channel": 1, "stop_consumer_at": LOADED_STOP_AT,
                     "stop_consumer_cycles": LOADED_STOP_CYCLES, "doorbell_step": 1,
                     "doorbell_delay": LOADED_DELAY, "backlog_channel": 0,
-                    "isolation_conditions": 1, "busy_least_pct": 85,
+                    "isolation_conditions": 1, "busy_least_pct": 85, "share_limit_pct": 90,
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 
 
