@@ -629,16 +629,17 @@ def test_credit_fetching():
 # Descriptor flood: channel 0 sends only descriptors that fail their check,
 # every kind but the poisoned read, whose entry carries no tag to match its
 # fetch by. Three backlogged channels of weights 1, 1 and 2 send ordinary
-# frames of one and two slices beside it, each long enough that a channel
-# needs fewer starts than its descriptor fetches allow. The lightest
-# channels have whole windows of 100 frames before any channel runs dry, and
-# channel 0, at about one descriptor each 250 cycles, outlasts them.
+# frames beside it, one-slice frames on the weight-1 channels and two-slice
+# frames on the weight-2 channel, so that all three start frames at about
+# the same rate, well below one per descriptor fetch. Each has whole windows
+# of 100 frames before any channel runs dry, and channel 0, at one
+# descriptor each 300 to 500 cycles, outlasts them.
 FLOOD_KINDS = ["desc_alignment", "desc_rows_zero", "desc_rows_over", "desc_budget_zero",
                "desc_length", "desc_window", "desc_ring"]
-FLOOD_DESCRIPTORS = 600
-FLOOD_WEIGHTS = [1, 1, 2]
-FLOOD_FRAMES = {1: 120, 2: 240}
-FLOOD_SHAPES = [(128, 128, 2), (256, 64, 1), (128, 128, 2), (192, 64, 1)]
+FLOOD_DESCRIPTORS = 640
+FLOOD_CHANNELS = [(1, 125, [(128, 64, 1), (192, 64, 1), (256, 64, 1)]),
+                  (1, 125, [(192, 64, 1), (128, 64, 1), (256, 64, 1)]),
+                  (2, 150, [(128, 128, 2), (64, 128, 2), (256, 128, 2)])]
 FLOOD_PICTURES = 12
 FLOOD_BUSY_LEAST_PCT = 85
 
@@ -652,10 +653,10 @@ def test_desc_flood():
     flood = [FrameJob(flood_picture, FLOOD_KINDS[k % len(FLOOD_KINDS)])
              for k in range(FLOOD_DESCRIPTORS)]
     jobs = [ChannelJob(flood)]
-    for c, weight in enumerate(FLOOD_WEIGHTS):
-        pictures = [picture(*FLOOD_SHAPES[k % len(FLOOD_SHAPES)], 8100 + 100 * c + k, "coarse")
+    for c, (weight, count, shapes) in enumerate(FLOOD_CHANNELS):
+        pictures = [picture(*shapes[k % len(shapes)], 8100 + 100 * c + k, "coarse")
                     for k in range(FLOOD_PICTURES)]
-        frames = [FrameJob(pictures[k % FLOOD_PICTURES]) for k in range(FLOOD_FRAMES[weight])]
+        frames = [FrameJob(pictures[k % FLOOD_PICTURES]) for k in range(count)]
         jobs.append(ChannelJob(frames, weight=weight))
     system = build_system(jobs, seed=32, fast=True)
     assert all(s == DESC for s in statuses(system, 0)), statuses(system, 0)
