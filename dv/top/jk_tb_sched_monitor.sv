@@ -119,6 +119,13 @@ module jk_tb_sched_monitor #(
   fetch_t fetches[$];
   reserved_run_t reserved_runs[$];
   longint channel_reserved_idle[NUM_CHANNELS];
+
+  // The reservation of the previous cycle, and the first run charged since
+  // the reservation was made, so that a takeover can move its charge
+  bit last_reserve_valid;
+  int last_reserve_channel;
+  logic [NUM_ENGINES-1:0] last_reserve_engines;
+  int reservation_first_run;
   longint reserved_idle_total;
   int pending_channel[$];
   longint pending_offset[$];
@@ -173,6 +180,10 @@ module jk_tb_sched_monitor #(
     fetches.delete();
     reserved_runs.delete();
     reserved_idle_total = 0;
+    last_reserve_valid = 1'b0;
+    last_reserve_channel = -1;
+    last_reserve_engines = '0;
+    reservation_first_run = 0;
     pending_channel.delete();
     pending_offset.delete();
     read_channels.delete();
@@ -437,7 +448,11 @@ module jk_tb_sched_monitor #(
   // The widest head is taken from the first cycle the scheduler shows it.
   // Reserved engines that no gang owns are charged to the holder, as runs of
   // cycles with the same holder and count. An engine in its start cycle is
-  // charged to its gang, not to the reservation.
+  // charged to its gang, not to the reservation. When a wider head takes the
+  // reservation over and its block holds the old one, every run charged since
+  // the reservation was made moves to the taker, as the scheduler moves that
+  // charge. A taker whose block shares no engine with the old one leaves the
+  // old holder its charge.
   function automatic void reservation();
     int idle = 0;
     int holder = int'(reserve_channel);
@@ -448,6 +463,24 @@ module jk_tb_sched_monitor #(
         widest_head[head_channel] < 0) begin
       widest_head[head_channel] = cycle;
     end
+    if (reserve_valid && !last_reserve_valid) begin
+      reservation_first_run = reserved_runs.size();
+    end else if (reserve_valid && holder != last_reserve_channel) begin
+      if ((reserve_engines & last_reserve_engines) == last_reserve_engines) begin
+        for (int r = reservation_first_run; r < reserved_runs.size(); r++) begin
+          longint charge = longint'(reserved_runs[r].engines) *
+              (reserved_runs[r].to - reserved_runs[r].from);
+          channel_reserved_idle[reserved_runs[r].channel] -= charge;
+          channel_reserved_idle[holder] += charge;
+          reserved_runs[r].channel = holder;
+        end
+      end else begin
+        reservation_first_run = reserved_runs.size();
+      end
+    end
+    last_reserve_valid = reserve_valid;
+    last_reserve_channel = holder;
+    last_reserve_engines = reserve_engines;
     if (!reserve_valid) return;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (reserve_engines[e] && !engine_busy[e] && !engine_active[e] && !start_valid[e]) idle++;
@@ -455,7 +488,7 @@ module jk_tb_sched_monitor #(
     if (idle == 0) return;
     channel_reserved_idle[holder] += idle;
     reserved_idle_total += idle;
-    if (reserved_runs.size() > 0 && reserved_runs[$].channel == holder &&
+    if (reserved_runs.size() > reservation_first_run && reserved_runs[$].channel == holder &&
         reserved_runs[$].engines == idle && reserved_runs[$].to == cycle) begin
       reserved_runs[$].to = cycle + 1;
     end else begin
