@@ -636,7 +636,7 @@ def test_credit_fetching():
 # descriptor each 300 to 500 cycles, outlasts them.
 FLOOD_KINDS = ["desc_alignment", "desc_rows_zero", "desc_rows_over", "desc_budget_zero",
                "desc_length", "desc_window", "desc_ring"]
-FLOOD_DESCRIPTORS = 640
+FLOOD_DESCRIPTORS = 900
 FLOOD_CHANNELS = [(1, 125, [(128, 64, 1), (192, 64, 1), (256, 64, 1)]),
                   (1, 125, [(192, 64, 1), (128, 64, 1), (256, 64, 1)]),
                   (2, 150, [(128, 128, 2), (64, 128, 2), (256, 128, 2)])]
