@@ -51,10 +51,12 @@ Item  Kind            Reason
                       channel (largest deficit over weight) instead of the next
                       in pointer order gave 5.3 % and 3.0 %, and neither the
                       weight-2 nor the weight-4 channel had a whole window, so
-                      it was not kept. The top-level fairness charge counts the
-                      idle engines of a reservation for the channel that held
-                      it in that cycle and does not follow the move of that
-                      charge to a taker.
+                      it was not kept. These figures were taken with a
+                      top-level fairness charge that left the idle engines of a
+                      reservation with the channel that held it in each cycle.
+                      The scheduler monitor now moves that charge to a taker as
+                      the scheduler does, and top_fairness has not been run
+                      since.
 2     failing test    top_credit_fetching checks every window of 100 frames of a
                       weight-4 and a weight-1 channel within 5 %, with a 400-cycle
                       descriptor fetch. The weight-1 channel takes 0.2634 against
@@ -95,7 +97,12 @@ Item  Kind            Reason
                       behind 8-slice reservations, so the channels' engine needs
                       move by several percent between runs. top_isolation_paced,
                       whose other channels stay well below their share, passes
-                      within 0.85 %.
+                      within 0.85 %. The healthy channels of
+                      top_isolation_loaded now ring every 4,400 cycles instead of
+                      3,500, and each must need at most 90 % of its share in the
+                      clean run. That pacing has been run only in the team
+                      simulator on the held-credit rule, and the test stays
+                      marked until it passes in both simulators.
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
@@ -219,4 +226,29 @@ Item  Kind            Reason
                       watchdog disabled a frame has no bound, and a holder's
                       deficit saturates at -2^71 after that many idle
                       engine-cycles.
+18    failing test    top_desc_flood fails on the held-credit rule (team
+                      simulator, with 640 descriptors on channel 0). The engines
+                      were in use 0.7194 of the backlogged interval against the
+                      0.85 that the test asks, and the DESC frames retired up to
+                      6,236 cycles after their descriptors returned (mean 1,295)
+                      against 2,000. Channel 0 ran dry at cycle 226,956, before
+                      any of the three other channels had a whole window of 100
+                      frames, so their shares were not measured. Channel 0 now
+                      sends 900 descriptors so that it outlasts them, and that
+                      size has not been run. The test has not been run in
+                      Verilator.
+19    weakness        top_wide_header_errors holds the two 4-slice channels to
+                      at least 95 % of their share of the engine-cycles spent,
+                      not to within 5 % both ways. On the held-credit rule they
+                      took 0.3193 and 0.3603 against 0.3333 over the backlogged
+                      interval (team simulator), so channel 2 took 8.1 % more
+                      than its share, and on the earlier scheduler 0.3606 and
+                      0.3537, which left the 8-slice channel 14 % below its
+                      share.
+20    weakness        The team simulator restarted two long top-level runs from
+                      the beginning after an internal fault of its own, each
+                      after about 270,000 cycles on a heavily loaded machine
+                      (top_desc_flood and top_isolation_loaded on the earlier
+                      scheduler), which doubles their time. Neither ended with
+                      an error line.
 ====  ==============  ==============================================================
