@@ -91,6 +91,7 @@ module jk_tb_sched_monitor #(
     int     channel;
     longint offset;
     longint cycle;
+    longint handed;
     bit     failed;
   } answer_t;
 
@@ -129,6 +130,7 @@ module jk_tb_sched_monitor #(
   longint reserved_idle_total;
   int pending_channel[$];
   longint pending_offset[$];
+  longint pending_cycle[$];
   int read_channels[$];
 
   int engine_gang[NUM_ENGINES];
@@ -186,6 +188,7 @@ module jk_tb_sched_monitor #(
     reservation_first_run = 0;
     pending_channel.delete();
     pending_offset.delete();
+    pending_cycle.delete();
     read_channels.delete();
     for (int e = 0; e < NUM_ENGINES; e++) begin
       engine_gang[e] = -1;
@@ -399,6 +402,7 @@ module jk_tb_sched_monitor #(
           answer_t answer;
           answer.channel = pending_channel.pop_front();
           answer.offset = pending_offset.pop_front();
+          answer.handed = pending_cycle.pop_front();
           answer.cycle = cycle;
           answer.failed = completion_failed;
           answers.push_back(answer);
@@ -407,6 +411,7 @@ module jk_tb_sched_monitor #(
       if (completion_valid && completion_ready) begin
         pending_channel.push_back(int'(completion_channel));
         pending_offset.push_back(longint'(completion_offset));
+        pending_cycle.push_back(cycle);
       end
 
       // Visibility frees the frame slots
@@ -528,6 +533,17 @@ module jk_tb_sched_monitor #(
       end
     end
     return last;
+  endfunction
+
+  // Cycle the entry was first handed to the record writer; -1 if never
+  function automatic longint handed_of(int channel, longint entry_index);
+    foreach (answers[k]) begin
+      if (answers[k].channel == channel &&
+          (answers[k].offset & 64'hFFFF_FFFF) == (entry_index & 64'hFFFF_FFFF)) begin
+        return answers[k].handed;
+      end
+    end
+    return -1;
   endfunction
 
   // First return of a descriptor by its tag; -1 if never seen

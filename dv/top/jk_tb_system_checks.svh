@@ -364,11 +364,14 @@
   // Retire of DESC frames
   // ===========================================================================
   // From the return of the frame's descriptor, which the scheduler checks, to
-  // the last answer for its completion entry
+  // the last answer for its completion entry. The part up to the entry's
+  // first hand-over to the record writer is printed beside it.
   task automatic desc_retire_checks();
     int bound = int'(get("desc_retire_bound"));
     longint worst = -1;
     longint total = 0;
+    longint worst_handed = -1;
+    longint total_handed = 0;
     int worst_frame = -1;
     int measured = 0;
     if (bound == 0) return;
@@ -390,6 +393,11 @@
       end
       measured++;
       total += answer - check;
+      begin
+        longint handed = u_sched_monitor.handed_of(channel, index);
+        total_handed += handed - check;
+        if (handed - check > worst_handed) worst_handed = handed - check;
+      end
       if (answer - check > worst) begin
         worst = answer - check;
         worst_frame = int'(frame_word(f, 4));
@@ -399,8 +407,9 @@
                          channel, frame_word(f, 4), tag, answer - check, bound));
       end
     end
-    $display("DESC_RETIRE frames=%0d worst=%0d worst_frame=%0d mean=%0d bound=%0d", measured, worst,
-             worst_frame, measured == 0 ? 0 : total / measured, bound);
+    $display("DESC_RETIRE frames=%0d worst=%0d worst_frame=%0d mean=%0d to_handover_worst=%0d to_handover_mean=%0d bound=%0d",
+             measured, worst, worst_frame, measured == 0 ? 0 : total / measured, worst_handed,
+             measured == 0 ? 0 : total_handed / measured, bound);
     if (measured == 0) report("DESC retire: no DESC frame was measured");
   endtask
 
