@@ -627,8 +627,8 @@ def test_credit_fetching():
 
 
 # Descriptor flood: channel 0 sends only descriptors that fail their check,
-# every kind but the poisoned read, whose entry carries no tag to match its
-# fetch by. Three backlogged channels of weights 1, 1 and 2 send ordinary
+# every kind but the slice count, which the 8-engine build cannot fail, and
+# the poisoned read, whose entry carries no tag to match its fetch by. Three backlogged channels of weights 1, 1 and 2 send ordinary
 # frames beside it, one-slice frames on the weight-1 channels and two-slice
 # frames on the weight-2 channel, so that all three start frames at about
 # the same rate, well below one per descriptor fetch. Each has whole windows
