@@ -102,9 +102,9 @@ Item  Kind            Reason
                       within 0.85 %. The healthy channels of
                       top_isolation_loaded now ring every 4,400 cycles instead of
                       3,500, and each must need at most 90 % of its share in the
-                      clean run. That pacing has been run only in the team
-                      simulator on the held-credit rule, and the test stays
-                      marked until it passes in both simulators.
+                      clean run. That pacing has not yet been run to its end in
+                      either simulator, and the test stays marked until it
+                      passes in both.
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
