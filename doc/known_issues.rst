@@ -102,9 +102,15 @@ Item  Kind            Reason
                       within 0.85 %. The healthy channels of
                       top_isolation_loaded now ring every 4,400 cycles instead of
                       3,500, and each must need at most 90 % of its share in the
-                      clean run. That pacing has not yet been run to its end in
-                      either simulator, and the test stays marked until it
-                      passes in both.
+                      clean run. On the held-credit rule in the team simulator
+                      that pacing still fails: channels 2 to 5 needed 0.682,
+                      0.914, 1.234 and 1.518 engines against the limit of 1.440,
+                      and the engines were owned 0.832 of the clean run against
+                      0.85, because channel 0's 8-slice frames hold engines in
+                      reservations that do not count as owned. The rates stayed
+                      within +1.65 to +3.33 % and the worst bad frame retired
+                      1,289 cycles after its final error. It has not been run in
+                      Verilator, and the test stays marked.
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
