@@ -106,8 +106,7 @@ Item  Kind            Reason
                       that pacing still fails: channels 2 to 5 needed 0.682,
                       0.914, 1.234 and 1.518 engines against the limit of 1.440,
                       and the engines were owned 0.832 of the clean run against
-                      0.85, because channel 0's 8-slice frames hold engines in
-                      reservations that do not count as owned. The rates stayed
+                      0.85. The rates stayed
                       within +1.65 to +3.33 % and the worst bad frame retired
                       1,289 cycles after its final error. It has not been run in
                       Verilator, and the test stays marked.
