@@ -106,10 +106,10 @@ Item  Kind            Reason
                       that pacing still fails: channels 2 to 5 needed 0.682,
                       0.914, 1.234 and 1.518 engines against the limit of 1.440,
                       and the engines were owned 0.832 of the clean run against
-                      0.85. The rates stayed
-                      within +1.65 to +3.33 % and the worst bad frame retired
-                      1,289 cycles after its final error. It has not been run in
-                      Verilator, and the test stays marked.
+                      0.85. The rates stayed within +1.65 to +3.33 % and the
+                      worst bad frame retired 1,289 cycles after its final
+                      error. It has not been run in Verilator, and the test
+                      stays marked.
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
