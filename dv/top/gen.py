@@ -104,12 +104,20 @@ OPTIONS = {
                                     # back and the faulty one send to the end
     "backlog_channel": -1,          # rings all its descriptors at once
     "busy_least_pct": 0,            # engines owned in the reference run
+    "share_limit_pct": 100,         # reference load of a checked channel below
+                                    # this part of its weight's share
     "stop_admission": 0,            # N: RUN = 0 once N gangs have started and
                                     # every engine has been owned
     "queue_loads": 0,               # context loads the case queues at once
     "queue_spread": 0,              # cycles their gangs may start apart
     "queue_wait_first": 0,          # turn request to first read request, plus
     "queue_wait_per_load": 0,       # this much for each load ahead
+    "desc_retire_bound": 0,         # nonzero: DESC frames retire within this
+                                    # many cycles of their descriptor's return
+    "backlog_busy_least_pct": 0,    # engines owned or reserved while every
+                                    # channel is backlogged
+    "fairness_whole_interval": 0,   # nonzero: a channel with fewer frames than
+                                    # a window takes the backlog as one window
 }
 
 
@@ -572,8 +580,10 @@ def test_wait_wide():
 
 def test_wide_header_errors():
     """Second-review case 2.2: 8-slice frames with corrupt headers among long
-    4-slice frames of two other channels. The narrow channels keep their
-    share of the engine capacity."""
+    4-slice frames of two other channels. The narrow channels keep at least
+    their share of the engine-cycles spent, the reserved idle engines charged
+    to the 8-slice channel. Each has fewer than 100 frames, so the backlogged
+    interval is its one window."""
     names = ["header_magic", "header_version", "header_rows", "header_length_past_end"]
     wide = [FrameJob(picture(128, 512, 8, 2300 + k), names[k % len(names)]) for k in range(12)]
     narrow = [[FrameJob(picture(256, 256, 4, 2400 + 100 * c + k)) for k in range(10)]
@@ -581,8 +591,8 @@ def test_wide_header_errors():
     jobs = [ChannelJob(wide)] + [ChannelJob(frames) for frames in narrow]
     system = build_system(jobs, seed=24, fast=True)
     assert all(s == HEADER for s in statuses(system, 0)), statuses(system, 0)
-    return system, {"fairness_window": 6, "fairness_channels": 0b110, "fairness_lower_only": 1,
-                    "fairness_capacity": 1}
+    return system, {"fairness_window": 100, "fairness_channels": 0b110, "fairness_lower_only": 1,
+                    "fairness_whole_interval": 1}
 
 
 def test_wide_long_streams():
@@ -614,6 +624,45 @@ def test_credit_fetching():
     system = build_system(jobs, seed=25, fast=True)
     return system, {"fixed_latency": 400, "fairness_window": 100, "fairness_report_window": 10,
                     "poll_interval": 200}
+
+
+# Descriptor flood: channel 0 sends only descriptors that fail their check,
+# every kind but the slice count, which the 8-engine build cannot fail, and
+# the poisoned read, whose entry carries no tag to match its fetch by. Three backlogged channels of weights 1, 1 and 2 send ordinary
+# frames beside it, one-slice frames on the weight-1 channels and two-slice
+# frames on the weight-2 channel, so that all three start frames at about
+# the same rate, well below one per descriptor fetch. Each has whole windows
+# of 100 frames before any channel runs dry, and channel 0, at one
+# descriptor each 300 to 500 cycles, outlasts them.
+FLOOD_KINDS = ["desc_alignment", "desc_rows_zero", "desc_rows_over", "desc_budget_zero",
+               "desc_length", "desc_window", "desc_ring"]
+FLOOD_DESCRIPTORS = 900
+FLOOD_CHANNELS = [(1, 125, [(128, 64, 1), (192, 64, 1), (256, 64, 1)]),
+                  (1, 125, [(192, 64, 1), (128, 64, 1), (256, 64, 1)]),
+                  (2, 150, [(128, 128, 2), (64, 128, 2), (256, 128, 2)])]
+FLOOD_PICTURES = 12
+FLOOD_BUSY_LEAST_PCT = 85
+
+
+def test_desc_flood():
+    """A channel of failing descriptors, rung all at once, beside three
+    backlogged channels of ordinary frames. The engines must stay busy, every
+    DESC frame must retire soon after its check, and the three channels must
+    share the engines by weight."""
+    flood_picture = picture(64, 64, 1, 8000, "coarse")
+    flood = [FrameJob(flood_picture, FLOOD_KINDS[k % len(FLOOD_KINDS)])
+             for k in range(FLOOD_DESCRIPTORS)]
+    jobs = [ChannelJob(flood)]
+    for c, (weight, count, shapes) in enumerate(FLOOD_CHANNELS):
+        pictures = [picture(*shapes[k % len(shapes)], 8100 + 100 * c + k, "coarse")
+                    for k in range(FLOOD_PICTURES)]
+        frames = [FrameJob(pictures[k % FLOOD_PICTURES]) for k in range(count)]
+        jobs.append(ChannelJob(frames, weight=weight))
+    system = build_system(jobs, seed=32, fast=True)
+    assert all(s == DESC for s in statuses(system, 0)), statuses(system, 0)
+    assert all(s == OK for c in range(1, 4) for s in statuses(system, c))
+    return system, {"fairness_window": 100, "desc_retire_bound": 2000,
+                    "backlog_busy_least_pct": FLOOD_BUSY_LEAST_PCT, "poll_interval": 200}
 
 
 def test_disable_reserved():
@@ -712,7 +761,9 @@ def test_isolation_paced():
 # Loaded isolation test. Channel 0 rings all of its frames at once and stays
 # backlogged; its corrupted kinds go round five shapes, one in five 8-slice.
 # Four healthy channels of weight 2 ring one frame each LOADED_DELAY cycles,
-# each in its own mix of gangs of 1, 2 and 4, below their share of the engines.
+# each in its own mix of gangs of 1, 2 and 4, at most 90 % of their share of
+# the engines in the clean run, because their engine needs move by several
+# percent between runs and simulators.
 LOADED_FAULTS = ["truncated", "flip", "context_outside", "header_magic", "desc_window",
                  "header_rows", "header_length_past_end", "extended"]
 LOADED_BAD_SHAPES = [(64, 128, 8), (128, 64, 1), (128, 64, 2), (128, 64, 1), (128, 64, 2)]
@@ -723,7 +774,7 @@ LOADED_HEALTHY_SHAPES = [[(128, 128, 1), (192, 128, 1)],
 LOADED_BACKLOG = 112
 LOADED_FRAMES = 24
 LOADED_HELD = 12
-LOADED_DELAY = 3500
+LOADED_DELAY = 4400
 LOADED_STOP_AT = 2000
 LOADED_STOP_CYCLES = 60000
 
@@ -734,7 +785,7 @@ def test_isolation_loaded():
     Channel 0 rings every frame at once, corrupted in every kind in 8-slice
     and narrow gangs, so it takes the spare engine time to the end of the
     run. The consumer of channel 1 stops for most of the run. Channels 2 to 5
-    ring one frame each LOADED_DELAY cycles, below their share, and must keep
+    ring one frame each LOADED_DELAY cycles, below 90 % of their share, and must keep
     their rate of the clean reference run, in which the engines are owned at
     least 85 % of the time.
     """
@@ -763,7 +814,7 @@ def test_isolation_loaded():
                     "stop_consumer_channel": 1, "stop_consumer_at": LOADED_STOP_AT,
                     "stop_consumer_cycles": LOADED_STOP_CYCLES, "doorbell_step": 1,
                     "doorbell_delay": LOADED_DELAY, "backlog_channel": 0,
-                    "isolation_conditions": 1, "busy_least_pct": 85,
+                    "isolation_conditions": 1, "busy_least_pct": 85, "share_limit_pct": 90,
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 
 
@@ -833,6 +884,7 @@ TESTS = {
     "top_wide_header_errors": test_wide_header_errors,
     "top_wide_long_streams": test_wide_long_streams,
     "top_credit_fetching": test_credit_fetching,
+    "top_desc_flood": test_desc_flood,
     "top_disable_reserved": test_disable_reserved,
     "top_isolation": test_isolation,
     "top_isolation_paced": test_isolation_paced,

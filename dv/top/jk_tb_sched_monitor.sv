@@ -91,6 +91,7 @@ module jk_tb_sched_monitor #(
     int     channel;
     longint offset;
     longint cycle;
+    longint handed;
     bit     failed;
   } answer_t;
 
@@ -119,9 +120,17 @@ module jk_tb_sched_monitor #(
   fetch_t fetches[$];
   reserved_run_t reserved_runs[$];
   longint channel_reserved_idle[NUM_CHANNELS];
+
+  // The reservation of the previous cycle, and the first run charged since
+  // the reservation was made, so that a takeover can move its charge
+  bit last_reserve_valid;
+  int last_reserve_channel;
+  logic [NUM_ENGINES-1:0] last_reserve_engines;
+  int reservation_first_run;
   longint reserved_idle_total;
   int pending_channel[$];
   longint pending_offset[$];
+  longint pending_cycle[$];
   int read_channels[$];
 
   int engine_gang[NUM_ENGINES];
@@ -173,8 +182,13 @@ module jk_tb_sched_monitor #(
     fetches.delete();
     reserved_runs.delete();
     reserved_idle_total = 0;
+    last_reserve_valid = 1'b0;
+    last_reserve_channel = -1;
+    last_reserve_engines = '0;
+    reservation_first_run = 0;
     pending_channel.delete();
     pending_offset.delete();
+    pending_cycle.delete();
     read_channels.delete();
     for (int e = 0; e < NUM_ENGINES; e++) begin
       engine_gang[e] = -1;
@@ -388,6 +402,7 @@ module jk_tb_sched_monitor #(
           answer_t answer;
           answer.channel = pending_channel.pop_front();
           answer.offset = pending_offset.pop_front();
+          answer.handed = pending_cycle.pop_front();
           answer.cycle = cycle;
           answer.failed = completion_failed;
           answers.push_back(answer);
@@ -396,6 +411,7 @@ module jk_tb_sched_monitor #(
       if (completion_valid && completion_ready) begin
         pending_channel.push_back(int'(completion_channel));
         pending_offset.push_back(longint'(completion_offset));
+        pending_cycle.push_back(cycle);
       end
 
       // Visibility frees the frame slots
@@ -437,7 +453,11 @@ module jk_tb_sched_monitor #(
   // The widest head is taken from the first cycle the scheduler shows it.
   // Reserved engines that no gang owns are charged to the holder, as runs of
   // cycles with the same holder and count. An engine in its start cycle is
-  // charged to its gang, not to the reservation.
+  // charged to its gang, not to the reservation. When a wider head takes the
+  // reservation over and its block holds the old one, every run charged since
+  // the reservation was made moves to the taker, as the scheduler moves that
+  // charge. A taker whose block shares no engine with the old one leaves the
+  // old holder its charge.
   function automatic void reservation();
     int idle = 0;
     int holder = int'(reserve_channel);
@@ -448,6 +468,24 @@ module jk_tb_sched_monitor #(
         widest_head[head_channel] < 0) begin
       widest_head[head_channel] = cycle;
     end
+    if (reserve_valid && !last_reserve_valid) begin
+      reservation_first_run = reserved_runs.size();
+    end else if (reserve_valid && holder != last_reserve_channel) begin
+      if ((reserve_engines & last_reserve_engines) == last_reserve_engines) begin
+        for (int r = reservation_first_run; r < reserved_runs.size(); r++) begin
+          longint charge = longint'(reserved_runs[r].engines) *
+              (reserved_runs[r].to - reserved_runs[r].from);
+          channel_reserved_idle[reserved_runs[r].channel] -= charge;
+          channel_reserved_idle[holder] += charge;
+          reserved_runs[r].channel = holder;
+        end
+      end else begin
+        reservation_first_run = reserved_runs.size();
+      end
+    end
+    last_reserve_valid = reserve_valid;
+    last_reserve_channel = holder;
+    last_reserve_engines = reserve_engines;
     if (!reserve_valid) return;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (reserve_engines[e] && !engine_busy[e] && !engine_active[e] && !start_valid[e]) idle++;
@@ -455,7 +493,7 @@ module jk_tb_sched_monitor #(
     if (idle == 0) return;
     channel_reserved_idle[holder] += idle;
     reserved_idle_total += idle;
-    if (reserved_runs.size() > 0 && reserved_runs[$].channel == holder &&
+    if (reserved_runs.size() > reservation_first_run && reserved_runs[$].channel == holder &&
         reserved_runs[$].engines == idle && reserved_runs[$].to == cycle) begin
       reserved_runs[$].to = cycle + 1;
     end else begin
@@ -495,6 +533,17 @@ module jk_tb_sched_monitor #(
       end
     end
     return last;
+  endfunction
+
+  // Cycle the entry was first handed to the record writer; -1 if never
+  function automatic longint handed_of(int channel, longint entry_index);
+    foreach (answers[k]) begin
+      if (answers[k].channel == channel &&
+          (answers[k].offset & 64'hFFFF_FFFF) == (entry_index & 64'hFFFF_FFFF)) begin
+        return answers[k].handed;
+      end
+    end
+    return -1;
   endfunction
 
   // First return of a descriptor by its tag; -1 if never seen
