@@ -115,6 +115,8 @@ module tb_jk_cabac;
       .s_axi_bresp  (m_axi_bresp)
   );
 
+  // Left out where only the ports are seen, as on a flat netlist
+`ifndef JK_TB_PORTS_ONLY
   jk_tb_load_monitor #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_load_monitor (
@@ -210,6 +212,7 @@ module tb_jk_cabac;
         .output_stall_count(engine_output_stall[e])
     );
   end
+`endif
 
   // ===========================================================================
   // Options: tb.cfg of the case, then +name=value plusargs
@@ -1064,6 +1067,9 @@ module tb_jk_cabac;
         u_memory.write_beats, u_memory.write_errors, u_memory.held_reads);
   endtask
 
+`ifdef JK_TB_PORTS_ONLY
+`include "jk_tb_port_checks.svh"
+`else
 `include "jk_tb_system_checks.svh"
 
   // ===========================================================================
@@ -1104,6 +1110,7 @@ module tb_jk_cabac;
     u_memory.write_error_id = int'(get("write_error_id"));
     u_memory.write_error_index = int'(get("write_error_index"));
   endtask
+`endif
 
   // ===========================================================================
   // Static register checks, right after reset
