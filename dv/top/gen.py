@@ -409,6 +409,17 @@ def test_e8c16w8192():
     return parameter_range(8, 16, 8192, 350)
 
 
+def test_e2c4_frames():
+    """Frames of one and two slices on each channel of the layout build (two
+    engines, four channels, MAX_WIDTH 8192), short enough for the routed
+    netlist."""
+    jobs = [ChannelJob([FrameJob(picture(128, 64, 1, 360 + 2 * c, "coarse")),
+                        FrameJob(picture(128, 128, 2, 361 + 2 * c))]) for c in range(4)]
+    system = build_system(jobs, num_engines=2, max_width=8192, seed=360)
+    assert all(status == OK for c in range(4) for status in statuses(system, c))
+    return system, {"engines": 2, "engines_busy_least": 2, "backpressure": 10}
+
+
 # =============================================================================
 # Corner cases
 # =============================================================================
@@ -822,6 +833,7 @@ TESTS = {
     "top_e4c16w8192": test_e4c16w8192,
     "top_e6c3w1920": test_e6c3w1920,
     "top_e8c16w8192": test_e8c16w8192,
+    "top_e2c4_frames": test_e2c4_frames,
     "top_last_ctu_full": test_last_ctu_full,
     "top_out_of_order": test_out_of_order,
     "top_ctx_two_gangs": test_ctx_two_gangs,
