@@ -236,28 +236,33 @@ pnr: pnr-synth
 	echo "pnr: $$passed passed, $$failed failed:$$names"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
-# Gate-level runs of the synthesized netlists
-.PHONY: gates-reset gates-frames
+# Gate-level runs on the routed netlist of the layout build. GATE_NETLIST
+# may name another netlist of that build, such as the synthesized one.
+GATE_NETLIST ?= $(PNR_OUT)/$(PNR_BUILD)/routed.v
+GATE_OUT     := $(PNR_OUT)/gates
+gate_build    = $(strip_comments) $(BUILD_LIST) | \
+                awk '$$1 == "$(PNR_BUILD)" { $$1 = ""; $$2 = ""; print }'
+
+.PHONY: gates-netlist gates-reset gates-frames
 gates: gates-reset gates-frames
 
-# The layout build from unknown values: every control output must be known
-# once the reset has been held
-gates-reset: $(PNR_NETLIST)
-	$(GATE_SIM) tb_jk_cabac_reset $(PNR_NETLIST) $(PNR_OUT)/gates/reset \
-	  dv/gates/tb_jk_cabac_reset.sv
+# The testbenches pass the build parameters, which the netlist's top declares
+gates-netlist:
+	@if [ ! -s "$(GATE_NETLIST)" ]; then \
+	  echo "gates: no netlist at $(GATE_NETLIST); make pnr leaves it there, or give GATE_NETLIST"; \
+	  exit 1; \
+	fi
+	@mkdir -p $(GATE_OUT)
+	$(PYTHON) dv/gates/declare_parameters.py $(GATE_NETLIST) $(GATE_OUT)/netlist.v $$($(gate_build))
 
-# top_e1_frames on the one-engine build, synthesized under the layout's
-# constraints with the units that the testbench probes kept as modules
-GATE_BUILD := NUM_ENGINES=1 NUM_CHANNELS=1 MAX_WIDTH=1920
-GATE_KEEP  := jk_sched jk_sched_admit jk_se jk_bsfe jk_pe_lvl jk_pe_tu jk_pe_tree jk_ctx \
-              jk_memif jk_rec
+# From unknown values: every control output must be known once the reset has
+# been held
+gates-reset: gates-netlist
+	$(GATE_SIM) tb_jk_cabac_reset $(GATE_OUT)/netlist.v $(GATE_OUT)/reset dv/gates/files_reset.f
 
-gates-frames:
-	SYNTH_CONSTRAINTS=$(abspath $(PNR_SDC)) SYNTH_KEEP_MODULES="$(GATE_KEEP)" \
-	  $(SYNTH_UNIT) $(TOP) $(RTL_LIST) $(PNR_OUT)/gates/e1c1w1920 $(GATE_BUILD)
-	$(PYTHON) dv/gates/scope_netlist.py $(PNR_OUT)/gates/e1c1w1920/netlist.v \
-	  $(PNR_OUT)/gates/e1c1w1920/netlist_scoped.v 1 1 1920
-	rm -rf $(PNR_OUT)/gates/top_e1_frames
-	$(PYTHON) dv/top/gen.py $(PNR_OUT)/gates/top_e1_frames top_e1_frames > /dev/null
-	$(GATE_SIM) tb_jk_cabac $(PNR_OUT)/gates/e1c1w1920/netlist_scoped.v \
-	  $(PNR_OUT)/gates/top_e1_frames dv/gates/files_e1_frames.f
+# top_e2c4_frames with the testbench's monitors of internal signals left out
+gates-frames: gates-netlist
+	rm -rf $(GATE_OUT)/top_e2c4_frames
+	$(PYTHON) dv/top/gen.py $(GATE_OUT)/top_e2c4_frames top_e2c4_frames > /dev/null
+	$(GATE_SIM) tb_jk_cabac $(GATE_OUT)/netlist.v $(GATE_OUT)/top_e2c4_frames \
+	  dv/gates/files_frames.f

@@ -465,13 +465,48 @@ are.
 7.4 Gate-level simulation
 -------------------------
 
-``make gates`` runs two checks on synthesized netlists with the platform's
-cell models, every register starting unknown. The reset check holds the
-reset on the e2c4 netlist for 32 cycles with the ports idle and then fails on
-any unknown handshake output or interrupt in the next 64 cycles. It also
-fails when no control output is unknown before the first clock edge, since
-the run would then not have started from unknown values. top_e1_frames runs
-on the one-engine build, synthesized with the units that the testbench probes
-kept as modules with their ports, because its monitors read those ports by
-hierarchical names. Only the bound checker of the AXI ports is compiled, as
-the others read registers that the netlist does not keep.
+``make gates`` runs two testbenches on the netlist of the e2c4 build in the
+team simulator, with the platform's cell models without their timing and the
+project's model of the register-file macro. Every register of the netlist
+starts unknown. The make variable GATE_NETLIST names the netlist, by default
+the routed one that ``make pnr`` leaves in ``build/pnr/e2c4/routed.v``. When
+the file is absent, the target fails with its name and falls back to no other
+netlist. A copy of the netlist gets the three build parameters declared on its
+top module, so that both testbenches instantiate it as they do the RTL, from
+one shared instance. The copy stops the run when an instance passes other
+values.
+
+The reset check holds the reset for 32 cycles with the ports idle and then
+fails on any unknown handshake output or interrupt in the next 64 cycles. It
+also fails when no control output is unknown before the first clock edge,
+since the run would then not have started from unknown values.
+
+top_e2c4_frames runs a one-slice and a two-slice frame on each of the four
+channels end to end, with 10 % AXI4 backpressure. The top-level testbench is
+compiled with JK_TB_PORTS_ONLY, which leaves out the scheduler, engine and
+load monitors, because they read unit ports that a flat netlist does not
+keep. The scoreboard works from the block's ports and the memory model. It
+compares every completion entry, committed record, output ring word, final
+register and interrupt with the reference model, and ENGINE_BUSY must once
+show both engines owned. The checks that need the monitors (the engine-cycle
+counters against the scheduler's starts, the retire bound, and the gang
+starts and completion hand-over) print a line saying that they did not run.
+Of the bound checkers only that of the AXI ports is compiled. The same test
+runs at RTL in ``make test``, in the same mode, in both simulators.
+
+The earlier run of top_e1_frames on a hierarchical one-engine netlist was
+dropped. It added only the monitors' checks, on a netlist that is not the
+one laid out.
+
+The results are listed below. Time is the wall time of the simulator,
+compilation included, on one thread.
+
+.. table:: Gate-level results of ``make gates``
+
+   =============================  =========  ================  =======  ======  ======
+   Netlist                        Cells      Testbench         Cycles   Time    Result
+   =============================  =========  ================  =======  ======  ======
+   synthesized (``make            301,359    reset check       96       7 s     passed
+   pnr-synth``)
+   synthesized                    301,359    top_e2c4_frames   14,015   55 s    passed
+   =============================  =========  ================  =======  ======  ======
