@@ -62,16 +62,18 @@ rm -f "$out/sim.log" "$out/status.txt"
 cd "$out"
 rm -f status.txt
 status=0
+begin=$(date +%s)
 poppy sim -f files.f --top "$top" --seed 1 -nospecify --timescale 1ns/10ps \
   --threads "$threads" --build-threads "$threads" \
   --status status.txt --status-ended > sim.log 2>&1 || status=$?
+seconds=$(($(date +%s) - begin))
 
 read -r outcome errors < status.txt 2>/dev/null || outcome=missing
 if [ "$status" -eq 0 ] && [ "$outcome" = ran ] && [ "${errors:-x}" = 0 ] &&
   grep -q '^TEST PASSED' sim.log && ! grep -qE '^(ERROR|FATAL)' sim.log; then
-  echo "gate-level $top passed: $(grep -v '^TEST PASSED' sim.log | grep -m1 -E 'control outputs|frames checked' || true)"
+  echo "gate-level $top passed in $seconds s: $(grep -v '^TEST PASSED' sim.log | grep -m1 -E 'control outputs|frames checked' || true)"
   exit 0
 fi
 grep -E '^(ERROR|FATAL)' sim.log | head -n 10
-echo "gate-level $top FAILED (poppy exit $status, status '$outcome ${errors:-}', log in $out/sim.log)"
+echo "gate-level $top FAILED in $seconds s (poppy exit $status, status '$outcome ${errors:-}', log in $out/sim.log)"
 exit 1
