@@ -63,17 +63,19 @@ cd "$out"
 rm -f status.txt
 status=0
 begin=$(date +%s)
-poppy sim -f files.f --top "$top" --seed 1 -nospecify --timescale 1ns/10ps \
+rm -f time.txt
+/usr/bin/time -f '%U %S' -o time.txt \
+  poppy sim -f files.f --top "$top" --seed 1 -nospecify --timescale 1ns/10ps \
   --threads "$threads" --build-threads "$threads" \
   --status status.txt --status-ended > sim.log 2>&1 || status=$?
-seconds=$(($(date +%s) - begin))
+seconds="$(($(date +%s) - begin)) s, $(awk 'END { printf "%.0f", $1 + $2 }' time.txt 2>/dev/null) s of processor time"
 
 read -r outcome errors < status.txt 2>/dev/null || outcome=missing
 if [ "$status" -eq 0 ] && [ "$outcome" = ran ] && [ "${errors:-x}" = 0 ] &&
   grep -q '^TEST PASSED' sim.log && ! grep -qE '^(ERROR|FATAL)' sim.log; then
-  echo "gate-level $top passed in $seconds s: $(grep -v '^TEST PASSED' sim.log | grep -m1 -E 'control outputs|frames checked' || true)"
+  echo "gate-level $top passed in $seconds: $(grep -v '^TEST PASSED' sim.log | grep -m1 -E 'control outputs|frames checked' || true)"
   exit 0
 fi
 grep -E '^(ERROR|FATAL)' sim.log | head -n 10
-echo "gate-level $top FAILED in $seconds s (poppy exit $status, status '$outcome ${errors:-}', log in $out/sim.log)"
+echo "gate-level $top FAILED in $seconds (poppy exit $status, status '$outcome ${errors:-}', log in $out/sim.log)"
 exit 1
