@@ -498,15 +498,24 @@ The earlier run of top_e1_frames on a hierarchical one-engine netlist was
 dropped. It added only the monitors' checks, on a netlist that is not the
 one laid out.
 
-The results are listed below. Time is the wall time of the simulator,
-compilation included, on one thread.
+The results are listed below. The routed netlist did not yet exist, so the
+runs took the synthesized netlist of ``make pnr-synth`` and a netlist written
+from the placed design of the layout flow, before clock tree synthesis, each
+named by GATE_NETLIST. The placed netlist holds the buffers and resized cells
+of placement and 14,803 tap cells, which simulate as empty modules. Each run
+took one thread on a machine loaded far beyond its cores, so the processor
+time gives the cost and the wall time only reflects that load. Every run
+gave the same cycle count as the RTL in the team simulator.
 
 .. table:: Gate-level results of ``make gates``
 
-   =============================  =========  ================  =======  ======  ======
-   Netlist                        Cells      Testbench         Cycles   Time    Result
-   =============================  =========  ================  =======  ======  ======
-   synthesized (``make            301,359    reset check       96       7 s     passed
-   pnr-synth``)
-   synthesized                    301,359    top_e2c4_frames   14,015   55 s    passed
-   =============================  =========  ================  =======  ======  ======
+   ============  ========  ===============  =======  ====================  =======
+   Netlist       Cells     Testbench        Cycles   Time, processor       Result
+                                                     and wall
+   ============  ========  ===============  =======  ====================  =======
+   synthesized   301,359   reset check      96       3 s, 24 s             passed
+   synthesized   301,359   top_e2c4_frames  14,015   46 s, 171 s           passed
+   placed        327,924   reset check      96       4 s, 24 s             passed
+   placed        327,924   top_e2c4_frames  14,015   56 s, 206 s           passed
+   routed        (none)    both             (none)   (none)                not run
+   ============  ========  ===============  =======  ====================  =======

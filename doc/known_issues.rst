@@ -120,10 +120,13 @@ Item  Kind            Reason
                       to its RTL, but the control run with a planted difference ran
                       out of its 1,800 s budget, so it counts as failed, and the
                       proofs of jk_pe_lvl and jk_pe_tree were stopped unfinished. No
-                      whole-block proof exists. The gate-level top-level test
-                      (``make gates``) runs on a hierarchical netlist of the
-                      one-engine build, because the testbench reads unit ports by
-                      name, so the flat e2c4 netlist gets only the reset check. The
+                      whole-block proof exists. ``make gates`` runs the reset check
+                      and top_e2c4_frames on the flat e2c4 netlist with the
+                      testbench's unit monitors left out, so the engine-cycle
+                      counters, the retire bound and the gang hand-over are not
+                      checked at gate level. Both passed on the synthesized netlist
+                      and on one written from the placed design, and neither has run
+                      on the routed netlist, which the layout had not yet written. The
                       register-file macros are placed by the layout's own script
                       rather than by the macro placer, whose placement left several
                       hundred shorts, and the platform times them with a typical
