@@ -499,10 +499,13 @@ dropped. It added only the monitors' checks, on a netlist that is not the
 one laid out.
 
 The results are listed below. The routed netlist did not yet exist, so the
-runs took the synthesized netlist of ``make pnr-synth`` and a netlist written
-from the placed design of the layout flow, before clock tree synthesis, each
-named by GATE_NETLIST. The placed netlist holds the buffers and resized cells
-of placement and 14,803 tap cells, which simulate as empty modules. Each run
+runs took the synthesized netlist of ``make pnr-synth`` and two netlists
+written from the layout flow's design, once placed and once after clock tree
+synthesis, each named by GATE_NETLIST. The placed netlist holds the buffers
+and resized cells of placement and 14,803 tap cells, which simulate as empty
+modules. The later one adds the clock tree, whose buffers have no delay
+without the cells' timing, so every register is clocked at the same simulated
+time. Each run
 took one thread on a machine loaded far beyond its cores, so the processor
 time gives the cost and the wall time only reflects that load. Every run
 gave the same cycle count as the RTL in the team simulator.
@@ -517,5 +520,7 @@ gave the same cycle count as the RTL in the team simulator.
    synthesized   301,359   top_e2c4_frames  14,015   46 s, 171 s           passed
    placed        327,924   reset check      96       4 s, 24 s             passed
    placed        327,924   top_e2c4_frames  14,015   56 s, 206 s           passed
+   clock tree    333,208   reset check      96       5 s, 30 s             passed
+   clock tree    333,208   top_e2c4_frames  14,015   52 s, 166 s           passed
    routed        (none)    both             (none)   (none)                not run
    ============  ========  ===============  =======  ====================  =======

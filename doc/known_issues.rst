@@ -125,8 +125,9 @@ Item  Kind            Reason
                       testbench's unit monitors left out, so the engine-cycle
                       counters, the retire bound and the gang hand-over are not
                       checked at gate level. Both passed on the synthesized netlist
-                      and on one written from the placed design, and neither has run
-                      on the routed netlist, which the layout had not yet written. The
+                      and on netlists written from the placed design and after clock
+                      tree synthesis, and neither has run on the routed netlist,
+                      which the layout had not yet written. The
                       register-file macros are placed by the layout's own script
                       rather than by the macro placer, whose placement left several
                       hundred shorts, and the platform times them with a typical
