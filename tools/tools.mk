@@ -26,8 +26,8 @@ tool-versions:
 	@verilator --version
 	@slang --version
 
-# Layout of one unit by the stock flow, checked and proved
-PNR_UNIT := tools/pnr.sh
+# Layout of a synthesized build by the stock flow, checked and proved
+PNR_LAYOUT := tools/pnr.sh
 
 # Gate-level testbench on a netlist
 GATE_SIM := tools/gate_sim.sh
