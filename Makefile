@@ -197,18 +197,19 @@ clean:
 # -----------------------------------------------------------------------------
 .PHONY: pnr pnr-synth gates
 
-# The layout build of rtl/builds.list, and the units that are laid out alone
+# The layout build of rtl/builds.list, laid out whole and flat
 PNR_BUILD ?= e2c4
-PNR_LIST  := syn/pnr/units.list
 PNR_SDC   := syn/pnr/constraints.sdc
 PNR_OUT   := $(BUILD)/pnr
-NUM_CORES ?= 3
+NUM_CORES ?= 4
 
-# The whole build, synthesized under the layout's constraints, again only
-# when a source, the SDC or the build list has changed
+# The whole build, synthesized under the layout's constraints with the
+# inputs of the proof, again only when a source, the SDC or the build list
+# has changed
 PNR_NETLIST := $(PNR_OUT)/$(PNR_BUILD)/netlist.v
 PNR_SOURCES := $(shell sed -e 's@//.*@@' -e '/^[[:space:]]*+/d' $(RTL_LIST)) \
                $(wildcard rtl/include/*.vh)
+pnr_top      = $(strip_comments) $(BUILD_LIST) | awk '$$1 == "$(PNR_BUILD)" { print $$2 }'
 
 pnr-synth: $(PNR_NETLIST)
 
@@ -216,25 +217,15 @@ $(PNR_NETLIST): $(PNR_SOURCES) $(PNR_SDC) $(BUILD_LIST)
 	@read -r top parameters < <($(strip_comments) $(BUILD_LIST) | \
 	  awk '$$1 == "$(PNR_BUILD)" { $$1 = ""; print }') || true; \
 	if [ -z "$$top" ]; then echo "pnr-synth: no build $(PNR_BUILD) in $(BUILD_LIST)"; exit 1; fi; \
-	SYNTH_CONSTRAINTS=$(abspath $(PNR_SDC)) $(SYNTH_UNIT) $$top $(RTL_LIST) \
-	  $(PNR_OUT)/$(PNR_BUILD) $$parameters || { rm -f $@; exit 1; }
+	SYNTH_CONSTRAINTS=$(abspath $(PNR_SDC)) SYNTH_EQUIV_DIR=$(abspath $(PNR_OUT)/$(PNR_BUILD))/equiv \
+	  $(SYNTH_UNIT) $$top $(RTL_LIST) $(PNR_OUT)/$(PNR_BUILD) $$parameters || { rm -f $@; exit 1; }
 
-# Each unit of syn/pnr/units.list (or of PNR_UNITS) from synthesis to a
-# routed, checked and proved layout
+# Routed, checked and proved. The routed netlist is left in
+# $(PNR_OUT)/$(PNR_BUILD)/routed.v, and without fill and tap cells in
+# routed_logic.v beside it.
 pnr: pnr-synth
-	@passed=0; failed=0; names=""; \
-	while read -r name top utilization parameters; do \
-	  if [ -n "$(PNR_UNITS)" ] && ! grep -qw -- "$$name" <<< "$(PNR_UNITS)"; then continue; fi; \
-	  names="$$names $$name"; \
-	  if NUM_CORES=$(NUM_CORES) LAYOUT_UTILIZATION=$$utilization \
-	    $(PNR_UNIT) $$name $$top $(PNR_OUT)/$$name $$parameters < /dev/null; then \
-	    echo "pnr passed  $$name"; passed=$$((passed + 1)); \
-	  else \
-	    echo "pnr FAILED  $$name"; failed=$$((failed + 1)); \
-	  fi; \
-	done < <($(strip_comments) $(PNR_LIST)); \
-	echo "pnr: $$passed passed, $$failed failed:$$names"; \
-	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+	@top=$$($(pnr_top)); \
+	NUM_CORES=$(NUM_CORES) $(PNR_LAYOUT) $(PNR_BUILD) $$top $(PNR_OUT)/$(PNR_BUILD)
 
 # Gate-level runs of the synthesized netlists
 .PHONY: gates-reset gates-frames

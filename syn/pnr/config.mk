@@ -1,15 +1,13 @@
 # =============================================================================
 # config.mk
-# Layout settings of the pnr build on the ASAP7 platform
+# Flat layout of the e2c4 build on ASAP7
 # =============================================================================
 
-# The unit, its netlist from synthesis and the folder of these settings are
-# given by the pnr target: LAYOUT_TOP, LAYOUT_NAME, LAYOUT_NETLIST and
-# LAYOUT_SETTINGS.
-
+# The pnr target gives the netlist of the layout synthesis and the folder of
+# these settings (LAYOUT_NETLIST, LAYOUT_SETTINGS)
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(LAYOUT_TOP)
-export DESIGN_NICKNAME = $(LAYOUT_NAME)
+export DESIGN_NAME     = $(or $(LAYOUT_TOP),jk_cabac)
+export DESIGN_NICKNAME = $(or $(LAYOUT_NAME),e2c4)
 
 # Netlist from the project's synthesis, not the flow's own
 export VERILOG_FILES       = $(LAYOUT_NETLIST)
@@ -27,21 +25,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(LIB_DIR)/fakeregfile_128x64.lib
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(LIB_DIR)/fakeregfile_128x64.lib
 
 # -----------------------------------------------------------------------------
-# Register-file macro of jk_ram_1r1w
+# Register-file macros
 # -----------------------------------------------------------------------------
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS  = $(LIB_DIR)/fakeregfile_128x64.lib
-export GDS_ALLOW_EMPTY  = fake.*
+# The macro placer's places left shorts at the macros' pins, so the project's
+# own script places them
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACEMENT_TCL = $(LAYOUT_SETTINGS)/macro_place.tcl
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-# Each macro has some 200 pins on one edge, so units with macros are laid out
-# at a lower utilization (LAYOUT_UTILIZATION) to leave channels for them
-export CORE_UTILIZATION = $(or $(LAYOUT_UTILIZATION),45)
+export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.60
+export PLACE_DENSITY    = 0.55
 
 # The reset is timed from the placement step on, once its net is buffered
 export PRE_RESIZE_TCL       = $(LAYOUT_SETTINGS)/reset_delays.tcl

@@ -3,6 +3,9 @@
 # Final-report hook that writes the figures of the layout
 # =============================================================================
 
+# Routed netlist with every cell, fill and taps included
+write_verilog $::env(RESULTS_DIR)/6_final_all.v
+
 set block [ord::get_db_block]
 set microns [$block getDbUnitsPerMicron]
 set summary [open $::env(REPORTS_DIR)/layout_summary.txt w]
