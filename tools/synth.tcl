@@ -9,6 +9,11 @@ lassign $argv unit source_list sdc out_dir
 set parameters [lrange $argv 4 end]
 set root [file dirname [file dirname [file normalize [info script]]]]
 
+# Threads (SYNTH_THREADS), one unless set. The netlist is the same at any count.
+if {[info exists ::env(SYNTH_THREADS)] && $::env(SYNTH_THREADS) ne ""} {
+  set_thread_count $::env(SYNTH_THREADS)
+}
+
 # Libraries, cells first so that their units hold for the run
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [lsort [glob $out_dir/lib/*.lib]]
 # Each macro library is named after its one cell
