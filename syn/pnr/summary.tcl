@@ -46,6 +46,26 @@ foreach corner $::env(CORNERS) {
   puts $summary [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
 }
 
+# Worst setup paths at each corner, one for each of the worst end points,
+# those from registers and those from the reset apart
+set path_starts [dict create registers [all_registers] reset [get_ports rst_n]]
+foreach corner $::env(CORNERS) {
+  dict for {kind starts} $path_starts {
+    set paths_report $::env(REPORTS_DIR)/layout_paths_${kind}_$corner.txt
+    if {[catch {
+      sta::redirect_file_begin $paths_report
+      report_checks -path_delay max -corner $corner -from $starts -group_path_count 40 \
+        -endpoint_path_count 1 -digits 1
+      sta::redirect_file_end
+    } message]} {
+      catch {sta::redirect_file_end}
+      set handle [open $paths_report w]
+      puts $handle "no path report: $message"
+      close $handle
+    }
+  }
+}
+
 # -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
