@@ -372,13 +372,17 @@ the AXI stream rules.
 =========
 
 The layout build is ``e2c4`` of ``rtl/builds.list``: two engines, four
-channels and MAX_WIDTH 8192. It synthesizes to 290,206 cells, seven times
-the 40,000 cells that the flow routes in reasonable time, so ``make pnr``
-lays out its units one by one with the parameters they take in that build.
-The slice engine, some 90,000 cells, is laid out as its parts. The units and
-their utilization are listed in ``syn/pnr/units.list``. One ``config.mk`` and
-one SDC in ``syn/pnr`` serve every unit, on the ASAP7 platform of the stock
-flow, at the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C).
+channels and MAX_WIDTH 8192. ``make pnr-synth`` synthesizes it flat under the
+layout's SDC, and ``make pnr`` lays out that netlist whole and flat, checks
+the routed design and proves its netlist equal to the RTL, so the paths
+between units are timed as they are placed. One ``config.mk`` and one SDC in
+``syn/pnr`` hold every setting, on the ASAP7 platform of the stock flow, at
+the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). The core is
+sized for 40 % utilization with a square outline. Setup is repaired once,
+after the clock tree, and the repair after global routing is skipped because
+on the flat build it takes longer than the rest of the flow. The routed
+netlist is written to ``build/pnr/e2c4/routed.v``, and without fill and tap
+cells to ``build/pnr/e2c4/routed_logic.v``.
 
 7.1 Constraints
 ---------------
@@ -416,51 +420,53 @@ the e2c4 build are listed below.
    ================================  ===============  ==================
 
 The macro has some 200 pins on M4 along one edge, beside its own M4 supply
-bars. Each macro is placed unrotated, in rows with 10 um channels, with its
-pin column halfway between two M5 tracks, and M5 is blocked over a strip
-along that column. The router then reaches every pin along M4 from the
-channel. Where the macro placer chose the places, the router stacked the
-vias of neighbouring pins on one M5 track and left several hundred shorts.
+bars. The macros are placed by the project's own script
+(``syn/pnr/macro_place.tcl``), not by the flow's macro placer, whose places
+let the router stack the vias of neighbouring pins on one M5 track and left
+several hundred shorts. The script places each macro unrotated, in rows with
+10 um channels from the lower left corner of the core, with its pin column
+halfway between two M5 tracks, and blocks M5 over a strip along that column.
+The router then reaches every pin along M4 from the channel. In the e2c4
+layout the 18 macros fill one row along the bottom edge of the core.
 
 7.3 Results
 -----------
 
-The whole e2c4 build, synthesized under the layout's SDC by ``make
-pnr-synth``, has 289,376 cells, 64,848 registers, 45,511 um2 of area
-(macros included) and 18 register-file macros. Its worst slack at the slow
-corner is -181.1 ps in the synthesis timer's ideal-clock report and +0.5 ps
-in its layout estimate.
+The e2c4 build, synthesized under the layout's SDC by ``make pnr-synth``,
+has 301,359 cells, 68,019 registers, 47,319 um2 of area (macros included)
+and 18 register-file macros. Its worst slack at the slow corner is -171.5 ps
+in the synthesis timer's ideal-clock report and +4.4 ps in its layout
+estimate.
 
-Each unit is laid out by ``make pnr`` at WC and BC and checked on the
-routed design: every signal net with two pins or more has wires, the router's
-design rule check after fill finds no violation, setup and hold slack are not
-negative at either corner, and every port but the clock has a minimum and a
-maximum delay. The routed netlist is then proved equal to the unit's RTL. The
-results are listed below. Cells and area count standard cells without fill
-and taps, after repair, and slack is in picoseconds.
+``make pnr`` passes when every signal net with two pins or more has wires,
+the router's design rule check after fill finds no violation, setup and hold
+slack are not negative at either corner, every port but the clock has a
+minimum and a maximum delay, and the routed netlist without fill and tap
+cells is proved equal to the RTL. The figures of the first whole layout are
+listed below, with slack in picoseconds at the WC corner.
 
-.. table:: Layout of the e2c4 units
+.. table:: Whole layout of the e2c4 build, first run
 
-   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
-   Unit            Cells   Area um2  Macros  Setup    Hold   Setup    Hold   Nets    DRC  Proof
-                                             WC       WC     BC       BC     routed
-   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
-   jk_ctx          5,716   592.7     6       +212.4   +28.7  +864.7   +22.1  6,743   0    proved
-   jk_memif        44,287  5,662.9   4       +375.1   +55.6  +883.1   +12.3  46,675  0    undecided
-   jk_se_neighbor  5,220   690.8     1       +522.0   +28.6  +869.0   +31.5  5,479   0    proved
-   jk_sched        28,367  3,903.8   0       +267.5   +38.3  +1042.6  +20.1  30,351  0    proved
-   jk_rec          8,419   1,068.7   0       +326.9   +19.8  +953.7   +34.7  9,990   0    proved
-   jk_gang         3,390   455.3     0       +1015.9  +51.2  +1277.4  +42.8  3,556   0    proved
-   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
+   ===========================  ====================  ========================
+   Step                         Worst setup slack     Worst path
+   ===========================  ====================  ========================
+   Floorplan                    (not timed)           die 346.6 by 346.6 um
+   Detailed placement           -672.3                reset input to
+                                                      engine 0's watchdog
+   Detailed placement,          +157.2                met
+   register to register
+   Clock tree, after repair     +140.6                met, no failing
+                                                      end point
+   ===========================  ====================  ========================
 
-The routed netlist of jk_memif was proved equal to its RTL, but the copy with
-the planted difference ran out of its budget of 1,800 s undecided, so that
-proof does not count. Units of ``syn/pnr/units.list`` without a row have not
-been laid out yet, and the slice engine's own FIFOs, control and assembler
-are in no unit of the list. Every unit laid out so far meets 533 MHz at both corners after layout,
-also those that miss it in the synthesis timer's ideal-clock report, because
-placement buffers the nets of high fan-out that that report leaves as they
-are.
+After placement every failing path started at the reset input, which reaches
+every control register in one cycle, and the register-to-register paths met
+the clock, also those between the significance partition and bank 3 of the
+context RAM that fail in the synthesis timer's ideal-clock report. The
+repair after the clock tree resized 5,322 cells and left no failing end
+point. The routing of that run had not finished when these figures were
+taken, so the routed figures (hold slack, both corners, routed nets, design
+rule violations) and the proof of the routed netlist are not yet recorded.
 
 7.4 Gate-level simulation
 -------------------------

@@ -110,33 +110,44 @@ Item  Kind            Reason
                       to NUM_CHANNELS - 1, shown with Yosys equiv_induct at
                       NUM_CHANNELS 16, 4 and 3. An eqy run of it stopped at its time
                       limit.
-6     not built       ``make pnr`` lays out 8 of the 12 units of the e2c4 build.
-                      jk_pe_tu, jk_bsfe, jk_ctx_stage and jk_regs have not been laid
-                      out, and the slice engine's FIFOs, control and record
-                      assembler belong to no unit of the list, so the block is not
-                      laid out whole. Of the 8, jk_ctx, jk_se_neighbor, jk_rec,
-                      jk_gang and jk_sched passed every check including the proof of
-                      the routed netlist. jk_memif's routed netlist was proved equal
-                      to its RTL, but the control run with a planted difference ran
-                      out of its 1,800 s budget, so it counts as failed, and the
-                      proofs of jk_pe_lvl and jk_pe_tree were stopped unfinished. No
-                      whole-block proof exists. The gate-level top-level test
-                      (``make gates``) runs on a hierarchical netlist of the
-                      one-engine build, because the testbench reads unit ports by
-                      name, so the flat e2c4 netlist gets only the reset check. The
-                      register-file macros are placed by the layout's own script
-                      rather than by the macro placer, whose placement left several
-                      hundred shorts, and the platform times them with a typical
-                      model at both corners.
-7     missed target   The default build misses 533 MHz at the slow corner by 192.5
+6     not built       ``make pnr`` lays out the e2c4 build whole and flat, but its
+                      first run had only reached the repair after the clock tree
+                      when these figures were taken, on a machine loaded far past
+                      its cores. Setup met at WC after that repair (+140.6 ps), but
+                      hold, the BC corner, the routing, the design rule check and
+                      the proof of the routed netlist have not been measured, so no
+                      routed netlist exists yet. The unit-by-unit list went with the
+                      change to the whole layout, before the whole layout had
+                      passed. The repair after global routing is skipped to save run
+                      time, so the routed setup slack can fall below the figure
+                      after the clock tree. After placement every failing path
+                      started at the reset input (-672.3 ps at WC), which reaches
+                      every control register in one cycle and is met only after the
+                      repair. The gate-level top-level test (``make gates``) runs on
+                      a hierarchical netlist of the one-engine build, because the
+                      testbench reads unit ports by name, so the flat e2c4 netlist
+                      gets only the reset check. The register-file macros are placed
+                      by the layout's own script rather than by the macro placer,
+                      whose placement left several hundred shorts, and the platform
+                      times them with a typical model at both corners.
+7     missed target   The default build misses 533 MHz at the slow corner by 218.9
                       ps in the synthesis timer's ideal-clock report, while its
-                      layout estimate meets by 8.3 ps (``make synth``, run on the
-                      merged design before the scheduler rule of item 1 was taken
-                      back; the scheduler is not among the worst paths). The worst
-                      paths still run from the significance partition's request
-                      registers through the context index it forms in the request
-                      cycle into the forwarding select of bank 3. Registering the
-                      bank address a cycle ahead in every partition is not built. A
+                      layout estimate meets by 3.6 ps (``make synth``). That run was
+                      ended by the machine's memory limit after it had written every
+                      report, so it counts as failed and its figures are read from
+                      those reports. The worst paths run from the significance
+                      partition's request registers (tag_read_reg and state_reg of
+                      jk_pe_tu) through the context index it forms in the request
+                      cycle into the forwarding select of bank 3 of jk_ctx, in
+                      engines 6, 4, 5, 2 and 1, followed by the transform node's
+                      size to its z-order position and partition 0's decoder. The
+                      layout does not see them as failing, because the ideal-clock
+                      report takes wire loads by fan-out and leaves the nets of high
+                      fan-out on these paths unbuffered and unsized. In the whole
+                      e2c4 layout the same paths met the clock after placement
+                      (worst register-to-register slack +157.2 ps at WC), and no end
+                      point failed after the clock tree. Registering the bank
+                      address a cycle ahead in every partition is not built. A
                       request stage in jk_pe_front, enabled for partition 3 only,
                       with the significance map taking each returning flag directly
                       and a coded group marked one cycle late, was built and
@@ -147,10 +158,8 @@ Item  Kind            Reason
                       1.499 to 1.400 on the coarse one and 1.932 to 1.919 at 2160p
                       density, and top_e1_frames from 1.26 to 1.23 bins per
                       engine-cycle. Enabled for partition 2 it cut the typical
-                      stream to 1.241. The unit figures of the README predate the
-                      last reset and timing changes, except jk_ctx_stage (+100.6 ps,
-                      ``make synth-unit UNIT=jk_ctx_stage``). Results move by up to
-                      about 180 ps between runs after unrelated edits.
+                      stream to 1.241. Results move by up to about 180 ps between
+                      runs after unrelated edits.
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
