@@ -447,26 +447,30 @@ listed below, with slack in picoseconds at the WC corner.
 
 .. table:: Whole layout of the e2c4 build, first run
 
-   ===========================  ====================  ========================
-   Step                         Worst setup slack     Worst path
-   ===========================  ====================  ========================
-   Floorplan                    (not timed)           die 346.6 by 346.6 um
-   Detailed placement           -672.3                reset input to
-                                                      engine 0's watchdog
-   Detailed placement,          +157.2                met
-   register to register
-   Clock tree, after repair     +140.6                met, no failing
-                                                      end point
-   ===========================  ====================  ========================
+   ===========================  ==================  ==============================
+   Step                         Worst slack         Worst path
+   ===========================  ==================  ==============================
+   Detailed placement, setup    -672.3 at WC        reset input to engine 0's
+                                                    watchdog counter
+   Detailed placement, setup    +157.2 at WC        partition front end to the
+   from registers                                   prediction queue
+   Clock tree, setup            +69.9 at WC         reset input to m_axi_bready
+   Clock tree, setup from       +108.2 at WC        memory interface, write
+   registers                                        address to its line queue
+   Clock tree, hold             +13.1 at BC         register block
+   ===========================  ==================  ==============================
 
-After placement every failing path started at the reset input, which reaches
-every control register in one cycle, and the register-to-register paths met
-the clock, also those between the significance partition and bank 3 of the
-context RAM that fail in the synthesis timer's ideal-clock report. The
-repair after the clock tree resized 5,322 cells and left no failing end
-point. The routing of that run had not finished when these figures were
-taken, so the routed figures (hold slack, both corners, routed nets, design
-rule violations) and the proof of the routed netlist are not yet recorded.
+The floorplan has a die of 346.6 by 346.6 um, and the design fills 42 % of
+it after the clock tree (49,349 um2). After placement every failing path
+started at the reset input, which reaches every control register in one
+cycle, and the register-to-register paths met the clock, also those between
+the significance partition and bank 3 of the context RAM that fail in the
+synthesis timer's ideal-clock report. The repair after the clock tree left
+no setup or hold violation at either corner, and the shortest period that
+the clock tree's report gives is 1,806 ps. The routing of that run had not
+finished when these figures were taken, so the routed figures (slack after
+routing, routed nets and design rule violations) and the proof of the routed
+netlist are not yet recorded.
 
 7.4 Gate-level simulation
 -------------------------
