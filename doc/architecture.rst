@@ -443,7 +443,7 @@ the router's design rule check after fill finds no violation, setup and hold
 slack are not negative at either corner, every port but the clock has a
 minimum and a maximum delay, and the routed netlist without fill and tap
 cells is proved equal to the RTL. The figures of the first whole layout are
-listed below, with slack in picoseconds at the WC corner.
+listed below, with slack in picoseconds.
 
 .. table:: Whole layout of the e2c4 build, first run
 
@@ -452,8 +452,9 @@ listed below, with slack in picoseconds at the WC corner.
    ===========================  ==================  ==============================
    Detailed placement, setup    -672.3 at WC        reset input to engine 0's
                                                     watchdog counter
-   Detailed placement, setup    +157.2 at WC        partition front end to the
-   from registers                                   prediction queue
+   Detailed placement, setup    +157.2 at WC        prefetch stream of the
+   from registers                                   bitstream front end to the
+                                                    prediction queue
    Clock tree, setup            +69.9 at WC         reset input to m_axi_bready
    Clock tree, setup from       +108.2 at WC        memory interface, write
    registers                                        address to its line queue
