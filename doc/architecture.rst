@@ -378,9 +378,8 @@ the routed design and proves its netlist equal to the RTL, so the paths
 between units are timed as they are placed. One ``config.mk`` and one SDC in
 ``syn/pnr`` hold every setting, on the ASAP7 platform of the stock flow, at
 the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). The core is
-sized for 40 % utilization with a square outline. Setup is repaired once,
-after the clock tree, and the repair after global routing is skipped because
-on the flat build it takes longer than the rest of the flow. The routed
+sized for 40 % utilization with a square outline. Setup and hold are
+repaired after the clock tree and again after global routing. The routed
 netlist is written to ``build/pnr/e2c4/routed.v``, and without fill and tap
 cells to ``build/pnr/e2c4/routed_logic.v``.
 
@@ -459,6 +458,10 @@ listed below, with slack in picoseconds.
    Clock tree, setup from       +108.2 at WC        memory interface, write
    registers                                        address to its line queue
    Clock tree, hold             +13.1 at BC         register block
+   Global routing, setup        +103.2 at WC        memory interface, write
+                                                    address to its line queue
+   Global routing, hold         -13.6 at BC         s_axil_awaddr to the register
+                                                    block, 51 failing end points
    ===========================  ==================  ==============================
 
 The floorplan has a die of 346.6 by 346.6 um, and the design fills 42 % of
@@ -467,11 +470,14 @@ started at the reset input, which reaches every control register in one
 cycle, and the register-to-register paths met the clock, also those between
 the significance partition and bank 3 of the context RAM that fail in the
 synthesis timer's ideal-clock report. The repair after the clock tree left
-no setup or hold violation at either corner, and the shortest period that
-the clock tree's report gives is 1,806 ps. The routing of that run had not
-finished when these figures were taken, so the routed figures (slack after
-routing, routed nets and design rule violations) and the proof of the routed
-netlist are not yet recorded.
+no setup or hold violation at either corner. The first run skipped the
+repair after global routing to save run time, and with the parasitics of the
+global routes 51 end points, the worst of them reached from the register
+port's inputs, missed hold at BC by up to 13.6 ps, while setup still met
+with a shortest period of 1,773 ps. The settings now keep that repair. The
+detailed routing of that run had not finished when these figures were
+taken, so the routed figures (slack after routing, routed nets and design
+rule violations) and the proof of the routed netlist are not yet recorded.
 
 7.4 Gate-level simulation
 -------------------------

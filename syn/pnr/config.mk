@@ -52,10 +52,5 @@ export PRE_CTS_TCL          = $(LAYOUT_SETTINGS)/reset_delays.tcl
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 10
 
-# Setup is repaired once, after the clock tree. The repair after global
-# routing is skipped, because on the flat build it takes longer than the
-# rest of the flow.
-export SKIP_INCREMENTAL_REPAIR = 1
-
 # Figures read by the check of the layout
 export POST_FINAL_REPORT_TCL = $(LAYOUT_SETTINGS)/summary.tcl
