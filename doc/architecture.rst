@@ -462,6 +462,9 @@ listed below, with slack in picoseconds.
                                                     address to its line queue
    Global routing, hold         -13.6 at BC         s_axil_awaddr to the register
                                                     block, 51 failing end points
+   Routed, setup                +114.7 at WC        memory interface, read
+                                                    channel to its address queue
+   Routed, hold                 +10.9 at BC         engine 1's record assembler
    ===========================  ==================  ==============================
 
 The floorplan has a die of 346.6 by 346.6 um, and the design fills 42 % of
@@ -473,11 +476,13 @@ synthesis timer's ideal-clock report. The repair after the clock tree left
 no setup or hold violation at either corner. The first run skipped the
 repair after global routing to save run time, and with the parasitics of the
 global routes 51 end points, the worst of them reached from the register
-port's inputs, missed hold at BC by up to 13.6 ps, while setup still met
-with a shortest period of 1,773 ps. The settings now keep that repair. The
-detailed routing of that run had not finished when these figures were
-taken, so the routed figures (slack after routing, routed nets and design
-rule violations) and the proof of the routed netlist are not yet recorded.
+port's inputs, missed hold at BC by up to 13.6 ps. After detailed routing
+the final report found no setup or hold violation at either corner, with a
+shortest period of 1,761 ps, and the router ended with no design rule
+violation. The settings now keep the repair after global routing. The
+final check of that run (routed nets and the design rule check after fill)
+and the proof of the routed netlist had not finished when these figures were
+taken.
 
 7.4 Gate-level simulation
 -------------------------

@@ -110,30 +110,28 @@ Item  Kind            Reason
                       to NUM_CHANNELS - 1, shown with Yosys equiv_induct at
                       NUM_CHANNELS 16, 4 and 3. An eqy run of it stopped at its time
                       limit.
-6     not built       ``make pnr`` lays out the e2c4 build whole and flat, but its
-                      first run had only reached detailed routing when these figures
-                      were taken, on a machine loaded far past its cores. After the
-                      clock tree setup met at WC (+69.9 ps) and hold at BC (+13.1
-                      ps), but the routing, the slack after routing, the design rule
-                      check and the proof of the routed netlist have not been
-                      measured, so no routed netlist exists yet. The unit-by-unit
-                      list went with the change to the whole layout, before the
-                      whole layout had passed. That run skipped the repair after
+6     not built       ``make pnr`` lays out the e2c4 build whole and flat. Its first
+                      run routed the build with no router design rule violation and
+                      met setup (+114.7 ps at WC) and hold (+10.9 ps at BC) in the
+                      final report, but its final check (routed nets and the design
+                      rule check after fill) and the proof of the routed netlist had
+                      not finished when these figures were taken, so the build does
+                      not yet pass ``make pnr``. That run skipped the repair after
                       global routing to save run time, and after global routing 51
-                      end points missed hold at BC by up to 13.6 ps, the worst
-                      reached from s_axil_awaddr into the register block, while
-                      setup met (+103.2 ps at WC). The settings now keep that
-                      repair, which has not yet run on the flat build. After
-                      placement every failing path started at the reset input
-                      (-672.3 ps at WC), which reaches every control register in one
-                      cycle and is met only after the repair. The gate-level
-                      top-level test (``make gates``) runs on a hierarchical netlist
-                      of the one-engine build, because the testbench reads unit
-                      ports by name, so the flat e2c4 netlist gets only the reset
-                      check. The register-file macros are placed by the layout's own
-                      script rather than by the macro placer, whose placement left
-                      several hundred shorts, and the platform times them with a
-                      typical model at both corners.
+                      end points missed hold at BC by up to 13.6 ps, which detailed
+                      routing cleared. The settings now keep that repair, which has
+                      not yet run on the flat build. The unit-by-unit list went with
+                      the change to the whole layout, before the whole layout had
+                      passed. After placement every failing path started at the
+                      reset input (-672.3 ps at WC), which reaches every control
+                      register in one cycle and is met only after the repair. The
+                      gate-level top-level test (``make gates``) runs on a
+                      hierarchical netlist of the one-engine build, because the
+                      testbench reads unit ports by name, so the flat e2c4 netlist
+                      gets only the reset check. The register-file macros are placed
+                      by the layout's own script rather than by the macro placer,
+                      whose placement left several hundred shorts, and the platform
+                      times them with a typical model at both corners.
 7     missed target   The default build misses 533 MHz at the slow corner by 218.9
                       ps in the synthesis timer's ideal-clock report, while its
                       layout estimate meets by 3.6 ps (``make synth``). That run was
