@@ -476,13 +476,32 @@ synthesis timer's ideal-clock report. The repair after the clock tree left
 no setup or hold violation at either corner. The first run skipped the
 repair after global routing to save run time, and with the parasitics of the
 global routes 51 end points, the worst of them reached from the register
-port's inputs, missed hold at BC by up to 13.6 ps. After detailed routing
-the final report found no setup or hold violation at either corner, with a
-shortest period of 1,761 ps, and the router ended with no design rule
-violation. The settings now keep the repair after global routing. The
-final check of that run (routed nets and the design rule check after fill)
-and the proof of the routed netlist had not finished when these figures were
-taken.
+port's inputs, missed hold at BC by up to 13.6 ps, which detailed routing
+cleared. The settings now keep the repair after global routing. The final
+check of the routed run is listed below. Cells count standard cells without
+fill and taps, after repair.
+
+.. table:: Final check of the routed e2c4 layout (``make pnr``)
+
+   ==========================  ===================
+   Figure                      Value
+   ==========================  ===================
+   Cells                       318,405
+   Cell area                   43,861.7 um2
+   Macros                      18
+   Setup slack, WC             +114.7 ps
+   Hold slack, WC              +45.1 ps
+   Setup slack, BC             +689.3 ps
+   Hold slack, BC              +10.9 ps
+   Signal nets routed          323,439 of 323,439
+   Design rule violations      0
+   Ports with both delays      811 of 811
+   Proof of routed netlist     not run
+   ==========================  ===================
+
+The layout took 6,710 s on a heavily loaded machine. The proof of the routed
+netlist against the RTL has not been run, so ``make pnr`` as a whole has not
+yet passed.
 
 7.4 Gate-level simulation
 -------------------------

@@ -113,15 +113,16 @@ Item  Kind            Reason
 6     not built       ``make pnr`` lays out the e2c4 build whole and flat. Its first
                       run routed the build with no router design rule violation and
                       met setup (+114.7 ps at WC) and hold (+10.9 ps at BC) in the
-                      final report, but its final check (routed nets and the design
-                      rule check after fill) and the proof of the routed netlist had
-                      not finished when these figures were taken, so the build does
-                      not yet pass ``make pnr``. That run skipped the repair after
-                      global routing to save run time, and after global routing 51
-                      end points missed hold at BC by up to 13.6 ps, which detailed
-                      routing cleared. The settings now keep that repair, which has
-                      not yet run on the flat build. The unit-by-unit list went with
-                      the change to the whole layout, before the whole layout had
+                      final report, and passed the final check (every net routed, no
+                      design rule violation after fill, every port with both
+                      delays), but the proof of the routed netlist against the RTL
+                      has not been run, so the build does not yet pass ``make pnr``
+                      as a whole. That run skipped the repair after global routing
+                      to save run time, and after global routing 51 end points
+                      missed hold at BC by up to 13.6 ps, which detailed routing
+                      cleared. The settings now keep that repair, which has not yet
+                      run on the flat build. The unit-by-unit list went with the
+                      change to the whole layout, before the whole layout had
                       passed. After placement every failing path started at the
                       reset input (-672.3 ps at WC), which reaches every control
                       register in one cycle and is met only after the repair. The
