@@ -495,7 +495,7 @@ fill and taps, after repair.
    Hold slack, BC              +10.9 ps
    Signal nets routed          323,439 of 323,439
    Design rule violations      0
-   Ports with both delays      811 of 811
+   Ports with both delays      all but the clock
    Proof of routed netlist     not run
    ==========================  ===================
 
