@@ -380,13 +380,16 @@ the AXI stream rules.
 =========
 
 The layout build is ``e2c4`` of ``rtl/builds.list``: two engines, four
-channels and MAX_WIDTH 8192. It synthesizes to 290,206 cells, seven times
-the 40,000 cells that the flow routes in reasonable time, so ``make pnr``
-lays out its units one by one with the parameters they take in that build.
-The slice engine, some 90,000 cells, is laid out as its parts. The units and
-their utilization are listed in ``syn/pnr/units.list``. One ``config.mk`` and
-one SDC in ``syn/pnr`` serve every unit, on the ASAP7 platform of the stock
-flow, at the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C).
+channels and MAX_WIDTH 8192. ``make pnr-synth`` synthesizes it flat under the
+layout's SDC, and ``make pnr`` lays out that netlist whole and flat, checks
+the routed design and proves its netlist equal to the RTL, so the paths
+between units are timed as they are placed. One ``config.mk`` and one SDC in
+``syn/pnr`` hold every setting, on the ASAP7 platform of the stock flow, at
+the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). The core is
+sized for 40 % utilization with a square outline. Setup and hold are
+repaired after the clock tree and again after global routing. The routed
+netlist is written to ``build/pnr/e2c4/routed.v``, and without fill and tap
+cells to ``build/pnr/e2c4/routed_logic.v``.
 
 7.1 Constraints
 ---------------
@@ -424,56 +427,92 @@ the e2c4 build are listed below.
    ================================  ===============  ==================
 
 The macro has some 200 pins on M4 along one edge, beside its own M4 supply
-bars. Each macro is placed unrotated, in rows with 10 um channels, with its
-pin column halfway between two M5 tracks, and M5 is blocked over a strip
-along that column. The router then reaches every pin along M4 from the
-channel. Where the macro placer chose the places, the router stacked the
-vias of neighbouring pins on one M5 track and left several hundred shorts.
+bars. The macros are placed by the project's own script
+(``syn/pnr/macro_place.tcl``), not by the flow's macro placer, whose places
+let the router stack the vias of neighbouring pins on one M5 track and left
+several hundred shorts. The script places each macro unrotated, in rows with
+10 um channels from the lower left corner of the core, with its pin column
+halfway between two M5 tracks, and blocks M5 over a strip along that column.
+The router then reaches every pin along M4 from the channel. In the e2c4
+layout the 18 macros fill one row along the bottom edge of the core.
 
 7.3 Results
 -----------
 
-The whole e2c4 build, synthesized under the layout's SDC by ``make
-pnr-synth``, has 289,376 cells, 64,848 registers, 45,511 um2 of area
-(macros included) and 18 register-file macros. Its worst slack at the slow
-corner is -181.1 ps in the synthesis timer's ideal-clock report and +0.5 ps
-in its layout estimate.
+The e2c4 build, synthesized under the layout's SDC by ``make pnr-synth``,
+has 301,359 cells, 68,019 registers, 47,319 um2 of area (macros included)
+and 18 register-file macros. Its worst slack at the slow corner is -171.5 ps
+in the synthesis timer's ideal-clock report and +4.4 ps in its layout
+estimate.
 
-Each unit is laid out by ``make pnr`` at WC and BC and checked on the
-routed design: every signal net with two pins or more has wires, the router's
-design rule check after fill finds no violation, setup and hold slack are not
-negative at either corner, and every port but the clock has a minimum and a
-maximum delay. The routed netlist is then proved equal to the unit's RTL. The
-results are listed below. Cells and area count standard cells without fill
-and taps, after repair, and slack is in picoseconds.
+``make pnr`` passes when every signal net with two pins or more has wires,
+the router's design rule check after fill finds no violation, setup and hold
+slack are not negative at either corner, every port but the clock has a
+minimum and a maximum delay, and the routed netlist without fill and tap
+cells is proved equal to the RTL. The figures of the first whole layout are
+listed below, with slack in picoseconds.
 
-.. table:: Layout of the e2c4 units
+.. table:: Whole layout of the e2c4 build, first run
 
-   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
-   Unit            Cells   Area um2  Macros  Setup    Hold   Setup    Hold   Nets    DRC  Proof
-                                             WC       WC     BC       BC     routed
-   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
-   jk_ctx          5,716   592.7     6       +212.4   +28.7  +864.7   +22.1  6,743   0    proved
-   jk_memif        44,287  5,662.9   4       +375.1   +55.6  +883.1   +12.3  46,675  0    undecided
-   jk_se_neighbor  5,220   690.8     1       +522.0   +28.6  +869.0   +31.5  5,479   0    proved
-   jk_sched        28,367  3,903.8   0       +267.5   +38.3  +1042.6  +20.1  30,351  0    proved
-   jk_rec          8,419   1,068.7   0       +326.9   +19.8  +953.7   +34.7  9,990   0    proved
-   jk_gang         3,390   455.3     0       +1015.9  +51.2  +1277.4  +42.8  3,556   0    proved
-   ==============  ======  ========  ======  =======  =====  =======  =====  ======  ===  ======
+   ===========================  ==================  ==============================
+   Step                         Worst slack         Worst path
+   ===========================  ==================  ==============================
+   Detailed placement, setup    -672.3 at WC        reset input to engine 0's
+                                                    watchdog counter
+   Detailed placement, setup    +157.2 at WC        prefetch stream of the
+   from registers                                   bitstream front end to the
+                                                    prediction queue
+   Clock tree, setup            +69.9 at WC         reset input to m_axi_bready
+   Clock tree, setup from       +108.2 at WC        memory interface, write
+   registers                                        address to its line queue
+   Clock tree, hold             +13.1 at BC         register block
+   Global routing, setup        +103.2 at WC        memory interface, write
+                                                    address to its line queue
+   Global routing, hold         -13.6 at BC         s_axil_awaddr to the register
+                                                    block, 51 failing end points
+   Routed, setup                +114.7 at WC        memory interface, read
+                                                    channel to its address queue
+   Routed, hold                 +10.9 at BC         engine 1's record assembler
+   ===========================  ==================  ==============================
 
-The figures of this section, the whole build's and the rows of jk_ctx and
-jk_memif among them, were taken before partition 2's bank was built in
-halves and before context reads drained first, so jk_ctx had 6 macros and
-the e2c4 build 18. They have not been taken again since.
+The floorplan has a die of 346.6 by 346.6 um, and the design fills 42 % of
+it after the clock tree (49,349 um2). After placement every failing path
+started at the reset input, which reaches every control register in one
+cycle, and the register-to-register paths met the clock, also those between
+the significance partition and bank 3 of the context RAM that fail in the
+synthesis timer's ideal-clock report. The repair after the clock tree left
+no setup or hold violation at either corner. The first run skipped the
+repair after global routing to save run time, and with the parasitics of the
+global routes 51 end points, the worst of them reached from the register
+port's inputs, missed hold at BC by up to 13.6 ps, which detailed routing
+cleared. The settings now keep the repair after global routing. The final
+check of the routed run is listed below. Cells count standard cells without
+fill and taps, after repair.
 
-The routed netlist of jk_memif was proved equal to its RTL, but the copy with
-the planted difference ran out of its budget of 1,800 s undecided, so that
-proof does not count. Units of ``syn/pnr/units.list`` without a row have not
-been laid out yet, and the slice engine's own FIFOs, control and assembler
-are in no unit of the list. Every unit laid out so far meets 533 MHz at both corners after layout,
-also those that miss it in the synthesis timer's ideal-clock report, because
-placement buffers the nets of high fan-out that that report leaves as they
-are.
+.. table:: Final check of the routed e2c4 layout (``make pnr``)
+
+   ==========================  ===================
+   Figure                      Value
+   ==========================  ===================
+   Cells                       318,405
+   Cell area                   43,861.7 um2
+   Macros                      18
+   Setup slack, WC             +114.7 ps
+   Hold slack, WC              +45.1 ps
+   Setup slack, BC             +689.3 ps
+   Hold slack, BC              +10.9 ps
+   Signal nets routed          323,439 of 323,439
+   Design rule violations      0
+   Ports with both delays      all but the clock
+   Proof of routed netlist     not run
+   ==========================  ===================
+
+The layout ran on the RTL before partition 2's context bank was built in
+halves and before context reads drained first, when the e2c4 build had 18
+macros, and it has not been run again since. It took 6,710 s on a heavily
+loaded machine. The proof of the routed
+netlist against the RTL has not been run, so ``make pnr`` as a whole has not
+yet passed.
 
 7.4 Gate-level simulation
 -------------------------

@@ -147,14 +147,47 @@ Item  Kind            Reason
                       hundred shorts, and the platform times them with a typical
                       model at both corners.
 7     missed target   The default build misses 533 MHz at the slow corner by 192.5
+6     not built       ``make pnr`` lays out the e2c4 build whole and flat. Its first
+                      run routed the build with no router design rule violation and
+                      met setup (+114.7 ps at WC) and hold (+10.9 ps at BC) in the
+                      final report, and passed the final check (every net routed, no
+                      design rule violation after fill, every port with both
+                      delays), but the proof of the routed netlist against the RTL
+                      has not been run, so the build does not yet pass ``make pnr``
+                      as a whole. That run skipped the repair after global routing
+                      to save run time, and after global routing 51 end points
+                      missed hold at BC by up to 13.6 ps, which detailed routing
+                      cleared. The settings now keep that repair, which has not yet
+                      run on the flat build. The unit-by-unit list went with the
+                      change to the whole layout, before the whole layout had
+                      passed. After placement every failing path started at the
+                      reset input (-672.3 ps at WC), which reaches every control
+                      register in one cycle and is met only after the repair. The
+                      gate-level top-level test (``make gates``) runs on a
+                      hierarchical netlist of the one-engine build, because the
+                      testbench reads unit ports by name, so the flat e2c4 netlist
+                      gets only the reset check. The register-file macros are placed
+                      by the layout's own script rather than by the macro placer,
+                      whose placement left several hundred shorts, and the platform
+                      times them with a typical model at both corners.
+7     missed target   The default build misses 533 MHz at the slow corner by 218.9
                       ps in the synthesis timer's ideal-clock report, while its
-                      layout estimate meets by 8.3 ps (``make synth``, run on the
-                      merged design before the scheduler rule of item 1 was taken
-                      back; the scheduler is not among the worst paths). The worst
-                      paths still run from the significance partition's request
-                      registers through the context index it forms in the request
-                      cycle into the forwarding select of bank 3. Registering the
-                      bank address a cycle ahead in every partition is not built. A
+                      layout estimate meets by 3.6 ps (``make synth``). That run was
+                      ended by the machine's memory limit after it had written every
+                      report, so it counts as failed and its figures are read from
+                      those reports. The worst paths run from the significance
+                      partition's request registers (tag_read_reg and state_reg of
+                      jk_pe_tu) through the context index it forms in the request
+                      cycle into the forwarding select of bank 3 of jk_ctx, in
+                      engines 6, 4, 5, 2 and 1, followed by the transform node's
+                      size to its z-order position and partition 0's decoder. The
+                      layout does not see them as failing, because the ideal-clock
+                      report takes wire loads by fan-out and leaves the nets of high
+                      fan-out on these paths unbuffered and unsized. In the whole
+                      e2c4 layout the same paths met the clock after placement
+                      (worst register-to-register slack +157.2 ps at WC), and no end
+                      point failed after the clock tree. Registering the bank
+                      address a cycle ahead in every partition is not built. A
                       request stage in jk_pe_front, enabled for partition 3 only,
                       with the significance map taking each returning flag directly
                       and a coded group marked one cycle late, was built and
@@ -165,10 +198,8 @@ Item  Kind            Reason
                       1.499 to 1.400 on the coarse one and 1.932 to 1.919 at 2160p
                       density, and top_e1_frames from 1.26 to 1.23 bins per
                       engine-cycle. Enabled for partition 2 it cut the typical
-                      stream to 1.241. The unit figures of the README predate the
-                      last reset and timing changes, except jk_ctx_stage (+100.6 ps,
-                      ``make synth-unit UNIT=jk_ctx_stage``). Results move by up to
-                      about 180 ps between runs after unrelated edits.
+                      stream to 1.241. Results move by up to about 180 ps between
+                      runs after unrelated edits.
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin

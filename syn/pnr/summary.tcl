@@ -3,6 +3,9 @@
 # Final-report hook that writes the figures of the layout
 # =============================================================================
 
+# Routed netlist with every cell, fill and taps included
+write_verilog $::env(RESULTS_DIR)/6_final_all.v
+
 set block [ord::get_db_block]
 set microns [$block getDbUnitsPerMicron]
 set summary [open $::env(REPORTS_DIR)/layout_summary.txt w]
@@ -41,6 +44,26 @@ puts $summary [format "die %.2f %.2f" [expr {double([$die dx]) / $microns}] \
 foreach corner $::env(CORNERS) {
   puts $summary [format "setup %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $summary [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
+}
+
+# Worst setup paths at each corner, one for each of the worst end points,
+# those from registers and those from the reset apart
+set path_starts [dict create registers [all_registers] reset [get_ports rst_n]]
+foreach corner $::env(CORNERS) {
+  dict for {kind starts} $path_starts {
+    set paths_report $::env(REPORTS_DIR)/layout_paths_${kind}_$corner.txt
+    if {[catch {
+      sta::redirect_file_begin $paths_report
+      report_checks -path_delay max -corner $corner -from $starts -group_path_count 40 \
+        -endpoint_path_count 1 -digits 1
+      sta::redirect_file_end
+    } message]} {
+      catch {sta::redirect_file_end}
+      set handle [open $paths_report w]
+      puts $handle "no path report: $message"
+      close $handle
+    }
+  }
 }
 
 # -----------------------------------------------------------------------------
