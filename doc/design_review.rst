@@ -12,7 +12,8 @@ Design Review Results
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. A second review of the plan and the
-requirements followed. Each fault below was shown with a concrete failing
+requirements followed, and the held-credit rule of fair selection was
+reviewed again when it entered the design. Each fault below was shown with a concrete failing
 case. The table gives the case, its severity, the fix taken into the design
 and the test or run that covers it. Where the covering test does not exist
 yet or fails, the last column says so, and the fault is listed in the known
@@ -222,3 +223,77 @@ The faults of the second review are given below. All six held for the plan.
        extra 60-cycle descriptor latency, and ``top_credit_fetching`` at a
        400-cycle latency over windows of 100 frames, which fails (item 2 of
        the known issues).
+
+4. Review of the Held-Credit Rule
+=================================
+
+The fair-selection rule that holds credit while a channel can still use it
+changes the sharing design, so it was reviewed in the same way by one
+reviewer who had the requirements, the plan, the operation section of the
+interface specification and the known issues. The faults are given below.
+
+.. list-table:: Review of the held-credit rule
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 3.1
+     - A channel whose every descriptor fails its check always has a
+       descriptor queued or being fetched, so it holds credit forever while
+       its DESC frames are never charged. No channel is refilled again, and
+       all engines stand idle once the others have spent their quantum. A
+       channel stopped by a failed completion write holds credit the same
+       way.
+     - high
+     - A DESC frame is charged one quantum when it retires. A channel holds
+       credit only while RUN and its ENABLE are 1 and it has not stopped on
+       a failed completion write.
+     - ``top_desc_flood``: one channel sends only failing descriptors beside
+       three backlogged channels, and the engines' use, the DESC retire
+       bound and the others' shares are checked. It fails on the
+       scheduler (item 18 of the known issues).
+   * - 3.2
+     - A head that reserved one block of its size waits while another block
+       of that size frees first, because no other channel is refilled while
+       the head holds credit.
+     - high
+     - The head starts on the first aligned block of its size that is free,
+       the reserved one or another.
+     - Scheduler unit test (``jk_sched``), case of the other block of the
+       head's size freeing first, and ``top_throughput``.
+   * - 3.3
+     - With a stalled consumer or an idle channel, the backlogged channels
+       receive its share, so a healthy backlogged channel runs faster than
+       in the clean run.
+     - high
+     - None. The scheduler stays work-conserving, and the isolation target
+       is read at the application's offered load, with the healthy channels
+       paced at their frame rate.
+     - ``top_isolation_paced`` and ``top_isolation_loaded`` in both
+       simulators, the latter a known failure (item 4 of the known issues).
+       ``top_isolation`` stays in the suite as a known failure for this
+       reason.
+   * - 3.4
+     - A long one-slice frame under an 8-slice reservation charges the
+       holder past the floor of a 26-bit deficit, and the holder later takes
+       more than its weight.
+     - medium
+     - The deficit is wide enough that eight engines held idle for the
+       longest frame that the bin cap allows do not reach its floor.
+     - Scheduler unit test (``jk_sched``), a long frame under an 8-engine
+       reservation: the holder is charged 35,003,107 engine-cycles, past the
+       old 26-bit floor, and its deficit moves by exactly the charge.
+   * - 3.5
+     - A wider head that takes a reservation over leaves the old holder
+       charged for idle engines that it never gets.
+     - medium
+     - Takeover is kept, because without it the weight-2 channels of
+       ``top_fairness`` had no whole window of 100 frames. The idle charge
+       already made on the engines of the new block moves from the old
+       holder to the new one.
+     - Scheduler unit test (``jk_sched``), a takeover with both channels'
+       charges checked against the testbench's own count.
