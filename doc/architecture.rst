@@ -504,15 +504,17 @@ fill and taps, after repair.
    Signal nets routed          323,439 of 323,439
    Design rule violations      0
    Ports with both delays      all but the clock
-   Proof of routed netlist     not run
+   Proof of routed netlist     undecided at 2,400 s
    ==========================  ===================
 
 The layout ran on the RTL before partition 2's context bank was built in
 halves and before context reads drained first, when the e2c4 build had 18
 macros, and it has not been run again since. It took 6,710 s on a heavily
-loaded machine. The proof of the routed
-netlist against the RTL has not been run, so ``make pnr`` as a whole has not
-yet passed.
+loaded machine. The proof of the routed netlist against its RTL did not
+decide within its budget of 2,400 s on four threads, so it counts as failed
+and ``make pnr`` as a whole has not passed. The timing repair of the layout
+rebuilt 573 cones of logic and swapped pins on 303 instances, which is the
+likely reason that the proof takes longer than the synthesized netlist's.
 
 7.4 Gate-level simulation
 -------------------------
@@ -550,10 +552,14 @@ The earlier run of top_e1_frames on a hierarchical one-engine netlist was
 dropped. It added only the monitors' checks, on a netlist that is not the
 one laid out.
 
-The results are listed below. The routed netlist did not yet exist, so the
-runs took the synthesized netlist of ``make pnr-synth`` and two netlists
-written from the layout flow's design, once placed and once after clock tree
-synthesis, each named by GATE_NETLIST. The placed netlist holds the buffers
+The results are listed below. Before the routed netlist existed, the runs
+took the synthesized netlist of ``make pnr-synth`` and two netlists written
+from the layout flow's design, once placed and once after clock tree
+synthesis, each named by GATE_NETLIST. The routed netlist is the one
+without fill and tap cells, from the layout of section 7.3. On a copy of it
+with an inverter placed on m_axi_araddr[7], top_e2c4_frames failed with 40
+errors, as it should. The reset check looks only for unknown outputs, so it
+cannot catch an output that is known but wrong. The placed netlist holds the buffers
 and resized cells of placement and 14,803 tap cells, which simulate as empty
 modules. The later one adds the clock tree, whose buffers have no delay
 without the cells' timing, so every register is clocked at the same simulated
@@ -574,5 +580,6 @@ gave the same cycle count as the RTL in the team simulator.
    placed        327,924   top_e2c4_frames  14,015   56 s, 206 s           passed
    clock tree    333,208   reset check      96       5 s, 30 s             passed
    clock tree    333,208   top_e2c4_frames  14,015   52 s, 166 s           passed
-   routed        (none)    both             (none)   (none)                not run
+   routed        318,405   reset check      96       4 s, 3 s              passed
+   routed        318,405   top_e2c4_frames  14,015   33 s, 22 s            passed
    ============  ========  ===============  =======  ====================  =======

@@ -68,8 +68,9 @@ The faults of the first review are given below.
        ``top_ctx_two_gangs`` (two gangs loading together) and
        ``top_ctx_eight_gangs`` (eight one-slice gangs starting together)
        report every load time and the wait before it and check both against
-       section 10.5 of the interface specification. Both are marked as known
-       failures (item 3 of the known issues).
+       section 10.5 of the interface specification. Both pass in both
+       simulators, the worst load at 293 cycles (``top_ctx_eight_gangs``,
+       Verilator).
    * - 4
      - Fairness read as 5 % of the total lets a weight-1 channel starve.
      - high
@@ -79,9 +80,11 @@ The faults of the first review are given below.
        every window of 100 frames of each channel within 5 %, with the
        engines that a reservation holds idle charged to its holder, and
        ``top_credit_fetching``, the same rule for weights 4 and 1 with a
-       400-cycle descriptor fetch. Both fail (items 1 and 2 of the known
-       issues). The full-size run is ``make fairness-full``, which has not
-       been run.
+       400-cycle descriptor fetch. ``top_credit_fetching`` passes in both
+       simulators on the held-credit rule, and ``top_fairness`` fails (item
+       1 of the known issues). The full-size run, ``make fairness-full``,
+       has run once in the team simulator and failed, because two weight-4
+       channels had no whole window.
    * - 5
      - The 2,000-cycle retire bound cannot hold from the first error flag
        when a row above still has to finish.
@@ -221,8 +224,8 @@ The faults of the second review are given below. All six held for the plan.
      - Scheduler unit tests (``jk_sched``, ``jk_sched_e4``,
        ``jk_sched_e1``), where weights 4 and 1 share 0.79 to 0.80 with an
        extra 60-cycle descriptor latency, and ``top_credit_fetching`` at a
-       400-cycle latency over windows of 100 frames, which fails (item 2 of
-       the known issues).
+       400-cycle latency over windows of 100 frames, which passes in both
+       simulators on the held-credit rule.
 
 4. Review of the Held-Credit Rule
 =================================
@@ -255,7 +258,7 @@ interface specification and the known issues. The faults are given below.
      - ``top_desc_flood``: one channel sends only failing descriptors beside
        three backlogged channels, and the engines' use, the DESC retire
        bound and the others' shares are checked. It fails on the
-       scheduler (item 18 of the known issues).
+       scheduler (item 2 of the known issues).
    * - 3.2
      - A head that reserved one block of its size waits while another block
        of that size frees first, because no other channel is refilled while

@@ -17,6 +17,7 @@ verification. Failing tests stay in the suite, marked ``xfail`` in
 the test list with their item of this list as the reason. An item
 leaves the list in the change that fixes it.
 
+
 2. Open items
 =============
 
@@ -26,64 +27,57 @@ target, not built or weakness.
 ====  ==============  ==============================================================
 Item  Kind            Reason
 ====  ==============  ==============================================================
-1     failing test    top_fairness fails on the scheduler: the weight-1 channels
-                      take more than their share. With the held-credit rule of
-                      section 10.2 of the interface specification, before the
-                      takeover moved the idle charge, the weight-1 channels took
-                      0.1317 and 0.1326 of the charged engine-cycles against
-                      0.125 in their worst windows of 100 frames (5.4 % and
-                      6.1 %, team simulator), and the weight-2 and weight-4
-                      channels 2.3 % and 1.4 %. A grant monitor (the share
-                      monitor of the debug folder) found no cut to one quantum
-                      and no missed grant while the four channels were
-                      backlogged: 138 of the 139 grants of that span reached all
-                      four, and the last came as channel 1 left the backlog. The
-                      excess comes from the deficit swing of the wide channels.
-                      At the grants the weight-4 channel stood between -11,919
-                      and 0 engine-cycles and the weight-2 channel between -5,394
-                      and 0, because an 8-slice frame with the idle engines of
-                      its reservation costs up to about 12,000 engine-cycles,
-                      while a weight-1 channel's own share of a window is about
-                      48,700. Without the takeover the weight-1 channels reached
-                      4.6 % and 5.5 %, but the weight-2 channel had no whole
-                      window before the first channel ran dry, which fails the
-                      test, so the takeover is kept. Picking the most-owed
-                      channel (largest deficit over weight) instead of the next
-                      in pointer order gave 5.3 % and 3.0 %, and neither the
-                      weight-2 nor the weight-4 channel had a whole window, so
-                      it was not kept. With the idle charge moved to the taker,
-                      the weight-1 channels reached 5.9 % and 4.5 % and the
-                      others 0.1 % and 1.8 % (team simulator). These figures
-                      were taken with a top-level fairness charge that left the
-                      idle engines of a reservation with the channel that held
-                      it in each cycle. The scheduler monitor now moves that
-                      charge to a taker as the scheduler does, and top_fairness
-                      has not been run since.
-2     failing test    top_credit_fetching checks every window of 100 frames of a
-                      weight-4 and a weight-1 channel within 5 %, with a 400-cycle
-                      descriptor fetch. The weight-1 channel takes 0.2634 against
-                      0.200 (32 %) and the weight-4 channel 0.6842 against 0.800
-                      (team simulator). Its worst 10-frame windows, printed and not
-                      checked, are 0.4200 and 0.5648, past the 20 % of the former
-                      rule. The weight-1 channel takes engines while the weight-4
-                      channel's next descriptor is still being fetched, which the
-                      held-credit rule of item 1 addresses.
-3     failing test    top_ctx_two_gangs and top_ctx_eight_gangs time every context
-                      load from its first memory read against the 300 cycles of
-                      section 10.5 of the interface specification. Partition 2's
-                      bank now takes two writes a cycle, the lines of the two
-                      largest banks are read first, and a load's beats leave the
-                      memory interface ahead of stream beats. The team simulator
-                      then sees at most 285 cycles in top_ctx_two_gangs and 278 in
-                      top_ctx_eight_gangs (it saw 299 and 295 before), and the
-                      jk_ctx unit test 249 cycles (265 before). The Verilator build
-                      of the 8-engine model stopped at its 3,600 s limit on the
-                      loaded machine, so neither test has run in Verilator on this
-                      design and both stay marked. Before the change Verilator saw
-                      302 and 309 cycles. A load still ends about 48 cycles after the first
-                      beat of partition 3's bank, and the test memory picks at
-                      random among the due reads, so that beat can wait behind up
-                      to 32 stream beats.
+1     failing test    top_fairness fails: the weight-1 channels take more than their
+                      share. The held-credit rule of section 10.2 of the interface
+                      specification is built and kept, with DESC frames charged one
+                      quantum, the 72-bit deficit, widest heads first and the
+                      takeover of a narrower reservation, whose idle charge on the
+                      engines of the new block moves to the taker. In the team
+                      simulator the weight-1 channels' worst windows of 100 frames
+                      were 5.9 % and 4.5 % over their share and those of the
+                      weight-2 and weight-4 channels 0.1 % and 1.8 %. Before the
+                      charge moved they were 5.4 %, 6.1 %, 2.3 % and 1.4 %. A share
+                      monitor (dv/debug) counted each channel's grants, charges,
+                      cuts to one quantum and cycles of held credit and found no cut
+                      and no missed grant while the four channels were backlogged
+                      (138 of 139 grants reached all four). The excess comes from
+                      the deficit swing of the wide channels. At each grant the
+                      weight-4 channel stood between -11,919 and 0 engine-cycles and
+                      the weight-2 channel between -5,394 and 0, because an 8-slice
+                      frame with the idle engines of its reservation costs up to
+                      about 12,000 engine-cycles, against about 48,700 for a
+                      weight-1 channel's share of a window. Without the takeover the
+                      weight-1 channels reached 4.6 % and 5.5 %, but the weight-2
+                      channel had no whole window, which fails the test. Picking the
+                      most-owed channel gave 5.3 % and 3.0 %, with no whole window
+                      for the weight-2 and weight-4 channels. Neither was kept.
+                      Reservations held about 20 % of the engine capacity idle in
+                      this test. These were the two attempts at the figure. In
+                      Verilator (``make test``) the weight-1 channels reached 6.6 %
+                      and 4.4 % and the weight-4 channel 1.2 %, and the weight-2
+                      channel had no whole window of 100 frames while backlogged,
+                      which fails the test on its own.
+2     failing test    top_desc_flood fails on the held-credit rule. Channel 0 rings
+                      900 descriptors, each failing one descriptor check, beside
+                      three backlogged channels of weights 1, 1 and 2. The engines
+                      were owned or reserved 0.7263 (team simulator) and 0.7125
+                      (Verilator) of the backlogged interval against the 0.85 that
+                      the test asks, and DESC frames retired up to 6,236 cycles
+                      (mean 1,259) and 5,603 cycles (mean 1,294) after their
+                      descriptors returned, against 2,000, most of it before the
+                      completion entry was handed to the record writer. The three
+                      other channels held their shares within 4.42 % and 3.89 %. The
+                      85 % threshold is the test's own, and a control run of the
+                      three channels without the flood, which would show whether the
+                      flood causes the idle time, has not ended.
+3     weakness        Context loads end within 300 cycles of their first memory read
+                      with little margin: the worst is 293 cycles in
+                      top_ctx_eight_gangs in Verilator, against 278 in the team
+                      simulator and 249 in the jk_ctx unit test (``make test``). A
+                      load still ends about 48 cycles after the first beat of
+                      partition 3's bank, and the test memory picks at random among
+                      the due reads, so that beat can wait behind up to 32 stream
+                      beats.
 4     failing test    top_isolation misses the 5 % limit on the other channels'
                       rates, and top_isolation_loaded fails its premise in
                       Verilator. In top_isolation the healthy channels are
@@ -104,17 +98,18 @@ Item  Kind            Reason
                       behind 8-slice reservations, so the channels' engine needs
                       move by several percent between runs. top_isolation_paced,
                       whose other channels stay well below their share, passes
-                      within 0.85 %. The healthy channels of
-                      top_isolation_loaded now ring every 4,400 cycles instead of
-                      3,500, and each must need at most 90 % of its share in the
-                      clean run. On the held-credit rule in the team simulator
-                      that pacing still fails: channels 2 to 5 needed 0.682,
-                      0.914, 1.234 and 1.518 engines against the limit of 1.440,
-                      and the engines were owned 0.832 of the clean run against
-                      0.85. The rates stayed within +1.65 to +3.33 % and the
-                      worst bad frame retired 1,289 cycles after its final
-                      error. It has not been run in Verilator, and the test
-                      stays marked.
+                      within 0.85 %. The healthy channels of top_isolation_loaded
+                      now ring every 4,400 cycles instead of 3,500, and each must
+                      need at most 90 % of its share in the clean run. On the
+                      held-credit rule in the team simulator that pacing still
+                      fails: channels 2 to 5 needed 0.682, 0.914, 1.234 and 1.518
+                      engines against the limit of 1.440, and the engines were owned
+                      0.832 of the clean run against 0.85. The rates stayed within
+                      +1.65 to +3.33 % and the worst bad frame retired 1,289 cycles
+                      after its final error. In Verilator with the same pacing the
+                      engines were owned 0.8026 of the clean run, every healthy
+                      channel stayed under its limit and the rates within 3.33 %,
+                      and the test stays marked.
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
@@ -124,52 +119,38 @@ Item  Kind            Reason
                       to NUM_CHANNELS - 1, shown with Yosys equiv_induct at
                       NUM_CHANNELS 16, 4 and 3. An eqy run of it stopped at its time
                       limit.
-6     not built       ``make pnr`` lays out 8 of the 12 units of the e2c4 build.
-                      jk_pe_tu, jk_bsfe, jk_ctx_stage and jk_regs have not been laid
-                      out, and the slice engine's FIFOs, control and record
-                      assembler belong to no unit of the list, so the block is not
-                      laid out whole. Of the 8, jk_ctx, jk_se_neighbor, jk_rec,
-                      jk_gang and jk_sched passed every check including the proof of
-                      the routed netlist. jk_memif's routed netlist was proved equal
-                      to its RTL, but the control run with a planted difference ran
-                      out of its 1,800 s budget, so it counts as failed, and the
-                      proofs of jk_pe_lvl and jk_pe_tree were stopped unfinished. No
-                      whole-block proof exists. ``make gates`` runs the reset check
-                      and top_e2c4_frames on the flat e2c4 netlist with the
-                      testbench's unit monitors left out, so the engine-cycle
-                      counters, the retire bound and the gang hand-over are not
-                      checked at gate level. Both passed on the synthesized netlist
-                      and on netlists written from the placed design and after clock
-                      tree synthesis, and neither has run on the routed netlist,
-                      which the layout had not yet written. The
-                      register-file macros are placed by the layout's own script
-                      rather than by the macro placer, whose placement left several
-                      hundred shorts, and the platform times them with a typical
-                      model at both corners.
-7     missed target   The default build misses 533 MHz at the slow corner by 192.5
-6     not built       ``make pnr`` lays out the e2c4 build whole and flat. Its first
-                      run routed the build with no router design rule violation and
-                      met setup (+114.7 ps at WC) and hold (+10.9 ps at BC) in the
-                      final report, and passed the final check (every net routed, no
-                      design rule violation after fill, every port with both
-                      delays), but the proof of the routed netlist against the RTL
-                      has not been run, so the build does not yet pass ``make pnr``
-                      as a whole. That run skipped the repair after global routing
-                      to save run time, and after global routing 51 end points
-                      missed hold at BC by up to 13.6 ps, which detailed routing
-                      cleared. The settings now keep that repair, which has not yet
-                      run on the flat build. The unit-by-unit list went with the
-                      change to the whole layout, before the whole layout had
-                      passed. After placement every failing path started at the
-                      reset input (-672.3 ps at WC), which reaches every control
-                      register in one cycle and is met only after the repair. The
-                      gate-level top-level test (``make gates``) runs on a
-                      hierarchical netlist of the one-engine build, because the
-                      testbench reads unit ports by name, so the flat e2c4 netlist
-                      gets only the reset check. The register-file macros are placed
+6     not built       ``make pnr`` lays out the e2c4 build whole and flat. Its one
+                      run, on the design before partition 2's context bank was built
+                      in halves and before the held-credit rule (18 register-file
+                      macros then, 20 now), routed all 323,439 signal nets with no
+                      design rule violation, met setup (+114.7 ps at WC, +689.3 ps
+                      at BC) and hold (+45.1 ps at WC, +10.9 ps at BC) and passed
+                      the final check. It skipped the repair after global routing to
+                      save time, and after global routing 51 end points missed hold
+                      at BC by up to 13.6 ps, which detailed routing cleared. The
+                      committed settings keep that repair and have not run on the
+                      flat build. The proof of the routed netlist against its RTL
+                      did not decide within its budget of 2,400 s on four threads of
+                      a loaded machine, so it counts as failed and ``make pnr`` has
+                      not passed as a whole. The layout's timing repair rebuilt 573
+                      cones of logic and swapped pins on 303 instances, the likely
+                      reason, and the default budget of 1,800 s in the proof script
+                      is too small for this build. A second attempt with 6,000 s had
+                      not decided when this list was written. ``make gates`` passed
+                      on the routed netlist in the team simulator: the reset check
+                      from unknown values and top_e2c4_frames (8 frames, 14,015
+                      cycles), which failed as it should on a copy with an inverter
+                      on an address output. The reset check only looks for unknown
+                      outputs, so it cannot catch a known but wrong one. The
+                      gate-level runs leave out the testbench's unit monitors and
+                      use no cell delays. The layout has not been run on the current
+                      design, and the unit-by-unit list went with the change to the
+                      whole layout. The register-file macros are placed in one row
                       by the layout's own script rather than by the macro placer,
-                      whose placement left several hundred shorts, and the platform
-                      times them with a typical model at both corners.
+                      whose placement of the units left several hundred shorts and
+                      which was not tried on the whole layout, and the platform
+                      times them with a typical model at both corners. The layout
+                      took 6,710 s on a heavily loaded machine.
 7     missed target   The default build misses 533 MHz at the slow corner by 218.9
                       ps in the synthesis timer's ideal-clock report, while its
                       layout estimate meets by 3.6 ps (``make synth``). That run was
@@ -234,11 +215,21 @@ Item  Kind            Reason
                       slices, each running a whole frame and the gap to the next
                       inside the interval, while twelve channels wait. Several
                       frames of every channel would take about 3.2 million cycles,
-                      past the per-run limit of make test. ``make throughput-full``
-                      ran once in Verilator only, with one whole 3840x2160 frame per
-                      channel, on the design before the overlapped context loads and
-                      the timing changes; the team simulator's run was stopped after
-                      900,000 cycles. ``make fairness-full`` has not been run.
+                      past the per-run limit of make test. Its figure of 12.355 bins
+                      per cycle was taken in the team simulator before the
+                      held-credit rule. ``make throughput-full`` ran once in
+                      Verilator only, with one whole 3840x2160 frame per channel
+                      (13.54 bins per cycle), on an earlier design. A team-simulator
+                      run on the held-credit rule restarted from its first cycle
+                      twice after internal faults of the simulator and had checked 6
+                      of 16 frames when this list was written. ``make
+                      fairness-full`` ran once in the team simulator, on the
+                      held-credit rule before the takeover moved its idle charge
+                      (1,571 s, 507,444 cycles, 2,760 frames), and failed, because
+                      the two weight-4 channels had no whole window of 100 frames
+                      before the first channel ran dry. Every other channel stayed
+                      within 5 % (weight 1 within 3.37 to 4.05 %, weight 2 within
+                      2.35 to 3.96 %). It has not been run in Verilator.
 14    weakness        The read-ID bookkeeping of jk_memif is proved by k-induction
                       at 2 IDs and 4 slots (``make formal``, memif_read_ids), not at
                       the shipped 16 IDs and 32 slots, where the checker assertion
@@ -261,18 +252,28 @@ Item  Kind            Reason
                       all is not shown: the takeover cover run, made by hand to
                       depth 60 on an earlier state of the rule, reached neither of
                       its covers up to depth 44 before it was stopped.
-15    weakness        ``make coverage`` runs in ``make ci`` on the Verilator runs of
-                      ``make test``, which are built with coverage. Its figures
-                      (99.4 % of lines, 98.6 % of branches, 15 of 15 cover points)
-                      come from one whole run in which the cover point of every
-                      engine owned at once was read with a pattern that the new
-                      top_throughput no longer printed; the pattern was corrected
-                      after the run, and the report of the same run's data then
-                      passed. That run of make ci took 2,740 s on a machine shared
-                      with other jobs, past the half hour it aims at: test 2,257 s,
-                      mutants 476 s after it, and lint (567 s), elab and formal
-                      beside the tests. The coverage builds of the top-level models
-                      take the largest part of the test target.
+15    weakness        ``make ci`` has not been shown to end within 100 minutes on
+                      two cores. It runs the tests first and the mutants, lint,
+                      elaboration and proofs beside them at a lower priority, shares
+                      one compiled design between the runs of one top and file list
+                      in both simulators, and builds the default top's Verilator
+                      model at -O1 and every other model at -O0 (Top-Level Test
+                      Plan, section 9). Two runs with two jobs on two cores of a
+                      loaded machine did not end (Top-Level Test Plan, section 9.3).
+                      In the first the mutants still shared the cores equally with
+                      the tests, and the default top's Verilator build passed its
+                      3,600 s limit. No run on eight cores of an idle machine has
+                      been made with the current design. The team simulator's
+                      top-level runs take about four times the processor time of the
+                      same runs in Verilator, and the whole target is estimated at
+                      over 12,000 s of processor time. The build limit of 3,600 s is
+                      wall time, so a starved build on a busy two-core machine can
+                      pass it, as it did in a measured run while the mutants still
+                      shared the cores equally. The lower priority needs setsid and
+                      /proc/self/autogroup, without which the side targets fall back
+                      to plain nice. The coverage figures of the README (99.4 % of
+                      lines, 98.6 % of branches, 15 of 15 cover points) come from
+                      the last whole run of ``make ci`` before the current design.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
@@ -290,40 +291,67 @@ Item  Kind            Reason
                       its budget after 1,922 s on the loaded machine, so it counts
                       as failed. The slice engine's slack moved from -101.0 to
                       -121.6 ps (``make synth-unit UNIT=jk_se``), and none of its
-                      twelve worst paths enters bank 2. top_throughput, top_e8_frames
-                      and top_reset_busy have not run in Verilator on these changes.
-                      top_throughput passed its 900 s limit in the team simulator on
-                      the loaded machine, and the same case run there without the
-                      limit passed at 12.355 bins per cycle, against 12.354 before
-                      the changes.
-17    weakness        The 72-bit deficit covers eight engines held idle through
-                      the longest frame at the largest WATCHDOG_LIMIT. With the
-                      watchdog disabled a frame has no bound, and a holder's
-                      deficit saturates at -2^71 after that many idle
-                      engine-cycles.
-18    failing test    top_desc_flood fails on the held-credit rule (team
-                      simulator, with 640 descriptors on channel 0). The engines
-                      were in use 0.7194 of the backlogged interval against the
-                      0.85 that the test asks, and the DESC frames retired up to
-                      6,236 cycles after their descriptors returned (mean 1,295)
-                      against 2,000. Channel 0 ran dry at cycle 226,956, before
-                      any of the three other channels had a whole window of 100
-                      frames, so their shares were not measured. Channel 0 now
-                      sends 900 descriptors so that it outlasts them, and that
-                      size has not been run. The test has not been run in
-                      Verilator.
-19    weakness        top_wide_header_errors holds the two 4-slice channels to
-                      at least 95 % of their share of the engine-cycles spent,
-                      not to within 5 % both ways. On the held-credit rule they
-                      took 0.3193 and 0.3603 against 0.3333 over the backlogged
-                      interval (team simulator), so channel 2 took 8.1 % more
-                      than its share, and on the earlier scheduler 0.3606 and
-                      0.3537, which left the 8-slice channel 14 % below its
-                      share.
-20    weakness        The team simulator restarted two long top-level runs from
-                      the beginning after an internal fault of its own, each
-                      after about 270,000 cycles on a heavily loaded machine
-                      (top_desc_flood and top_isolation_loaded on the earlier
-                      scheduler), which doubles their time. Neither ended with
-                      an error line.
+                      twelve worst paths enters bank 2. top_throughput,
+                      top_e8_frames and top_reset_busy have not run in Verilator on
+                      these changes. top_throughput passed its 900 s limit in the
+                      team simulator on the loaded machine, and the same case run
+                      there without the limit passed at 12.355 bins per cycle,
+                      against 12.354 before the changes.
+18    weakness        The 72-bit deficit covers eight engines held idle through the
+                      longest frame at the largest WATCHDOG_LIMIT. With the watchdog
+                      disabled a frame has no bound, and a holder's deficit
+                      saturates at -2^71 after that many idle engine-cycles.
+19    weakness        top_wide_header_errors holds the two 4-slice channels to at
+                      least 95 % of their share of the engine-cycles spent, not to
+                      within 5 % both ways. On the held-credit rule they took 0.3193
+                      and 0.3603 against 0.3333 over the backlogged interval (team
+                      simulator), so channel 2 took 8.1 % more than its share, and
+                      on the earlier scheduler 0.3606 and 0.3537, which left the
+                      8-slice channel 14 % below its share.
+20    weakness        The team simulator restarted two long top-level runs from the
+                      beginning after an internal fault of its own, each after about
+                      270,000 cycles on a heavily loaded machine (top_desc_flood and
+                      top_isolation_loaded on the earlier scheduler), which doubles
+                      their time. Neither ended with an error line.
+21    weakness        The reset input reaches every control register in one cycle.
+                      In the e2c4 layout its paths failed by 672.3 ps after
+                      placement and met only after the repair at the clock tree
+                      (+69.9 ps from rst_n to m_axi_bready), and the default build
+                      has over three times as many registers. A registered reset
+                      distribution was built and measured but not merged. It sampled
+                      rst_n in one register and gave each unit (jk_regs, jk_sched,
+                      jk_gang, jk_memif, jk_rec, jk_ctx_stage and each engine) its
+                      own copy register, marked keep and also cleared directly by
+                      rst_n, with a second chain that gated both sides of every port
+                      handshake, so that the register port first accepted a transfer
+                      two edges after rst_n was sampled high and the units left
+                      reset together. Synthesis of the e2c4 build kept the 11
+                      registers of the tree apart, and the team simulator passed the
+                      reset and frame tests, but in Verilator the bound checkers,
+                      disabled by their unit's own reset copy, ran on its random
+                      power-up value at the first edge and failed. Each checker must
+                      be disabled until its unit has seen a reset before such a tree
+                      can be merged.
+22    weakness        top_e2c4_frames and the gate-level runs use the testbench's
+                      ports-only mode, which does not check the CYCLES counters, the
+                      retire bound, gang starts or the completion hand-over.
+                      jk_tb_port_checks.svh repeats the names of the system-check
+                      tasks that tb_jk_cabac.sv calls, so a new one needs a matching
+                      stub there.
+23    weakness        The scheduler unit test's case of a long frame under an
+                      8-engine reservation runs 5 million cycles, so jk_sched takes
+                      about 4 minutes in Verilator and 2 minutes or more in the team
+                      simulator, and its watchdog grew to 8 million cycles, so a
+                      planted fault that hangs it runs that long before it is
+                      caught.
+24    weakness        A channel that holds the reservation keeps it while its output
+                      ring has no room, because the reservation is dropped only when
+                      the channel is disabled or its head is no longer ready. A
+                      channel whose ready head fits nowhere beside the reserved
+                      block then keeps holding credit, and no channel is refilled
+                      until the host frees that ring. This was found by reading the
+                      RTL and has not been simulated.
+25    weakness        The scheduler checker's own count of the wait on a busy block
+                      still restarts at a DESC frame of the holder's channel, where
+                      the shared reference count does not.
 ====  ==============  ==============================================================
