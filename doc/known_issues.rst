@@ -215,21 +215,22 @@ Item  Kind            Reason
                       slices, each running a whole frame and the gap to the next
                       inside the interval, while twelve channels wait. Several
                       frames of every channel would take about 3.2 million cycles,
-                      past the per-run limit of make test. Its figure of 12.355 bins
-                      per cycle was taken in the team simulator before the
-                      held-credit rule. ``make throughput-full`` ran once in
-                      Verilator only, with one whole 3840x2160 frame per channel
-                      (13.54 bins per cycle), on an earlier design. A team-simulator
-                      run on the held-credit rule restarted from its first cycle
-                      twice after internal faults of the simulator and had checked 6
-                      of 16 frames when this list was written. ``make
-                      fairness-full`` ran once in the team simulator, on the
-                      held-credit rule before the takeover moved its idle charge
-                      (1,571 s, 507,444 cycles, 2,760 frames), and failed, because
-                      the two weight-4 channels had no whole window of 100 frames
-                      before the first channel ran dry. Every other channel stayed
-                      within 5 % (weight 1 within 3.37 to 4.05 %, weight 2 within
-                      2.35 to 3.96 %). It has not been run in Verilator.
+                      past the per-run limit of make test. Its figure is 12.353 bins
+                      per cycle in Verilator with the held-credit rule in place
+                      (``make test``), and 12.355 in the team simulator before the
+                      rule. ``make throughput-full`` ran once in Verilator only,
+                      with one whole 3840x2160 frame per channel (13.54 bins per
+                      cycle), on an earlier design. A team-simulator run on the
+                      held-credit rule restarted from its first cycle twice after
+                      internal faults of the simulator and had checked 6 of 16
+                      frames when this list was written. ``make fairness-full`` ran
+                      once in the team simulator, on the held-credit rule before the
+                      takeover moved its idle charge (1,571 s, 507,444 cycles, 2,760
+                      frames), and failed, because the two weight-4 channels had no
+                      whole window of 100 frames before the first channel ran dry.
+                      Every other channel stayed within 5 % (weight 1 within 3.37 to
+                      4.05 %, weight 2 within 2.35 to 3.96 %). It has not been run
+                      in Verilator.
 14    weakness        The read-ID bookkeeping of jk_memif is proved by k-induction
                       at 2 IDs and 4 slots (``make formal``, memif_read_ids), not at
                       the shipped 16 IDs and 32 slots, where the checker assertion
