@@ -292,12 +292,8 @@ Item  Kind            Reason
                       its budget after 1,922 s on the loaded machine, so it counts
                       as failed. The slice engine's slack moved from -101.0 to
                       -121.6 ps (``make synth-unit UNIT=jk_se``), and none of its
-                      twelve worst paths enters bank 2. top_throughput,
-                      top_e8_frames and top_reset_busy have not run in Verilator on
-                      these changes. top_throughput passed its 900 s limit in the
-                      team simulator on the loaded machine, and the same case run
-                      there without the limit passed at 12.355 bins per cycle,
-                      against 12.354 before the changes.
+                      twelve worst paths enters bank 2. The context store grew by
+                      one macro per engine, to 68 in the default build.
 18    weakness        The 72-bit deficit covers eight engines held idle through the
                       longest frame at the largest WATCHDOG_LIMIT. With the watchdog
                       disabled a frame has no bound, and a holder's deficit
