@@ -183,6 +183,9 @@ module jk_sched_admit #(
   localparam integer CREDIT_LAST_VALUE = NUM_CHANNELS - 1;
   localparam [`JK_CHANNEL_W-1:0] CREDIT_LAST = CREDIT_LAST_VALUE[`JK_CHANNEL_W-1:0];
 
+  // Channel selects take only the bits that NUM_CHANNELS needs
+  localparam integer CHANNEL_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
   integer k;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -480,8 +483,9 @@ module jk_sched_admit #(
   end
 
   // A head that finds no free block of its size reserves one
+  wire [CHANNEL_INDEX_W-1:0] rotate_index = rotate_channel[CHANNEL_INDEX_W-1:0];
   wire       pick_fits = holder_go ||
-      (reserve_valid_reg ? !taker[rotate_channel] : fits_free[rotate_channel]);
+      (reserve_valid_reg ? !taker[rotate_index] : fits_free[rotate_index]);
   wire [1:0] pick_size = head_slices_log2[rotate_channel*2+:2];
 
   // A reservation is claimed in the pick cycle and its block chosen in the
@@ -512,14 +516,15 @@ module jk_sched_admit #(
 
   // The chosen channel is always below NUM_CHANNELS, so these selects never
   // leave their vectors
+  wire [CHANNEL_INDEX_W-1:0] chosen_index = chosen_reg[CHANNEL_INDEX_W-1:0];
   wire [1:0] chosen_slices = head_slices_log2[chosen_reg*2+:2];
   wire [31:0] chosen_total = head_total[chosen_reg*32+:32];
-  wire [31:0] chosen_end = allocation_sum_reg[chosen_reg];
+  wire [31:0] chosen_end = allocation_sum_reg[chosen_index];
   wire [`JK_BIN_CAP_W-1:0] chosen_bin_cap = bin_cap[chosen_reg*`JK_BIN_CAP_W+:`JK_BIN_CAP_W];
-  wire [31:0] chosen_start = allocation_reg[chosen_reg];
-  wire chosen_desc = head_error[chosen_reg];
-  wire chosen_enable = channel_enable[chosen_reg];
-  wire chosen_ready = head_ready[chosen_reg];
+  wire [31:0] chosen_start = allocation_reg[chosen_index];
+  wire chosen_desc = head_error[chosen_index];
+  wire chosen_enable = channel_enable[chosen_index];
+  wire chosen_ready = head_ready[chosen_index];
   wire commit_valid = (state_reg == STATE_COMMIT) && run && chosen_enable && chosen_ready;
   wire chosen_holder = reserve_valid_reg && (reserve_channel_reg == chosen_reg);
 
@@ -724,7 +729,8 @@ module jk_sched_admit #(
   reg head_valid_reg;
   reg [`JK_CHANNEL_W-1:0] head_channel_reg;
   reg [1:0] head_size_reg;
-  wire pick_desc = head_error[pick_channel];
+  wire [CHANNEL_INDEX_W-1:0] pick_index = pick_channel[CHANNEL_INDEX_W-1:0];
+  wire pick_desc = head_error[pick_index];
 
   wire head_commit = (state_reg == STATE_COMMIT) && (chosen_reg == head_channel_reg) &&
       (commit_valid || !chosen_holder);
