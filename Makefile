@@ -48,33 +48,21 @@ check-lists: | $(BUILD)/checks
 # -----------------------------------------------------------------------------
 .PHONY: ci lint test coverage elab formal mutants
 
-# The tests hold the longest chain, the build of the default top and its
-# runs, so they start first and the other targets run beside them at a lower
-# priority: lint, elaboration and the proofs one after another, and the
-# mutants on their own. The coverage report follows the tests. Each target
-# writes its own log, shown when the target ends with its time, and every
-# target runs even when another fails.
-#
-# Where the kernel schedules each session as a group, niceness only counts
-# inside the group, so a target of lower priority runs in a session of its
-# own whose group is given the same niceness.
+# Lint, elaboration and the proofs run one after another beside the tests,
+# which keep the other cores busy. The coverage report and the mutants follow
+# the tests. The mutants do not run beside the tests, because at a lower
+# priority their runs starve past the per-run time limit, and at the same
+# priority they starve the build of the default top. Each target writes its
+# own log, shown when the target ends with its time, and every target runs
+# even when another fails.
 CI_LOGS := $(BUILD)/ci
-CI_NICE := 10
 
 ci:
 	@mkdir -p $(CI_LOGS)
 	@: > $(BUILD)/ci_times.txt
-	@lowered() { \
-	  setsid -w sh -c 'echo $(CI_NICE) > /proc/self/autogroup 2> /dev/null; \
-	    exec nice -n $(CI_NICE) "$$@"' sh "$$@"; \
-	}; \
-	step() { \
+	@step() { \
 	  local start=$$(date +%s) status=0 verdict=passed; \
-	  if [ -n "$${side:-}" ]; then \
-	    lowered $(MAKE) $$1 > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
-	  else \
-	    $(MAKE) $$1 > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
-	  fi; \
+	  $(MAKE) $$1 > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
 	  [ $$status -eq 0 ] || verdict=FAILED; \
 	  local line="ci: $$1 $$verdict in $$(( $$(date +%s) - start )) s"; \
 	  echo "$$line" >> $(BUILD)/ci_times.txt; \
@@ -83,13 +71,12 @@ ci:
 	  return $$status; \
 	}; \
 	failed=0; \
-	{ status=0; step test || status=1; step coverage || status=1; exit $$status; } & tests=$$!; \
-	{ side=1; status=0; step lint || status=1; step elab || status=1; step formal || status=1; \
+	{ status=0; step lint || status=1; step elab || status=1; step formal || status=1; \
 	  exit $$status; } & checks=$$!; \
-	{ side=1; step mutants; } & mutants=$$!; \
-	wait $$tests || failed=1; \
+	step test || failed=1; \
+	step coverage || failed=1; \
+	step mutants || failed=1; \
 	wait $$checks || failed=1; \
-	wait $$mutants || failed=1; \
 	echo "ci: $$([ $$failed -eq 0 ] && echo passed || echo FAILED) in $$SECONDS s"; \
 	exit $$failed
 

@@ -254,27 +254,28 @@ Item  Kind            Reason
                       depth 60 on an earlier state of the rule, reached neither of
                       its covers up to depth 44 before it was stopped.
 15    weakness        ``make ci`` has not been shown to end within 100 minutes on
-                      two cores. It runs the tests first and the mutants, lint,
-                      elaboration and proofs beside them at a lower priority, shares
-                      one compiled design between the runs of one top and file list
-                      in both simulators, and builds the default top's Verilator
-                      model at -O1 and every other model at -O0 (Top-Level Test
-                      Plan, section 9). Two runs with two jobs on two cores of a
-                      loaded machine did not end (Top-Level Test Plan, section 9.3).
-                      In the first the mutants still shared the cores equally with
-                      the tests, and the default top's Verilator build passed its
-                      3,600 s limit. No run on eight cores of an idle machine has
-                      been made with the current design. The team simulator's
-                      top-level runs take about four times the processor time of the
-                      same runs in Verilator, and the whole target is estimated at
-                      over 12,000 s of processor time. The build limit of 3,600 s is
-                      wall time, so a starved build on a busy two-core machine can
-                      pass it, as it did in a measured run while the mutants still
-                      shared the cores equally. The lower priority needs setsid and
-                      /proc/self/autogroup, without which the side targets fall back
-                      to plain nice. The coverage figures of the README (99.4 % of
-                      lines, 98.6 % of branches, 15 of 15 cover points) come from
-                      the last whole run of ``make ci`` before the current design.
+                      two cores. It runs lint, elaboration and the proofs beside the
+                      tests and the mutants after them, shares one compiled design
+                      between the runs of one top and file list in both simulators,
+                      and builds the default top's Verilator model at -O1 and every
+                      other model at -O0 (Top-Level Test Plan, section 9). Two runs
+                      with two jobs on two cores of a loaded machine did not end
+                      (Top-Level Test Plan, section 9.3). In the first the mutants
+                      still shared the cores equally with the tests, and the default
+                      top's Verilator build passed its 3,600 s limit. No run on
+                      eight cores of an idle machine has been made with the current
+                      design. The team simulator's top-level runs take about four
+                      times the processor time of the same runs in Verilator, and
+                      the whole target is estimated at over 12,000 s of processor
+                      time. The build limit of 3,600 s is wall time, so a starved
+                      build on a busy two-core machine can pass it, as it did in a
+                      measured run while the mutants still shared the cores equally.
+                      Running the mutants beside the tests was built and taken back:
+                      at a lower priority a vector generator of their baseline
+                      passed its 900 s run limit while the tests ran. The coverage
+                      figures of the README (99.4 % of lines, 98.6 % of branches, 15
+                      of 15 cover points) come from the last whole run of ``make
+                      ci`` before the current design.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
