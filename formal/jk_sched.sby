@@ -8,6 +8,8 @@ exclusive
 progress
 reach
 takeover
+takeover_wait
+release
 
 [options]
 exclusive: mode prove
@@ -17,25 +19,37 @@ progress: depth 18
 reach: mode cover
 reach: depth 40
 takeover: mode cover
-takeover: depth 60
+takeover: depth 41
+takeover: skip 36
+takeover_wait: mode cover
+takeover_wait: depth 60
+takeover_wait: skip 58
+release: mode cover
+release: depth 40
+release: skip 33
 
 [engines]
 exclusive: smtbmc yices
 progress: smtbmc yices
 reach: smtbmc yices
 takeover: smtbmc yices
+takeover_wait: btor btormc
+release: smtbmc yices
 
 [script]
 exclusive: read_slang -I include -I checkers --top jk_sched_formal -f sources.f
-progress: read_slang -D JK_FORMAL_PROGRESS -I include -I checkers --top jk_sched_formal -f sources.f
+progress: read_slang -D JK_FORMAL_PROGRESS -D JK_FORMAL_CONSUMER_FREE -I include -I checkers --top jk_sched_formal -f sources.f
 reach: read_slang -D JK_FORMAL_COVER -I include -I checkers --top jk_sched_formal -f sources.f
-takeover: read_slang -D JK_FORMAL_TAKEOVER -I include -I checkers --top jk_sched_formal -f sources.f
+takeover: read_slang -D JK_FORMAL_DIRECTED -D JK_FORMAL_TAKEOVER -I include -I checkers --top jk_sched_formal -f sources.f
+takeover_wait: read_slang -D JK_FORMAL_DIRECTED -D JK_FORMAL_TAKEOVER -D JK_FORMAL_TAKEOVER_WAIT -I include -I checkers --top jk_sched_formal -f sources.f
+release: read_slang -D JK_FORMAL_DIRECTED -D JK_FORMAL_RELEASE -D JK_FORMAL_CONSUMER_FREE -I include -I checkers --top jk_sched_formal -f sources.f
 prep -top jk_sched_formal
 memory_map
 opt -fast
 setundef -anyseq
 
 [file sources.f]
+jk_sched_check.v
 jk_sched_fetch.v
 jk_sched_admit.v
 jk_sched_frame.v
@@ -50,6 +64,7 @@ jk_sched_formal.sv
 [files]
 include/jk_defs.vh ../rtl/include/jk_defs.vh
 checkers/jk_sched_reference.svh ../dv/checkers/jk_sched_reference.svh
+../rtl/jk_sched_check.v
 ../rtl/jk_sched_fetch.v
 ../rtl/jk_sched_admit.v
 ../rtl/jk_sched_frame.v

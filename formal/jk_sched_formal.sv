@@ -54,6 +54,120 @@ module jk_sched_formal #(
 );
 
   // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // The reach builds of takeover and release fix every input that their
+  // covers do not need to values that the host, the memory and the engines
+  // may give, so that synthesis folds the logic they feed. A state covered
+  // there is therefore reachable in the full harness. Each channel has four
+  // descriptors queued, all passing their checks, and only their gang sizes
+  // are left to the solver.
+`ifdef JK_FORMAL_DIRECTED
+  localparam [31:0] DIRECTED_ROWS = 32'd4;
+  localparam [255:0] DIRECTED_DESCRIPTOR = {
+    32'd0, 32'd0, 32'd0, 32'd64, DIRECTED_ROWS << `JK_DESC_ROWS_LSB, 32'd4096, 32'd0, 32'd0
+  };
+  localparam [255:0] DIRECTED_SLICES_MASK = 256'd3 << (32 * `JK_DESC_WORD_FORMAT);
+
+`ifdef JK_FORMAL_RELEASE
+  wire env_run = run;
+  wire [NUM_CHANNELS-1:0] env_channel_enable = channel_enable;
+`else
+  wire env_run = 1'b1;
+  wire [NUM_CHANNELS-1:0] env_channel_enable = {NUM_CHANNELS{1'b1}};
+`endif
+`ifdef JK_FORMAL_RELEASE
+  // OUT_CONSUMER takes one of two values, so that the holder's output ring
+  // can lose its room
+  reg [NUM_CHANNELS*32-1:0] env_out_consumer;
+  integer d;
+  always @(*) begin
+    for (d = 0; d < NUM_CHANNELS; d = d + 1) begin
+      env_out_consumer[d*32+:32] = {out_consumer[d*32+31], 31'd0};
+    end
+  end
+`else
+  wire [NUM_CHANNELS*32-1:0] env_out_consumer = {NUM_CHANNELS{32'd0}};
+`endif
+  wire [31:0] env_watchdog_limit = 32'd0;
+  wire [NUM_CHANNELS*`JK_WEIGHT_W-1:0] env_weight = {NUM_CHANNELS{8'd1}};
+  wire [NUM_CHANNELS*`JK_BIN_CAP_W-1:0] env_bin_cap = {NUM_CHANNELS{20'd1}};
+  wire [NUM_CHANNELS*40-1:0] env_desc_base = {NUM_CHANNELS{40'd0}};
+  wire [NUM_CHANNELS*4-1:0] env_desc_size_log2 = {NUM_CHANNELS{4'd4}};
+  wire [NUM_CHANNELS*16-1:0] env_desc_producer = {NUM_CHANNELS{16'd4}};
+  wire [NUM_CHANNELS-1:0] env_desc_consumer_write = {NUM_CHANNELS{1'b0}};
+  wire [NUM_CHANNELS-1:0] env_out_producer_write = {NUM_CHANNELS{1'b0}};
+  wire [31:0] env_config_write_value = 32'd0;
+  wire [`JK_MAX_CHANNELS*28-1:0] env_window_base = {`JK_MAX_CHANNELS{28'd0}};
+  wire [`JK_MAX_CHANNELS*28-1:0] env_window_limit = {`JK_MAX_CHANNELS{28'hFFFFFFF}};
+  wire [`JK_MAX_CHANNELS*5-1:0] env_ring_size_log2 = {`JK_MAX_CHANNELS{5'd16}};
+  wire env_m_read_ready = 1'b1;
+  wire [`JK_READ_KIND_W-1:0] env_return_kind = `JK_READ_DESCRIPTOR;
+  wire [`JK_AXI_DATA_W-1:0] env_return_data = DIRECTED_DESCRIPTOR |
+      (return_data & DIRECTED_SLICES_MASK);
+  wire env_return_poison = 1'b0;
+  wire [NUM_ENGINES-1:0] env_header_error = {NUM_ENGINES{1'b0}};
+  wire [NUM_ENGINES-1:0] env_error_valid = {NUM_ENGINES{1'b0}};
+  wire [NUM_ENGINES*`JK_STATUS_W-1:0] env_error_status = {NUM_ENGINES*`JK_STATUS_W{1'b0}};
+  wire [NUM_ENGINES*`JK_ROW_W-1:0] env_error_row = {NUM_ENGINES*`JK_ROW_W{1'b0}};
+  wire [NUM_ENGINES*`JK_COLUMN_W-1:0] env_error_column = {NUM_ENGINES*`JK_COLUMN_W{1'b0}};
+  wire [NUM_ENGINES*`JK_PARTITION_W-1:0] env_error_rank = {NUM_ENGINES*`JK_PARTITION_W{1'b0}};
+  wire [NUM_ENGINES*32-1:0] env_committed_bytes = {NUM_ENGINES{32'd0}};
+  wire [NUM_ENGINES*16-1:0] env_committed_ctus = {NUM_ENGINES{16'd0}};
+  wire [NUM_ENGINES*6-1:0] env_bins_decoded = {NUM_ENGINES{6'd0}};
+  wire [NUM_ENGINES-1:0] env_lane_failed = {NUM_ENGINES{1'b0}};
+  wire env_completion_failed = 1'b0;
+`ifdef JK_FORMAL_TAKEOVER_WAIT
+  // Engines end their slices at once and every completion write is taken,
+  // so that a gang is freed soon after a takeover
+  wire [NUM_ENGINES-1:0] env_slice_done = {NUM_ENGINES{1'b1}};
+  wire [NUM_ENGINES-1:0] env_engine_reads_idle = {NUM_ENGINES{1'b1}};
+  wire [NUM_ENGINES-1:0] env_lane_done = {NUM_ENGINES{1'b1}};
+  wire env_completion_ready = 1'b1;
+`else
+  wire [NUM_ENGINES-1:0] env_slice_done = slice_done;
+  wire [NUM_ENGINES-1:0] env_engine_reads_idle = engine_reads_idle;
+  wire [NUM_ENGINES-1:0] env_lane_done = lane_done;
+  wire env_completion_ready = completion_ready;
+`endif
+`else
+  wire env_run = run;
+  wire [NUM_CHANNELS-1:0] env_channel_enable = channel_enable;
+  wire [NUM_CHANNELS*32-1:0] env_out_consumer = out_consumer;
+  wire [31:0] env_watchdog_limit = watchdog_limit;
+  wire [NUM_CHANNELS*`JK_WEIGHT_W-1:0] env_weight = weight;
+  wire [NUM_CHANNELS*`JK_BIN_CAP_W-1:0] env_bin_cap = bin_cap;
+  wire [NUM_CHANNELS*40-1:0] env_desc_base = desc_base;
+  wire [NUM_CHANNELS*4-1:0] env_desc_size_log2 = desc_size_log2;
+  wire [NUM_CHANNELS*16-1:0] env_desc_producer = desc_producer;
+  wire [NUM_CHANNELS-1:0] env_desc_consumer_write = desc_consumer_write;
+  wire [NUM_CHANNELS-1:0] env_out_producer_write = out_producer_write;
+  wire [31:0] env_config_write_value = config_write_value;
+  wire [`JK_MAX_CHANNELS*28-1:0] env_window_base = window_base;
+  wire [`JK_MAX_CHANNELS*28-1:0] env_window_limit = window_limit;
+  wire [`JK_MAX_CHANNELS*5-1:0] env_ring_size_log2 = ring_size_log2;
+  wire env_m_read_ready = m_read_ready;
+  wire [`JK_READ_KIND_W-1:0] env_return_kind = return_kind;
+  wire [`JK_AXI_DATA_W-1:0] env_return_data = return_data;
+  wire env_return_poison = return_poison;
+  wire [NUM_ENGINES-1:0] env_header_error = header_error;
+  wire [NUM_ENGINES-1:0] env_error_valid = error_valid;
+  wire [NUM_ENGINES*`JK_STATUS_W-1:0] env_error_status = error_status;
+  wire [NUM_ENGINES*`JK_ROW_W-1:0] env_error_row = error_row;
+  wire [NUM_ENGINES*`JK_COLUMN_W-1:0] env_error_column = error_column;
+  wire [NUM_ENGINES*`JK_PARTITION_W-1:0] env_error_rank = error_rank;
+  wire [NUM_ENGINES*32-1:0] env_committed_bytes = committed_bytes;
+  wire [NUM_ENGINES*16-1:0] env_committed_ctus = committed_ctus;
+  wire [NUM_ENGINES*6-1:0] env_bins_decoded = bins_decoded;
+  wire [NUM_ENGINES-1:0] env_lane_failed = lane_failed;
+  wire env_completion_failed = completion_failed;
+  wire [NUM_ENGINES-1:0] env_slice_done = slice_done;
+  wire [NUM_ENGINES-1:0] env_engine_reads_idle = engine_reads_idle;
+  wire [NUM_ENGINES-1:0] env_lane_done = lane_done;
+  wire env_completion_ready = completion_ready;
+`endif
+
+  // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
   wire [NUM_CHANNELS*32-1:0] out_producer;
@@ -65,21 +179,21 @@ module jk_sched_formal #(
   ) dut (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .run                  (run),
-      .channel_enable       (channel_enable),
-      .watchdog_limit       (watchdog_limit),
-      .weight               (weight),
-      .bin_cap              (bin_cap),
-      .desc_base            (desc_base),
-      .desc_size_log2       (desc_size_log2),
-      .desc_producer        (desc_producer),
-      .out_consumer         (out_consumer),
-      .desc_consumer_write  (desc_consumer_write),
-      .out_producer_write   (out_producer_write),
-      .config_write_value   (config_write_value),
-      .window_base          (window_base),
-      .window_limit         (window_limit),
-      .ring_size_log2       (ring_size_log2),
+      .run                  (env_run),
+      .channel_enable       (env_channel_enable),
+      .watchdog_limit       (env_watchdog_limit),
+      .weight               (env_weight),
+      .bin_cap              (env_bin_cap),
+      .desc_base            (env_desc_base),
+      .desc_size_log2       (env_desc_size_log2),
+      .desc_producer        (env_desc_producer),
+      .out_consumer         (env_out_consumer),
+      .desc_consumer_write  (env_desc_consumer_write),
+      .out_producer_write   (env_out_producer_write),
+      .config_write_value   (env_config_write_value),
+      .window_base          (env_window_base),
+      .window_limit         (env_window_limit),
+      .ring_size_log2       (env_ring_size_log2),
       .desc_consumer        (),
       .out_producer         (out_producer),
       .channel_busy         (channel_busy),
@@ -104,16 +218,18 @@ module jk_sched_formal #(
       .reserve_valid        (),
       .reserve_channel      (),
       .reserve_engines      (),
+      .desc_take_valid      (),
+      .desc_take_channel    (),
       .m_read_valid         (),
-      .m_read_ready         (m_read_ready),
+      .m_read_ready         (env_m_read_ready),
       .m_read_address       (),
       .m_read_beats         (),
       .m_read_channel       (),
       .return_valid         (return_valid),
-      .return_kind          (return_kind),
-      .return_data          (return_data),
-      .return_poison        (return_poison),
-      .engine_reads_idle    (engine_reads_idle),
+      .return_kind          (env_return_kind),
+      .return_data          (env_return_data),
+      .return_poison        (env_return_poison),
+      .engine_reads_idle    (env_engine_reads_idle),
       .start_valid          (),
       .start_channel        (),
       .start_frame_address  (),
@@ -132,16 +248,16 @@ module jk_sched_formal #(
       .frame_stop_row       (),
       .frame_stop_column    (),
       .frame_stop_rank      (),
-      .header_error         (header_error),
-      .error_valid          (error_valid),
-      .error_status         (error_status),
-      .error_row            (error_row),
-      .error_column         (error_column),
-      .error_rank           (error_rank),
-      .slice_done           (slice_done),
-      .committed_bytes      (committed_bytes),
-      .committed_ctus       (committed_ctus),
-      .bins_decoded         (bins_decoded),
+      .header_error         (env_header_error),
+      .error_valid          (env_error_valid),
+      .error_status         (env_error_status),
+      .error_row            (env_error_row),
+      .error_column         (env_error_column),
+      .error_rank           (env_error_rank),
+      .slice_done           (env_slice_done),
+      .committed_bytes      (env_committed_bytes),
+      .committed_ctus       (env_committed_ctus),
+      .bins_decoded         (env_bins_decoded),
       .engine_owned         (),
       .engine_gang_base     (),
       .engine_gang_size_log2(),
@@ -149,15 +265,15 @@ module jk_sched_formal #(
       .region_channel       (),
       .region_offset        (),
       .region_bytes         (),
-      .lane_done            (lane_done),
-      .lane_failed          (lane_failed),
+      .lane_done            (env_lane_done),
+      .lane_failed          (env_lane_failed),
       .completion_valid     (),
-      .completion_ready     (completion_ready),
+      .completion_ready     (env_completion_ready),
       .completion_channel   (),
       .completion_offset    (),
       .completion_data      (),
       .completion_done      (completion_done),
-      .completion_failed    (completion_failed)
+      .completion_failed    (env_completion_failed)
   );
 
   // ---------------------------------------------------------------------------
@@ -171,10 +287,10 @@ module jk_sched_formal #(
   reg [NUM_CHANNELS*5-1:0] ring_size_last;
   reg [NUM_CHANNELS-1:0] enable_last;
   always @(posedge clk) begin
-    out_consumer_last <= out_consumer;
+    out_consumer_last <= env_out_consumer;
     out_producer_last <= out_producer;
-    ring_size_last    <= ring_size_log2[NUM_CHANNELS*5-1:0];
-    enable_last       <= channel_enable;
+    ring_size_last    <= env_ring_size_log2[NUM_CHANNELS*5-1:0];
+    enable_last       <= env_channel_enable;
   end
 
   // The first cycle is in reset
@@ -186,22 +302,24 @@ module jk_sched_formal #(
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       // Configuration writes reach only a disabled, idle channel
-      assume (!(out_producer_write[c] || desc_consumer_write[c]) ||
-              (!channel_enable[c] && !channel_busy[c]));
-      if (!initial_reg && channel_enable[c] && enable_last[c]) begin
+      assume (!(env_out_producer_write[c] || env_desc_consumer_write[c]) ||
+              (!env_channel_enable[c] && !channel_busy[c]));
+      if (!initial_reg && env_channel_enable[c] && enable_last[c]) begin
         // The ring size is locked while the channel is enabled
-        assume (ring_size_log2[c*5+:5] == ring_size_last[c*5+:5]);
+        assume (env_ring_size_log2[c*5+:5] == ring_size_last[c*5+:5]);
+`ifndef JK_FORMAL_CONSUMER_FREE
         // The host moves its consumer index forward, never past the producer
-        assume (out_consumer[c*32+:32] - out_consumer_last[c*32+:32] <=
+        assume (env_out_consumer[c*32+:32] - out_consumer_last[c*32+:32] <=
                 out_producer_last[c*32+:32] - out_consumer_last[c*32+:32]);
+`endif
       end
     end
   end
 
   // The memory interface returns a descriptor only for a read it accepted
   reg [3:0] descriptor_reads_reg;
-  wire descriptor_request = dut.m_read_valid && m_read_ready;
-  wire descriptor_return = return_valid && return_kind == `JK_READ_DESCRIPTOR;
+  wire descriptor_request = dut.m_read_valid && env_m_read_ready;
+  wire descriptor_return = return_valid && env_return_kind == `JK_READ_DESCRIPTOR;
   always @(posedge clk) begin
     if (!rst_n) begin
       descriptor_reads_reg <= 4'd0;
@@ -213,6 +331,20 @@ module jk_sched_formal #(
   always @(*) begin
     if (descriptor_return) assume (descriptor_reads_reg != 4'd0);
   end
+
+`ifdef JK_FORMAL_TAKEOVER
+`ifndef JK_FORMAL_TAKEOVER_WAIT
+  // Heads of two widths ready together
+  always @(posedge clk) begin
+    if (!initial_reg && rst_n) begin
+      cover_two_widths :
+      cover (dut.fetch.head_ready[0] && dut.fetch.head_ready[1] && !dut.fetch.head_error_reg[0] &&
+             !dut.fetch.head_error_reg[1] &&
+             dut.fetch.head_slices_reg[0] != dut.fetch.head_slices_reg[1]);
+    end
+  end
+`endif
+`endif
 
   // ---------------------------------------------------------------------------
   // Lemmas: the owner table, the admission and the gang controllers agree
@@ -282,6 +414,9 @@ module jk_sched_formal #(
           lemma_head_size :
           assert (!dut.fetch.head_valid_reg[h] || dut.fetch.head_error_reg[h] ||
                                     dut.fetch.head_slices_reg[h] <= GANG_LOG2_MAX);
+          lemma_next_size :
+          assert (!dut.fetch.next_valid_reg[h] || dut.fetch.next_error_reg[h] ||
+                                    dut.fetch.next_slices_reg[h] <= GANG_LOG2_MAX);
         end
       end
     end
@@ -294,7 +429,8 @@ module jk_sched_formal #(
       always @(posedge clk) begin
         if (lemma_started && rst_n) begin
           lemma_stage_size :
-          assert (!dut.fetch.side_ok_reg[k] || dut.fetch.side_slices_reg[k] <= GANG_LOG2_MAX);
+          assert (!dut.fetch.check.side_ok_reg[k] ||
+                  dut.fetch.check.side_slices_reg[k] <= GANG_LOG2_MAX);
         end
       end
     end
@@ -303,7 +439,8 @@ module jk_sched_formal #(
   always @(posedge clk) begin
     if (lemma_started && rst_n) begin
       lemma_decode_size :
-      assert (!dut.fetch.decode_fields_ok_reg || dut.fetch.decode_slices_reg <= GANG_LOG2_MAX);
+      assert (!dut.fetch.check.decode_fields_ok_reg ||
+              dut.fetch.check.decode_slices_reg <= GANG_LOG2_MAX);
     end
   end
 
@@ -330,6 +467,11 @@ module jk_sched_formal #(
                                dut.admit.claim_channel_reg != dut.admit.reserve_channel_reg &&
                                (4'd1 << dut.admit.claim_size_reg) >
                                lemma_count(dut.admit.reserve_mask_reg)))));
+      // A credit verdict is only ever written with its checked flag, and the
+      // check visits every channel in turn
+      lemma_credit :
+      assert ((dut.admit.credit_ok_reg & ~dut.admit.credit_checked_reg) == {NUM_CHANNELS{1'b0}} &&
+              dut.admit.credit_channel_reg < NUM_CHANNELS);
       // A standing reservation is a block of the last claimed size
       lemma_reserve_size :
       assert (dut.admit.claim_reg || !dut.admit.reserve_valid_reg ||

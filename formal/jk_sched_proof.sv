@@ -22,7 +22,16 @@ module jk_sched_proof #(
     input wire [              2:0] slot_allocate_base,
     input wire [              1:0] slot_allocate_slices_log2,
     input wire                     holder_ready,
-    input wire [              1:0] holder_size
+    input wire [              1:0] holder_size,
+    input wire                     run,
+    input wire                     holder_enable,
+    input wire                     holder_stopped,
+    input wire                     holder_head_ready,
+    input wire                     holder_ring_blocked,
+    input wire [             31:0] holder_allocation,
+    input wire [             31:0] holder_consumer,
+    input wire [             31:0] holder_total,
+    input wire [              4:0] holder_ring_log2
 );
 
   reg reset_seen_reg = 1'b0;
@@ -47,6 +56,10 @@ module jk_sched_proof #(
       reserve_single : assert (rule_reserve_single);
       // No other frame is placed on a reserved engine
       reserve_kept : assert (rule_reserve_kept);
+      // Dropped in the cycle after its holder can't start for a reason other
+      // than engines, and only then or at its head's start
+      reserve_release : assert (rule_reserve_release);
+      reserve_drop : assert (rule_reserve_drop);
     end
   end
 
@@ -58,6 +71,8 @@ module jk_sched_proof #(
   always @(posedge clk) begin
     if (reset_seen_reg && rst_n) begin
       reserve_progress : assert (rule_reserve_progress);
+      // Released within NUM_CHANNELS + 4 cycles of any cause of its holder
+      reserve_release_bound : assert (rule_reserve_release_bound);
     end
   end
 `endif
@@ -89,8 +104,35 @@ module jk_sched_proof #(
 
   always @(posedge clk) begin
     if (reset_seen_reg && rst_n) begin
-      cover_takeover : cover (reference_takeover);
+`ifdef JK_FORMAL_TAKEOVER_WAIT
       cover_takeover_wait : cover (taken_over_reg && reference_free_wait_reg != 5'd0);
+`else
+      cover_takeover : cover (reference_takeover);
+`endif
+    end
+  end
+`endif
+
+`ifdef JK_FORMAL_RELEASE
+  // ---------------------------------------------------------------------------
+  // Release of a reservation by each cause that the harness can give
+  // ---------------------------------------------------------------------------
+  reg run_last;
+  reg holder_enable_last;
+  reg holder_ring_blocked_last;
+  always @(posedge clk) begin
+    run_last                 <= run;
+    holder_enable_last       <= holder_enable;
+    holder_ring_blocked_last <= holder_ring_blocked;
+  end
+  wire released = reference_reserve_valid_last && !reserve_valid && !reference_holder_start_last;
+
+  always @(posedge clk) begin
+    if (reset_seen_reg && rst_n) begin
+      cover_release_run : cover (released && !run_last);
+      cover_release_disable : cover (released && run_last && !holder_enable_last);
+      cover_release_ring : cover (released && run_last && holder_enable_last &&
+                                  holder_ring_blocked_last);
     end
   end
 `endif
@@ -115,5 +157,14 @@ bind jk_sched jk_sched_proof #(
     .slot_allocate_base       (slot_allocate_base),
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
     .holder_ready             (admit.channel_ready[reserve_channel]),
-    .holder_size              (slot_slices_log2[reserve_channel*2+:2])
+    .holder_size              (slot_slices_log2[reserve_channel*2+:2]),
+    .run                      (run),
+    .holder_enable            (channel_enable[reserve_channel]),
+    .holder_stopped           (channel_stopped[reserve_channel]),
+    .holder_head_ready        (head_ready[reserve_channel]),
+    .holder_ring_blocked      (ring_blocked[reserve_channel]),
+    .holder_allocation        (admit.allocation_reg[reserve_channel]),
+    .holder_consumer          (out_consumer[reserve_channel*32+:32]),
+    .holder_total             (head_total[reserve_channel*32+:32]),
+    .holder_ring_log2         (ring_size_log2[reserve_channel*5+:5])
 );

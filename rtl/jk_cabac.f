@@ -42,6 +42,7 @@ rtl/jk_memif_write.v
 rtl/jk_memif.v
 rtl/jk_rec.v
 rtl/jk_regs.v
+rtl/jk_sched_check.v
 rtl/jk_sched_fetch.v
 rtl/jk_sched_admit.v
 rtl/jk_sched_frame.v

@@ -57,6 +57,10 @@ module jk_sched #(
     output wire [`JK_CHANNEL_W-1:0] reserve_channel,
     output wire [  NUM_ENGINES-1:0] reserve_engines,
 
+    // DESC frame taken from its head
+    output wire                     desc_take_valid,
+    output wire [`JK_CHANNEL_W-1:0] desc_take_channel,
+
     // Descriptor read requester
     output wire                     m_read_valid,
     input  wire                     m_read_ready,
@@ -190,7 +194,6 @@ module jk_sched #(
 
   wire [ NUM_ENGINES*`JK_CHANNEL_W-1:0] engine_channel;
 
-  wire                                  retire_desc;
 
   wire [               NUM_ENGINES-1:0] gang_ready;
   wire [        NUM_ENGINES*SLOT_W-1:0] gang_ready_slot;
@@ -208,6 +211,7 @@ module jk_sched #(
       .clk                   (clk),
       .rst_n                 (rst_n),
       .channel_enable        (channel_enable),
+      .channel_stopped       (channel_stopped),
       .desc_base             (desc_base),
       .desc_size_log2        (desc_size_log2),
       .desc_producer         (desc_producer),
@@ -266,6 +270,7 @@ module jk_sched #(
       .config_write_value       (config_write_value),
       .head_ready               (head_ready),
       .head_error               (head_error),
+      .channel_stopped          (channel_stopped),
       .head_slices_log2         (slot_slices_log2),
       .head_total               (head_total),
       .head_read_enable         (head_read_enable),
@@ -279,8 +284,9 @@ module jk_sched #(
       .head_read_region_small   (head_read_region_small),
       .head_take                (head_take),
       .head_take_channel        (head_take_channel),
+      .desc_take_valid          (desc_take_valid),
+      .desc_take_channel        (desc_take_channel),
       .deficit_positive         (deficit_positive),
-      .backlogged               (backlogged),
       .credit_request           (credit_request),
       .credit_hold              (credit_hold),
       .transfer_busy            (transfer_busy),
@@ -419,7 +425,6 @@ module jk_sched #(
       .retire_valid             (retire_valid),
       .retire_channel           (retire_channel),
       .retire_failed            (retire_failed),
-      .retire_desc              (retire_desc),
       .visible_valid            (visible_valid),
       .visible_channel          (visible_channel),
       .visible_tag              (visible_tag),
@@ -431,7 +436,7 @@ module jk_sched #(
   );
 
   assign channel_busy = fetch_busy | channel_frames_busy;
-  assign engine_busy  = engine_owned;
+  assign engine_busy = engine_owned;
   assign reserve_engines = reserve_mask[NUM_ENGINES-1:0];
 
   // ---------------------------------------------------------------------------
@@ -504,31 +509,32 @@ module jk_sched #(
       .NUM_ENGINES (NUM_ENGINES),
       .NUM_CHANNELS(NUM_CHANNELS)
   ) share (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .run             (run),
-      .channel_enable  (channel_enable),
-      .weight          (weight),
-      .fetch_busy      (fetch_busy),
-      .desc_queued     (desc_queued),
-      .ring_blocked    (ring_blocked),
-      .head_ready      (head_ready),
-      .channel_stopped (channel_stopped),
-      .channel_engines (count_engines),
-      .engine_owned    (engine_owned),
-      .reserve_valid   (reserve_valid),
-      .reserve_channel (reserve_channel),
-      .reserve_mask    (reserve_mask),
-      .retire_desc     (retire_desc),
-      .retire_channel  (retire_channel),
-      .credit_request  (credit_request),
-      .credit_hold     (credit_hold),
-      .transfer_busy   (transfer_busy),
-      .deficit_positive(deficit_positive),
-      .deficit         (deficit),
-      .backlogged      (backlogged)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run              (run),
+      .channel_enable   (channel_enable),
+      .weight           (weight),
+      .fetch_busy       (fetch_busy),
+      .desc_queued      (desc_queued),
+      .ring_blocked     (ring_blocked),
+      .head_ready       (head_ready),
+      .channel_stopped  (channel_stopped),
+      .channel_engines  (count_engines),
+      .engine_owned     (engine_owned),
+      .reserve_valid    (reserve_valid),
+      .reserve_channel  (reserve_channel),
+      .reserve_mask     (reserve_mask),
+      .desc_take_valid  (desc_take_valid),
+      .desc_take_channel(desc_take_channel),
+      .credit_request   (credit_request),
+      .credit_hold      (credit_hold),
+      .transfer_busy    (transfer_busy),
+      .deficit_positive (deficit_positive),
+      .deficit          (deficit),
+      .backlogged       (backlogged)
   );
 
+  // DESC frames are charged as they are taken, not as they retire
   wire unused_deficit = &{1'b0, deficit, backlogged};
 
 endmodule

@@ -30,6 +30,7 @@ module jk_sched_admit #(
     // Head slots
     input wire [NUM_CHANNELS-1:0] head_ready,
     input wire [NUM_CHANNELS-1:0] head_error,
+    input wire [NUM_CHANNELS-1:0] channel_stopped,
     input wire [NUM_CHANNELS*2-1:0] head_slices_log2,
     input wire [NUM_CHANNELS*32-1:0] head_total,
 
@@ -45,10 +46,11 @@ module jk_sched_admit #(
 
     output wire                     head_take,
     output wire [`JK_CHANNEL_W-1:0] head_take_channel,
+    output wire                     desc_take_valid,
+    output wire [`JK_CHANNEL_W-1:0] desc_take_channel,
 
     // Deficits and the slot pool
     input  wire [NUM_CHANNELS-1:0] deficit_positive,
-    input  wire [NUM_CHANNELS-1:0] backlogged,
     output wire [NUM_CHANNELS-1:0] credit_request,
     output wire [NUM_CHANNELS-1:0] credit_hold,
     input  wire                    transfer_busy,
@@ -346,16 +348,22 @@ module jk_sched_admit #(
   // A channel needing a second slot takes it from the shared pool. While the
   // reservation holder needs a pool slot, the last one is kept for it.
   reg holder_enable;
+  reg holder_stopped;
   reg holder_head_ready;
+  reg holder_ring_blocked;
   reg holder_slot_held;
   always @(*) begin
     holder_enable = 1'b0;
+    holder_stopped = 1'b0;
     holder_head_ready = 1'b0;
+    holder_ring_blocked = 1'b0;
     holder_slot_held = 1'b0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (reserve_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
         holder_enable = channel_enable[c];
+        holder_stopped = channel_stopped[c];
         holder_head_ready = head_ready[c];
+        holder_ring_blocked = ring_blocked[c];
         holder_slot_held = channel_slot_held[c];
       end
     end
@@ -367,7 +375,6 @@ module jk_sched_admit #(
       POOL[POOL_COUNT_W-1:0];
 
   reg [`JK_CHANNEL_W-1:0] last_pick_reg;
-  reg pointer_waiting;
   reg [NUM_CHANNELS-1:0] is_holder;
   reg [NUM_CHANNELS-1:0] channel_ready;
   reg [NUM_CHANNELS-1:0] fits_free;
@@ -380,8 +387,8 @@ module jk_sched_admit #(
     holder_go = 1'b0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       is_holder[c] = reserve_valid_reg && (reserve_channel_reg == c[`JK_CHANNEL_W-1:0]);
-      channel_ready[c] = run && channel_enable[c] && head_ready[c] && credit_ok_reg[c] &&
-          !channel_full[c] &&
+      channel_ready[c] = run && channel_enable[c] && !channel_stopped[c] && head_ready[c] &&
+          credit_ok_reg[c] && !channel_full[c] &&
           (!channel_slot_held[c] || (is_holder[c] ? pool_room_holder : pool_room_other));
       fits_free[c] = head_error[c] || gang_available[head_slices_log2[c*2+:2]];
       selectable[c] = channel_ready[c] && (!reserve_valid_reg ||
@@ -398,42 +405,10 @@ module jk_sched_admit #(
     end
   end
 
-  // The channel under the pointer keeps its turn while it has credit and
-  // backlog but no ready head. Other channels may start frames that fit
-  // meanwhile, and none of them makes a reservation. When the pointer
-  // channel has no engine left, it waits only for its own frames to become
-  // visible or for its next descriptor, so the others wait for it. The
-  // waiting flag is registered, a cycle late, to keep it off the pick path.
-  reg pointer_engines;
-  reg pointer_waiting_reg;
-  always @(*) begin
-    pointer_engines = 1'b0;
-    for (e = 0; e < NUM_ENGINES; e = e + 1) begin
-      if (owned_reg[e] && owner_channel_reg[e] == last_pick_reg) begin
-        pointer_engines = 1'b1;
-      end
-    end
-    pointer_waiting = 1'b0;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (last_pick_reg == c[`JK_CHANNEL_W-1:0]) begin
-        pointer_waiting = !reserve_valid_reg && deficit_positive[c] && backlogged[c] &&
-            !channel_ready[c];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pointer_waiting_reg <= 1'b0;
-    end else begin
-      pointer_waiting_reg <= pointer_waiting;
-    end
-  end
-
+  // A channel with credit starts on free engines whatever the others wait for
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      eligible[c] = taker[c] || (selectable[c] && (deficit_positive[c] || head_error[c]) &&
-          (!pointer_waiting_reg || (fits_free[c] && pointer_engines)));
+      eligible[c] = taker[c] || (selectable[c] && (deficit_positive[c] || head_error[c]));
     end
   end
 
@@ -505,8 +480,10 @@ module jk_sched_admit #(
   // because the pick and the read together miss the clock
   assign head_read_enable = state_reg == STATE_READ;
   assign credit_request = selectable & ~head_error;
-  assign credit_hold      = (channel_ready | ({NUM_CHANNELS{run}} & channel_enable & head_ready &
-      ~credit_checked_reg)) & ~head_error | is_holder;
+  // A head still in its output-ring check counts as ready, because the
+  // check ends within NUM_CHANNELS + 4 cycles
+  assign credit_hold = {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped & ~ring_blocked &
+      (((channel_ready | (head_ready & ~credit_checked_reg)) & ~head_error) | is_holder);
   assign ring_blocked = head_ready & credit_checked_reg & ~credit_ok_reg;
 
   // ---------------------------------------------------------------------------
@@ -525,7 +502,9 @@ module jk_sched_admit #(
   wire chosen_desc = head_error[chosen_index];
   wire chosen_enable = channel_enable[chosen_index];
   wire chosen_ready = head_ready[chosen_index];
-  wire commit_valid = (state_reg == STATE_COMMIT) && run && chosen_enable && chosen_ready;
+  wire chosen_stopped = channel_stopped[chosen_index];
+  wire commit_valid = (state_reg == STATE_COMMIT) && run && chosen_enable && !chosen_stopped &&
+      chosen_ready;
   wire chosen_holder = reserve_valid_reg && (reserve_channel_reg == chosen_reg);
 
   // Lowest free slot
@@ -696,24 +675,35 @@ module jk_sched_admit #(
   end
 
   // Reservation, made for a head that does not fit, moved to a wider head
-  // that takes it over, and dropped when its head starts or its channel is
-  // disabled. A takeover keeps the old block until the new one is claimed.
+  // that takes it over, and dropped when its head starts. It is also dropped
+  // as soon as the holder can't start for a reason other than engines: RUN
+  // or ENABLE is 0, the channel has stopped, its head is gone or its output
+  // ring has no room for the head. Waits on the holder's own frames in
+  // flight and on the frame slots keep it. A takeover keeps the old block
+  // until the new one is claimed.
   wire holder_start = commit_fire && chosen_holder;
-  wire holder_cancel = reserve_valid_reg && (!holder_enable || !holder_head_ready);
+  wire holder_cancel = reserve_valid_reg && (!run || !holder_enable || holder_stopped ||
+      !holder_head_ready || holder_ring_blocked);
   always @(posedge clk) begin
     if (!rst_n) begin
-      claim_reg           <= 1'b0;
-      claim_size_reg      <= 2'd0;
-      claim_channel_reg   <= {`JK_CHANNEL_W{1'b0}};
-      reserve_valid_reg   <= 1'b0;
-      reserve_channel_reg <= {`JK_CHANNEL_W{1'b0}};
-      reserve_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
+      claim_reg         <= 1'b0;
+      claim_size_reg    <= 2'd0;
+      claim_channel_reg <= {`JK_CHANNEL_W{1'b0}};
     end else if (pick_reserve) begin
       claim_reg         <= 1'b1;
       claim_size_reg    <= pick_size;
       claim_channel_reg <= pick_channel;
+    end else begin
+      claim_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_valid_reg   <= 1'b0;
+      reserve_channel_reg <= {`JK_CHANNEL_W{1'b0}};
+      reserve_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
     end else if (claim_reg) begin
-      claim_reg           <= 1'b0;
       reserve_valid_reg   <= 1'b1;
       reserve_channel_reg <= claim_channel_reg;
       reserve_mask_reg    <= claim_mask;
@@ -748,6 +738,19 @@ module jk_sched_admit #(
     end
   end
 
+  // DESC frame taken, its completion entry reserved
+  reg desc_take_reg;
+  reg [`JK_CHANNEL_W-1:0] desc_take_channel_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_take_reg         <= 1'b0;
+      desc_take_channel_reg <= {`JK_CHANNEL_W{1'b0}};
+    end else begin
+      desc_take_reg         <= commit_fire && chosen_desc;
+      desc_take_channel_reg <= chosen_reg;
+    end
+  end
+
   // Owner table
   always @(posedge clk) begin
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
@@ -772,6 +775,8 @@ module jk_sched_admit #(
   // ---------------------------------------------------------------------------
   assign head_take = commit_fire;
   assign head_take_channel = chosen_reg;
+  assign desc_take_valid = desc_take_reg;
+  assign desc_take_channel = desc_take_channel_reg;
   assign head_read_channel = chosen_reg;
 
   assign slot_allocate = commit_fire;

@@ -1,6 +1,6 @@
 // =============================================================================
 // jk_sched_fetch.v
-// Descriptor fetch, head slots and descriptor checks
+// Descriptor fetch and the two descriptor slots of each channel
 // =============================================================================
 
 `include "jk_defs.vh"
@@ -14,6 +14,7 @@ module jk_sched_fetch #(
 
     // Channel configuration
     input wire [       NUM_CHANNELS-1:0] channel_enable,
+    input wire [       NUM_CHANNELS-1:0] channel_stopped,
     input wire [    NUM_CHANNELS*40-1:0] desc_base,
     input wire [     NUM_CHANNELS*4-1:0] desc_size_log2,
     input wire [    NUM_CHANNELS*16-1:0] desc_producer,
@@ -66,34 +67,56 @@ module jk_sched_fetch #(
   localparam OUTSTANDING_DEPTH = 8;
   localparam RAW_W = `JK_ADDR_W + 32 + `JK_ROW_W + 32 + 16;
   localparam REGION_W = 64;
+  localparam SLOT_DEPTH = 2 * `JK_MAX_CHANNELS;
+  // Slot entry and fetch generation
+  localparam TAG_W = 2;
+  localparam ORDER_W = `JK_CHANNEL_W + TAG_W + 16;
   localparam [1:0] HEAD_AGE_READY = 2'd3;
-  localparam [`JK_ROW_W-1:0] ROWS_MAX = `JK_MAX_ROWS;
-  // Bit s is set when a gang of 2^s engines exists
-  localparam [3:0] SLICES_LEGAL = (4'd2 << GANG_LOG2_MAX) - 4'd1;
+  localparam [1:0] SLOTS_CLAIMED = 2'd2;
 
-  integer                    c;
+  integer c;
 
   // ---------------------------------------------------------------------------
   // Per-channel state
   // ---------------------------------------------------------------------------
-  reg     [            15:0] consumer_reg   [0:NUM_CHANNELS-1];
-  reg     [NUM_CHANNELS-1:0] pending_reg;
-  reg     [NUM_CHANNELS-1:0] discard_reg;
-  reg     [NUM_CHANNELS-1:0] head_valid_reg;
-  reg     [NUM_CHANNELS-1:0] head_error_reg;
-  reg     [             1:0] head_age_reg   [0:NUM_CHANNELS-1];
-  reg     [             1:0] head_slices_reg[0:NUM_CHANNELS-1];
-  reg     [            31:0] head_total_reg [0:NUM_CHANNELS-1];
+  // Each channel owns two entries of the slot memories. The head slot lives
+  // in entry head_entry_reg and the next slot in the other one, so promoting
+  // the next descriptor only flips the entry bit.
+  reg [15:0] consumer_reg[0:NUM_CHANNELS-1];
+  reg [15:0] fetch_index_reg[0:NUM_CHANNELS-1];
+  reg [1:0] claimed_reg[0:NUM_CHANNELS-1];
+  reg [1:0] outstanding_reg[0:NUM_CHANNELS-1];
+  reg [NUM_CHANNELS-1:0] stale_reg;
+  reg [NUM_CHANNELS-1:0] generation_reg;
+  reg [NUM_CHANNELS-1:0] head_entry_reg;
+  reg [NUM_CHANNELS-1:0] head_valid_reg;
+  reg [NUM_CHANNELS-1:0] head_error_reg;
+  reg [1:0] head_age_reg[0:NUM_CHANNELS-1];
+  reg [1:0] head_slices_reg[0:NUM_CHANNELS-1];
+  reg [31:0] head_total_reg[0:NUM_CHANNELS-1];
+  reg [NUM_CHANNELS-1:0] next_valid_reg;
+  reg [NUM_CHANNELS-1:0] next_error_reg;
+  reg [1:0] next_slices_reg[0:NUM_CHANNELS-1];
+  reg [31:0] next_total_reg[0:NUM_CHANNELS-1];
+
+  // Both slots are emptied while the channel is disabled or stopped and at a
+  // write of DESC_CONSUMER. The ring registers are CFG registers, written
+  // only while the channel is disabled and idle, so they need no event here.
+  wire [NUM_CHANNELS-1:0] flush = ~channel_enable | channel_stopped | desc_consumer_write;
 
   // ---------------------------------------------------------------------------
   // Fetch selection
   // ---------------------------------------------------------------------------
-  reg     [NUM_CHANNELS-1:0] queued;
-  reg     [NUM_CHANNELS-1:0] want_fetch;
+  // A channel fetches while it has a slot unclaimed and a descriptor past its
+  // claims. It waits while a dropped fetch is still out, so that the fetches
+  // in flight of one channel always share one generation.
+  reg [NUM_CHANNELS-1:0] queued;
+  reg [NUM_CHANNELS-1:0] want_fetch;
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       queued[c] = desc_producer[c*16+:16] != consumer_reg[c];
-      want_fetch[c] = channel_enable[c] && !pending_reg[c] && !head_valid_reg[c] && queued[c];
+      want_fetch[c] = !flush[c] && !stale_reg[c] && (claimed_reg[c] != SLOTS_CLAIMED) &&
+          (desc_producer[c*16+:16] != fetch_index_reg[c]);
     end
   end
 
@@ -117,13 +140,20 @@ module jk_sched_fetch #(
     pick_channel = (|pick_above) ? pick_lowest_above : pick_lowest;
   end
 
+  // ---------------------------------------------------------------------------
+  // Fetch pipeline
+  // ---------------------------------------------------------------------------
+  // Pick, claim, entry offset, then the address add. The claim is made in the
+  // cycle after the pick from registered selects, and no other pick is made
+  // until the claimed fetch moves on.
   wire order_s_ready;
   wire order_m_valid;
-  wire [`JK_CHANNEL_W-1:0] order_m_data;
+  wire [ORDER_W-1:0] order_m_data;
 
-  // Pick, entry offset, then the address add, one stage each
   reg stage_valid_reg;
+  reg claim_valid_reg;
   reg [`JK_CHANNEL_W-1:0] stage_channel_reg;
+  reg [15:0] stage_index_reg;
   reg offset_valid_reg;
   reg [`JK_CHANNEL_W-1:0] offset_channel_reg;
   reg [39:0] offset_base_reg;
@@ -134,31 +164,39 @@ module jk_sched_fetch #(
 
   wire pick_fire = pick_found && order_s_ready && !stage_valid_reg;
   wire offset_advance = offset_valid_reg && (!request_valid_reg || m_read_ready);
-  wire stage_advance = stage_valid_reg && (!offset_valid_reg || offset_advance);
+  wire stage_advance = stage_valid_reg && !claim_valid_reg && (!offset_valid_reg || offset_advance);
 
-  // Entry of the consumer index
-  reg [15:0] stage_consumer;
+  // Claimed channel's index, slot entry, generation and ring
+  reg [15:0] claim_index;
+  reg claim_entry;
+  reg claim_generation;
   reg [3:0] stage_size;
   reg [39:0] stage_base;
   always @(*) begin
-    stage_consumer = 16'd0;
+    claim_index = 16'd0;
+    claim_entry = 1'b0;
+    claim_generation = 1'b0;
     stage_size = 4'd0;
     stage_base = 40'd0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (stage_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
-        stage_consumer = consumer_reg[c];
+        claim_index = fetch_index_reg[c];
+        claim_entry = head_entry_reg[c] ^ claimed_reg[c][0];
+        claim_generation = generation_reg[c];
         stage_size = desc_size_log2[c*4+:4];
         stage_base = desc_base[c*40+:40];
       end
     end
   end
-  wire [15:0] stage_entry = stage_consumer & ~(16'hFFFF << stage_size);
+  wire [15:0] stage_entry = stage_index_reg & ~(16'hFFFF << stage_size);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       last_pick_reg       <= {`JK_CHANNEL_W{1'b0}};
       stage_valid_reg     <= 1'b0;
+      claim_valid_reg     <= 1'b0;
       stage_channel_reg   <= {`JK_CHANNEL_W{1'b0}};
+      stage_index_reg     <= 16'd0;
       offset_valid_reg    <= 1'b0;
       offset_channel_reg  <= {`JK_CHANNEL_W{1'b0}};
       offset_base_reg     <= 40'd0;
@@ -167,12 +205,16 @@ module jk_sched_fetch #(
       request_address_reg <= {`JK_ADDR_W{1'b0}};
       request_channel_reg <= {`JK_CHANNEL_W{1'b0}};
     end else begin
+      claim_valid_reg <= pick_fire;
       if (pick_fire) begin
         last_pick_reg     <= pick_channel;
         stage_valid_reg   <= 1'b1;
         stage_channel_reg <= pick_channel;
       end else if (stage_advance) begin
         stage_valid_reg <= 1'b0;
+      end
+      if (claim_valid_reg) begin
+        stage_index_reg <= claim_index;
       end
       if (stage_advance) begin
         offset_valid_reg   <= 1'b1;
@@ -197,18 +239,19 @@ module jk_sched_fetch #(
   assign m_read_beats   = 1'b0;
   assign m_read_channel = request_channel_reg;
 
-  // Return order of descriptor reads
+  // Descriptor reads return in issue order. Each entry holds the channel,
+  // the slot entry to fill, the generation and the ring index.
   wire descriptor_return = return_valid && (return_kind == `JK_READ_DESCRIPTOR);
 
   jk_fifo #(
-      .WIDTH(`JK_CHANNEL_W),
+      .WIDTH(ORDER_W),
       .DEPTH(OUTSTANDING_DEPTH)
   ) order_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(pick_fire),
+      .s_valid(claim_valid_reg),
       .s_ready(order_s_ready),
-      .s_data (pick_channel),
+      .s_data ({stage_channel_reg, claim_entry, claim_generation, claim_index}),
       .m_valid(order_m_valid),
       .m_ready(descriptor_return),
       .m_data (order_m_data),
@@ -217,490 +260,112 @@ module jk_sched_fetch #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  wire [`JK_CHANNEL_W-1:0] order_channel = order_m_data[ORDER_W-1-:`JK_CHANNEL_W];
+  wire [TAG_W-1:0] order_tag = order_m_data[16+:TAG_W];
+  wire [15:0] order_index = order_m_data[15:0];
+
   // ---------------------------------------------------------------------------
-  // Check pipeline
+  // Descriptor checks
   // ---------------------------------------------------------------------------
-  // Stage 1: capture the descriptor
-  reg                      capture_valid_reg;
-  reg  [`JK_CHANNEL_W-1:0] capture_channel_reg;
-  reg                      capture_poison_reg;
-  reg  [   `JK_ADDR_W-1:0] capture_address_reg;
-  reg  [             31:0] capture_length_reg;
-  reg  [              1:0] capture_slices_reg;
-  reg  [    `JK_ROW_W-1:0] capture_rows_reg;
-  reg  [             31:0] capture_budget_reg;
-  reg  [             27:0] capture_window_base_reg;
-  reg  [             28:0] capture_window_end_reg;
-  reg  [              4:0] capture_ring_reg;
+  wire check_valid;
+  wire [`JK_CHANNEL_W-1:0] check_channel;
+  wire [TAG_W-1:0] check_tag;
+  wire check_error;
+  wire [1:0] check_slices_log2;
+  wire [31:0] check_total;
+  wire [31:0] check_region_big;
+  wire [31:0] check_region_small;
 
-  wire [             31:0] return_word0 = return_data[31:0];
-  wire [             31:0] return_word1 = return_data[63:32];
-  wire [             31:0] return_word2 = return_data[95:64];
-  wire [             31:0] return_word3 = return_data[127:96];
-  wire [             31:0] return_word4 = return_data[159:128];
-  wire [             31:0] return_word5 = return_data[191:160];
-  wire [   `JK_ADDR_W-1:0] return_address = {return_word1[7:0], return_word0};
+  jk_sched_check #(
+      .GANG_LOG2_MAX(GANG_LOG2_MAX),
+      .TAG_W        (TAG_W)
+  ) check (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .window_base       (window_base),
+      .window_limit      (window_limit),
+      .ring_size_log2    (ring_size_log2),
+      .return_valid      (descriptor_return),
+      .return_channel    (order_channel),
+      .return_tag        (order_tag),
+      .return_data       (return_data),
+      .return_poison     (return_poison),
+      .check_valid       (check_valid),
+      .check_channel     (check_channel),
+      .check_tag         (check_tag),
+      .check_error       (check_error),
+      .check_slices_log2 (check_slices_log2),
+      .check_total       (check_total),
+      .check_region_big  (check_region_big),
+      .check_region_small(check_region_small)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      capture_valid_reg       <= 1'b0;
-      capture_channel_reg     <= {`JK_CHANNEL_W{1'b0}};
-      capture_poison_reg      <= 1'b0;
-      capture_address_reg     <= {`JK_ADDR_W{1'b0}};
-      capture_length_reg      <= 32'd0;
-      capture_slices_reg      <= 2'd0;
-      capture_rows_reg        <= {`JK_ROW_W{1'b0}};
-      capture_budget_reg      <= 32'd0;
-      capture_window_base_reg <= 28'd0;
-      capture_window_end_reg  <= 29'd0;
-      capture_ring_reg        <= 5'd0;
-    end else begin
-      capture_valid_reg <= descriptor_return;
-      if (descriptor_return) begin
-        capture_channel_reg <= order_m_data;
-        capture_poison_reg <= return_poison;
-        capture_address_reg <= return_address;
-        capture_length_reg <= return_word2;
-        capture_slices_reg      <= return_poison ? 2'd0 :
-            return_word3[`JK_DESC_SLICES_MSB:`JK_DESC_SLICES_LSB];
-        capture_rows_reg <= return_word3[`JK_DESC_ROWS_MSB:`JK_DESC_ROWS_LSB];
-        capture_budget_reg <= return_word4;
-        capture_window_base_reg <= window_base[order_m_data*28+:28];
-        capture_window_end_reg <= {1'b0, window_limit[order_m_data*28+:28]} + 29'd1;
-        capture_ring_reg <= ring_size_log2[order_m_data*5+:5];
-      end
-    end
-  end
+  wire check_entry = check_tag[1];
+  wire check_generation = check_tag[0];
 
-  // Raw fields go to the head memory at capture; the region sizes follow.
-  // A poisoned beat gives no tag, because its data is undefined.
-  reg [15:0] return_index;
+  // A descriptor of an older generation, or one that meets a flush, is dropped
+  reg  check_stale;
   always @(*) begin
-    return_index = 16'd0;
+    check_stale = 1'b0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (order_m_data == c[`JK_CHANNEL_W-1:0]) begin
-        return_index = consumer_reg[c];
+      if (check_channel == c[`JK_CHANNEL_W-1:0]) begin
+        check_stale = (check_generation != generation_reg[c]) || flush[c];
       end
     end
   end
+  wire check_fill = check_valid && !check_stale;
 
+  // ---------------------------------------------------------------------------
+  // Slot memories
+  // ---------------------------------------------------------------------------
+  // Raw fields are written when the beat returns, into the entry claimed for
+  // the fetch, which no full slot holds. A poisoned beat gives no tag,
+  // because its data is undefined.
+  wire [`JK_ADDR_W-1:0] return_address = {return_data[39:32], return_data[31:0]};
   wire [RAW_W-1:0] raw_write_data = {
     return_address,
-    return_word2,
-    return_word3[`JK_DESC_ROWS_MSB:`JK_DESC_ROWS_LSB],
-    return_poison ? 32'd0 : return_word5,
-    return_index
+    return_data[95:64],
+    return_data[96+`JK_DESC_ROWS_MSB:96+`JK_DESC_ROWS_LSB],
+    return_poison ? 32'd0 : return_data[191:160],
+    order_index
   };
 
-  // Stage 2: field checks, window bounds, row split
-  reg decode_valid_reg;
-  reg [`JK_CHANNEL_W-1:0] decode_channel_reg;
-  reg decode_fields_ok_reg;
-  reg decode_low_ok_reg;
-  reg [20:0] decode_end_low_reg;
-  reg [19:0] decode_address_high_reg;
-  reg [11:0] decode_length_high_reg;
-  reg [28:0] decode_window_end_reg;
-  reg [1:0] decode_slices_reg;
-  reg [`JK_ROW_W-1:0] decode_rows_big_reg;
-  reg [`JK_ROW_W-1:0] decode_rows_small_reg;
-  reg [2:0] decode_split_reg;
-  reg [31:0] decode_budget_reg;
-  reg [4:0] decode_ring_reg;
-
-  wire [3:0] capture_slice_count = 4'd1 << capture_slices_reg;
-  wire [31:0] capture_length_min = 32'd64 + 32'd40 * {28'd0, capture_slice_count};
-  wire [`JK_ROW_W-1:0] capture_rows_short = capture_rows_reg >> capture_slices_reg;
-  wire [2:0] capture_split = capture_rows_reg[2:0] & (capture_slice_count[2:0] - 3'd1);
-  wire capture_fields_ok = !capture_poison_reg && (capture_address_reg[5:0] == 6'd0) &&
-      SLICES_LEGAL[capture_slices_reg] && (capture_rows_reg != {`JK_ROW_W{1'b0}}) &&
-      (capture_rows_reg <= ROWS_MAX) && (capture_budget_reg != 32'd0) &&
-      (capture_length_reg >= capture_length_min);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      decode_valid_reg        <= 1'b0;
-      decode_channel_reg      <= {`JK_CHANNEL_W{1'b0}};
-      decode_fields_ok_reg    <= 1'b0;
-      decode_low_ok_reg       <= 1'b0;
-      decode_end_low_reg      <= 21'd0;
-      decode_address_high_reg <= 20'd0;
-      decode_length_high_reg  <= 12'd0;
-      decode_window_end_reg   <= 29'd0;
-      decode_slices_reg       <= 2'd0;
-      decode_rows_big_reg     <= {`JK_ROW_W{1'b0}};
-      decode_rows_small_reg   <= {`JK_ROW_W{1'b0}};
-      decode_split_reg        <= 3'd0;
-      decode_budget_reg       <= 32'd0;
-      decode_ring_reg         <= 5'd0;
-    end else begin
-      decode_valid_reg <= capture_valid_reg;
-      if (capture_valid_reg) begin
-        decode_channel_reg <= capture_channel_reg;
-        decode_fields_ok_reg <= capture_fields_ok;
-        decode_low_ok_reg <= capture_address_reg >= {capture_window_base_reg, 12'd0};
-        decode_end_low_reg <= {1'b0, capture_address_reg[19:0]} + {1'b0, capture_length_reg[19:0]};
-        decode_address_high_reg <= capture_address_reg[39:20];
-        decode_length_high_reg <= capture_length_reg[31:20];
-        decode_window_end_reg <= capture_window_end_reg;
-        decode_slices_reg <= capture_slices_reg;
-        decode_rows_big_reg   <= capture_rows_short + {{(`JK_ROW_W - 1) {1'b0}}, capture_split != 3'd0};
-        decode_rows_small_reg <= capture_rows_short;
-        decode_split_reg <= capture_split;
-        decode_budget_reg <= capture_budget_reg;
-        decode_ring_reg <= capture_ring_reg;
-      end
-    end
-  end
-
-  // Stages 3 to 9 carry the same side fields
-  localparam LAST_STAGE = 7;
-  reg [LAST_STAGE:1] side_valid_reg;
-  reg [`JK_CHANNEL_W-1:0] side_channel_reg[1:LAST_STAGE];
-  reg [LAST_STAGE:1] side_ok_reg;
-  reg [1:0] side_slices_reg[1:LAST_STAGE];
-  reg [2:0] side_split_reg[1:LAST_STAGE];
-  reg [4:0] side_ring_reg[1:LAST_STAGE];
-
-  // The window end is added in two halves, in stage 2 and stage 3, and
-  // compared in stage 4 in whole pages of the window
-  reg [28:0] end_page_reg;
-  reg end_aligned_reg;
-  reg [28:0] window_end_page_reg;
-  wire [20:0] end_high = {1'b0, decode_address_high_reg} + {9'd0, decode_length_high_reg} +
-      {20'd0, decode_end_low_reg[20]};
-  wire end_fits = (end_page_reg < window_end_page_reg) ||
-      (end_page_reg == window_end_page_reg && end_aligned_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      end_page_reg        <= 29'd0;
-      end_aligned_reg     <= 1'b0;
-      window_end_page_reg <= 29'd0;
-    end else begin
-      end_page_reg        <= {end_high, decode_end_low_reg[19:12]};
-      end_aligned_reg     <= decode_end_low_reg[11:0] == 12'd0;
-      window_end_page_reg <= decode_window_end_reg;
-    end
-  end
-
-  integer k;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      side_valid_reg <= {LAST_STAGE{1'b0}};
-      side_ok_reg    <= {LAST_STAGE{1'b0}};
-      for (k = 1; k <= LAST_STAGE; k = k + 1) begin
-        side_channel_reg[k] <= {`JK_CHANNEL_W{1'b0}};
-        side_slices_reg[k]  <= 2'd0;
-        side_split_reg[k]   <= 3'd0;
-        side_ring_reg[k]    <= 5'd0;
-      end
-    end else begin
-      side_valid_reg[1] <= decode_valid_reg;
-      side_channel_reg[1] <= decode_channel_reg;
-      side_ok_reg[1] <= decode_fields_ok_reg && decode_low_ok_reg;
-      side_slices_reg[1] <= decode_slices_reg;
-      side_split_reg[1] <= decode_split_reg;
-      side_ring_reg[1] <= decode_ring_reg;
-      for (k = 2; k <= LAST_STAGE; k = k + 1) begin
-        side_valid_reg[k]   <= side_valid_reg[k-1];
-        side_channel_reg[k] <= side_channel_reg[k-1];
-        side_ok_reg[k]      <= side_ok_reg[k-1] && (k != 2 || end_fits);
-        side_slices_reg[k]  <= side_slices_reg[k-1];
-        side_split_reg[k]   <= side_split_reg[k-1];
-        side_ring_reg[k]    <= side_ring_reg[k-1];
-      end
-    end
-  end
-
-  // Stage 3: rows times budget, the shifted budgets reduced to a sum and a
-  // carry word. Stages 4 and 5 add the two words in halves, because a ripple
-  // add of 39 bits misses the clock.
-  localparam PRODUCT_W = 39;
-  localparam PRODUCT_LOW_W = 20;
-  localparam PRODUCT_HIGH_W = PRODUCT_W - PRODUCT_LOW_W;
-
-  function automatic [PRODUCT_W-1:0] budget_term;
-    input [31:0] budget;
-    input bit_set;
-    input [2:0] shift;
-    begin
-      budget_term = bit_set ? ({7'd0, budget} << shift) : {PRODUCT_W{1'b0}};
-    end
-  endfunction
-
-  function automatic [2*PRODUCT_W-1:0] carry_save;
-    input [PRODUCT_W-1:0] x;
-    input [PRODUCT_W-1:0] y;
-    input [PRODUCT_W-1:0] z;
-    begin
-      carry_save = {x ^ y ^ z, ((x & y) | (x & z) | (y & z)) << 1};
-    end
-  endfunction
-
-  // Seven terms in four levels of carry-save adders
-  function automatic [2*PRODUCT_W-1:0] product_words;
-    input [31:0] budget;
-    input [`JK_ROW_W-1:0] rows;
-    reg [2*PRODUCT_W-1:0] first;
-    reg [2*PRODUCT_W-1:0] second;
-    reg [2*PRODUCT_W-1:0] third;
-    reg [2*PRODUCT_W-1:0] fourth;
-    begin
-      first = carry_save(
-          budget_term(
-              budget, rows[0], 3'd0
-          ),
-          budget_term(
-              budget, rows[1], 3'd1
-          ),
-          budget_term(
-              budget, rows[2], 3'd2)
-      );
-      second = carry_save(
-          budget_term(
-              budget, rows[3], 3'd3
-          ),
-          budget_term(
-              budget, rows[4], 3'd4
-          ),
-          budget_term(
-              budget, rows[5], 3'd5)
-      );
-      third = carry_save(first[2*PRODUCT_W-1:PRODUCT_W], first[PRODUCT_W-1:0],
-                         second[2*PRODUCT_W-1:PRODUCT_W]);
-      fourth =
-          carry_save(third[2*PRODUCT_W-1:PRODUCT_W], third[PRODUCT_W-1:0], second[PRODUCT_W-1:0]);
-      product_words = carry_save(fourth[2*PRODUCT_W-1:PRODUCT_W], fourth[PRODUCT_W-1:0],
-                                 budget_term(budget, rows[6], 3'd6));
-    end
-  endfunction
-
-  reg [2*PRODUCT_W-1:0] big_words_reg;
-  reg [2*PRODUCT_W-1:0] small_words_reg;
-
-  // Stage 4 and 5: the product
-  reg [PRODUCT_LOW_W:0] big_low_reg;
-  reg [PRODUCT_LOW_W:0] small_low_reg;
-  reg [2*PRODUCT_HIGH_W-1:0] big_high_reg;
-  reg [2*PRODUCT_HIGH_W-1:0] small_high_reg;
-  reg [PRODUCT_W-1:0] big_product_reg;
-  reg [PRODUCT_W-1:0] small_product_reg;
-
-  function automatic [PRODUCT_W-1:0] joined_sum;
-    input [PRODUCT_LOW_W:0] low;
-    input [2*PRODUCT_HIGH_W-1:0] high;
-    begin
-      joined_sum = {
-        high[2*PRODUCT_HIGH_W-1:PRODUCT_HIGH_W] + high[PRODUCT_HIGH_W-1:0] +
-            {{(PRODUCT_HIGH_W - 1) {1'b0}}, low[PRODUCT_LOW_W]},
-        low[PRODUCT_LOW_W-1:0]
-      };
-    end
-  endfunction
-
-  // Stage 6: region sizes in whole lines, held at 2^32 bytes, which no ring
-  // reaches, so that the later sums stay narrow
-  localparam [32:0] REGION_CLAMP = 33'h1_0000_0000;
-  reg  [32:0] big_region_reg;
-  reg  [32:0] small_region_reg;
-  reg  [ 3:0] short_count_reg;
-  wire [32:0] big_lines = big_product_reg[38:6] + {32'd0, |big_product_reg[5:0]};
-  wire [32:0] small_lines = small_product_reg[38:6] + {32'd0, |small_product_reg[5:0]};
-  wire [ 3:0] stage5_count = 4'd1 << side_slices_reg[3];
-
-  // Stage 7: long and short slices scaled by their counts, with the entry,
-  // again as a sum and a carry word. Stages 8 and 9 add the two in halves.
-  localparam [PRODUCT_W-1:0] ENTRY_TERM = `JK_COMPLETION_BYTES;
-
-  function automatic [PRODUCT_W-1:0] region_term;
-    input [32:0] region;
-    input bit_set;
-    input [1:0] shift;
-    begin
-      region_term = bit_set ? ({6'd0, region} << shift) : {PRODUCT_W{1'b0}};
-    end
-  endfunction
-
-  function automatic [2*PRODUCT_W-1:0] total_words;
-    input [32:0] long_region;
-    input [32:0] short_region;
-    input [2:0] long_count;
-    input [3:0] short_count;
-    reg [2*PRODUCT_W-1:0] first;
-    reg [2*PRODUCT_W-1:0] second;
-    reg [2*PRODUCT_W-1:0] third;
-    reg [2*PRODUCT_W-1:0] fourth;
-    reg [2*PRODUCT_W-1:0] fifth;
-    begin
-      first = carry_save(
-          region_term(
-              long_region, long_count[0], 2'd0
-          ),
-          region_term(
-              long_region, long_count[1], 2'd1
-          ),
-          region_term(
-              long_region, long_count[2], 2'd2)
-      );
-      second = carry_save(
-          region_term(
-              short_region, short_count[0], 2'd0
-          ),
-          region_term(
-              short_region, short_count[1], 2'd1
-          ),
-          region_term(
-              short_region, short_count[2], 2'd2)
-      );
-      third = carry_save(first[2*PRODUCT_W-1:PRODUCT_W], first[PRODUCT_W-1:0],
-                         second[2*PRODUCT_W-1:PRODUCT_W]);
-      fourth = carry_save(second[PRODUCT_W-1:0], region_term(short_region, short_count[3], 2'd3),
-                          ENTRY_TERM);
-      fifth = carry_save(third[2*PRODUCT_W-1:PRODUCT_W], third[PRODUCT_W-1:0],
-                         fourth[2*PRODUCT_W-1:PRODUCT_W]);
-      total_words =
-          carry_save(fifth[2*PRODUCT_W-1:PRODUCT_W], fifth[PRODUCT_W-1:0], fourth[PRODUCT_W-1:0]);
-    end
-  endfunction
-
-  reg [2*PRODUCT_W-1:0] total_words_reg;
-  reg [PRODUCT_LOW_W:0] total_low_reg;
-  reg [2*PRODUCT_HIGH_W-1:0] total_high_reg;
-  reg [31:0] big_keep_reg[7:8];
-  reg [31:0] small_keep_reg[7:8];
-  wire [PRODUCT_W-1:0] total_sum = joined_sum(total_low_reg, total_high_reg);
-
-  // Stage 9: whole reservation
-  reg [36:0] total_bytes_reg;
-  reg [31:0] total_big_reg;
-  reg [31:0] total_small_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      big_words_reg     <= {2 * PRODUCT_W{1'b0}};
-      small_words_reg   <= {2 * PRODUCT_W{1'b0}};
-      big_low_reg       <= {(PRODUCT_LOW_W + 1) {1'b0}};
-      small_low_reg     <= {(PRODUCT_LOW_W + 1) {1'b0}};
-      big_high_reg      <= {2 * PRODUCT_HIGH_W{1'b0}};
-      small_high_reg    <= {2 * PRODUCT_HIGH_W{1'b0}};
-      big_product_reg   <= {PRODUCT_W{1'b0}};
-      small_product_reg <= {PRODUCT_W{1'b0}};
-      big_region_reg    <= 33'd0;
-      small_region_reg  <= 33'd0;
-      short_count_reg   <= 4'd0;
-      total_words_reg   <= {2 * PRODUCT_W{1'b0}};
-      total_low_reg     <= {(PRODUCT_LOW_W + 1) {1'b0}};
-      total_high_reg    <= {2 * PRODUCT_HIGH_W{1'b0}};
-      big_keep_reg[7]   <= 32'd0;
-      big_keep_reg[8]   <= 32'd0;
-      small_keep_reg[7] <= 32'd0;
-      small_keep_reg[8] <= 32'd0;
-      total_bytes_reg   <= 37'd0;
-      total_big_reg     <= 32'd0;
-      total_small_reg   <= 32'd0;
-    end else begin
-      // Stage 3
-      big_words_reg <= product_words(decode_budget_reg, decode_rows_big_reg);
-      small_words_reg <= product_words(decode_budget_reg, decode_rows_small_reg);
-
-      // Stage 4
-      big_low_reg <= {1'b0, big_words_reg[PRODUCT_W+PRODUCT_LOW_W-1:PRODUCT_W]} +
-          {1'b0, big_words_reg[PRODUCT_LOW_W-1:0]};
-      small_low_reg <= {1'b0, small_words_reg[PRODUCT_W+PRODUCT_LOW_W-1:PRODUCT_W]} +
-          {1'b0, small_words_reg[PRODUCT_LOW_W-1:0]};
-      big_high_reg <= {
-        big_words_reg[2*PRODUCT_W-1:PRODUCT_W+PRODUCT_LOW_W],
-        big_words_reg[PRODUCT_W-1:PRODUCT_LOW_W]
-      };
-      small_high_reg <= {
-        small_words_reg[2*PRODUCT_W-1:PRODUCT_W+PRODUCT_LOW_W],
-        small_words_reg[PRODUCT_W-1:PRODUCT_LOW_W]
-      };
-
-      // Stage 5
-      big_product_reg <= joined_sum(big_low_reg, big_high_reg);
-      small_product_reg <= joined_sum(small_low_reg, small_high_reg);
-
-      // Stage 6
-      big_region_reg <= (big_lines[32:26] != 7'd0) ? REGION_CLAMP : {1'b0, big_lines[25:0], 6'd0};
-      small_region_reg <= (small_lines[32:26] != 7'd0) ? REGION_CLAMP :
-          {1'b0, small_lines[25:0], 6'd0};
-      short_count_reg <= stage5_count - {1'b0, side_split_reg[3]};
-
-      // Stage 7
-      total_words_reg <= total_words(
-          big_region_reg, small_region_reg, side_split_reg[4], short_count_reg
-      );
-      big_keep_reg[7] <= big_region_reg[31:0];
-      small_keep_reg[7] <= small_region_reg[31:0];
-
-      // Stage 8
-      total_low_reg <= {1'b0, total_words_reg[PRODUCT_W+PRODUCT_LOW_W-1:PRODUCT_W]} +
-          {1'b0, total_words_reg[PRODUCT_LOW_W-1:0]};
-      total_high_reg <= {
-        total_words_reg[2*PRODUCT_W-1:PRODUCT_W+PRODUCT_LOW_W],
-        total_words_reg[PRODUCT_W-1:PRODUCT_LOW_W]
-      };
-      big_keep_reg[8] <= big_keep_reg[7];
-      small_keep_reg[8] <= small_keep_reg[7];
-
-      // Stage 9
-      total_bytes_reg <= total_sum[36:0];
-      total_big_reg <= big_keep_reg[8];
-      total_small_reg <= small_keep_reg[8];
-    end
-  end
-
-  wire total_valid_reg = side_valid_reg[LAST_STAGE];
-  wire [`JK_CHANNEL_W-1:0] total_channel_reg = side_channel_reg[LAST_STAGE];
-  wire total_ok_reg = side_ok_reg[LAST_STAGE];
-  wire [1:0] total_slices_reg = side_slices_reg[LAST_STAGE];
-  wire [4:0] total_ring_reg = side_ring_reg[LAST_STAGE];
-
-  wire total_fits = total_bytes_reg <= (37'd1 << total_ring_reg);
-  wire total_error = !(total_ok_reg && total_fits);
-  reg total_drop;
-  always @(*) begin
-    total_drop = 1'b0;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (total_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
-        total_drop = discard_reg[c] || !channel_enable[c];
-      end
-    end
-  end
-  wire total_write = total_valid_reg && !total_drop;
-
-  // ---------------------------------------------------------------------------
-  // Head memories
-  // ---------------------------------------------------------------------------
   wire [RAW_W-1:0] raw_read_data;
   wire [REGION_W-1:0] region_read_data;
+  reg head_read_entry;
+  always @(*) begin
+    head_read_entry = 1'b0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (head_read_channel == c[`JK_CHANNEL_W-1:0]) begin
+        head_read_entry = head_entry_reg[c];
+      end
+    end
+  end
 
   jk_ram_1r1w #(
       .WIDTH(RAW_W),
-      .DEPTH(`JK_MAX_CHANNELS)
+      .DEPTH(SLOT_DEPTH)
   ) raw_memory (
       .clk          (clk),
       .read_enable  (head_read_enable),
-      .read_address (head_read_channel),
+      .read_address ({head_read_entry, head_read_channel}),
       .read_data    (raw_read_data),
       .write_enable (descriptor_return),
-      .write_address(order_m_data),
+      .write_address({order_tag[1], order_channel}),
       .write_data   (raw_write_data)
   );
 
   jk_ram_1r1w #(
       .WIDTH(REGION_W),
-      .DEPTH(`JK_MAX_CHANNELS)
+      .DEPTH(SLOT_DEPTH)
   ) region_memory (
       .clk          (clk),
       .read_enable  (head_read_enable),
-      .read_address (head_read_channel),
+      .read_address ({head_read_entry, head_read_channel}),
       .read_data    (region_read_data),
-      .write_enable (total_write),
-      .write_address(total_channel_reg),
-      .write_data   ({total_big_reg, total_small_reg})
+      .write_enable (check_fill),
+      .write_address({check_entry, check_channel}),
+      .write_data   ({check_region_big, check_region_small})
   );
 
   assign head_read_address = raw_read_data[RAW_W-1-:`JK_ADDR_W];
@@ -714,48 +379,100 @@ module jk_sched_fetch #(
   // ---------------------------------------------------------------------------
   // Channel state updates
   // ---------------------------------------------------------------------------
+  reg [NUM_CHANNELS-1:0] take_hit;
+  reg [NUM_CHANNELS-1:0] claim_hit;
+  reg [NUM_CHANNELS-1:0] done_hit;
+  reg [NUM_CHANNELS-1:0] fill_head;
+  reg [15:0] consumer_next[0:NUM_CHANNELS-1];
+  reg [1:0] outstanding_next[0:NUM_CHANNELS-1];
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      take_hit[c] = head_take && (head_take_channel == c[`JK_CHANNEL_W-1:0]);
+      claim_hit[c] = claim_valid_reg && (stage_channel_reg == c[`JK_CHANNEL_W-1:0]);
+      done_hit[c] = check_valid && (check_channel == c[`JK_CHANNEL_W-1:0]);
+      // A fill goes to the head slot when it is empty after this cycle's take
+      fill_head[c] = !head_valid_reg[c] || (take_hit[c] && !next_valid_reg[c]);
+      consumer_next[c] = desc_consumer_write[c] ? config_write_value[15:0] :
+          consumer_reg[c] + {15'd0, take_hit[c]};
+      outstanding_next[c] = outstanding_reg[c] + {1'b0, claim_hit[c]} - {1'b0, done_hit[c]};
+    end
+  end
+
   always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (!rst_n) begin
         consumer_reg[c]    <= 16'd0;
-        pending_reg[c]     <= 1'b0;
-        discard_reg[c]     <= 1'b0;
+        fetch_index_reg[c] <= 16'd0;
+        claimed_reg[c]     <= 2'd0;
+        outstanding_reg[c] <= 2'd0;
+        stale_reg[c]       <= 1'b0;
+        generation_reg[c]  <= 1'b0;
+        head_entry_reg[c]  <= 1'b0;
         head_valid_reg[c]  <= 1'b0;
         head_error_reg[c]  <= 1'b0;
         head_age_reg[c]    <= 2'd0;
         head_slices_reg[c] <= 2'd0;
         head_total_reg[c]  <= 32'd0;
+        next_valid_reg[c]  <= 1'b0;
+        next_error_reg[c]  <= 1'b0;
+        next_slices_reg[c] <= 2'd0;
+        next_total_reg[c]  <= 32'd0;
       end else begin
-        if (pick_fire && pick_channel == c[`JK_CHANNEL_W-1:0]) begin
-          pending_reg[c] <= 1'b1;
+        consumer_reg[c]    <= consumer_next[c];
+        outstanding_reg[c] <= outstanding_next[c];
+
+        // Generation: a flush makes every fetch in flight stale. Only a flush
+        // that finds fetches of the current generation advances it, and no
+        // fetch is claimed while stale ones are out, so one bit is enough.
+        stale_reg[c] <= (outstanding_next[c] != 2'd0) && (stale_reg[c] || flush[c]);
+        if (flush[c] && !stale_reg[c] && outstanding_next[c] != 2'd0) begin
+          generation_reg[c] <= !generation_reg[c];
         end
 
-        if (total_valid_reg && total_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
-          pending_reg[c] <= 1'b0;
-          discard_reg[c] <= 1'b0;
-          if (!total_drop) begin
-            head_valid_reg[c]  <= 1'b1;
-            head_error_reg[c]  <= total_error;
-            head_age_reg[c]    <= 2'd0;
-            head_slices_reg[c] <= total_slices_reg;
-            head_total_reg[c]  <= total_error ? 32'd64 : total_bytes_reg[31:0];
-          end
-        end else if (!channel_enable[c] && pending_reg[c]) begin
-          discard_reg[c] <= 1'b1;
+        // Claims: slots held or being fetched, counted from the consumer index
+        if (flush[c]) begin
+          claimed_reg[c]     <= 2'd0;
+          fetch_index_reg[c] <= consumer_next[c];
+        end else begin
+          claimed_reg[c] <= claimed_reg[c] + {1'b0, claim_hit[c]} - {1'b0, take_hit[c]};
+          fetch_index_reg[c] <= fetch_index_reg[c] + {15'd0, claim_hit[c]};
         end
 
+        // Head age, restarted by every new head
         if (head_valid_reg[c] && head_age_reg[c] != HEAD_AGE_READY) begin
           head_age_reg[c] <= head_age_reg[c] + 2'd1;
         end
 
-        if (!channel_enable[c] || (head_take && head_take_channel == c[`JK_CHANNEL_W-1:0])) begin
-          head_valid_reg[c] <= 1'b0;
+        // Take: the next descriptor becomes the head
+        if (take_hit[c]) begin
+          head_entry_reg[c]  <= !head_entry_reg[c];
+          head_valid_reg[c]  <= next_valid_reg[c];
+          head_error_reg[c]  <= next_error_reg[c];
+          head_age_reg[c]    <= 2'd0;
+          head_slices_reg[c] <= next_slices_reg[c];
+          head_total_reg[c]  <= next_total_reg[c];
+          next_valid_reg[c]  <= 1'b0;
         end
 
-        if (desc_consumer_write[c]) begin
-          consumer_reg[c] <= config_write_value[15:0];
-        end else if (head_take && head_take_channel == c[`JK_CHANNEL_W-1:0]) begin
-          consumer_reg[c] <= consumer_reg[c] + 16'd1;
+        // Fill from the check pipeline
+        if (done_hit[c] && check_fill) begin
+          if (fill_head[c]) begin
+            head_valid_reg[c]  <= 1'b1;
+            head_error_reg[c]  <= check_error;
+            head_age_reg[c]    <= 2'd0;
+            head_slices_reg[c] <= check_slices_log2;
+            head_total_reg[c]  <= check_total;
+          end else begin
+            next_valid_reg[c]  <= 1'b1;
+            next_error_reg[c]  <= check_error;
+            next_slices_reg[c] <= check_slices_log2;
+            next_total_reg[c]  <= check_total;
+          end
+        end
+
+        if (flush[c]) begin
+          head_valid_reg[c] <= 1'b0;
+          next_valid_reg[c] <= 1'b0;
         end
       end
     end
@@ -764,6 +481,8 @@ module jk_sched_fetch #(
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  wire [NUM_CHANNELS-1:0] fetch_outstanding;
+
   genvar h;
   generate
     for (h = 0; h < NUM_CHANNELS; h = h + 1) begin : gen_out
@@ -772,22 +491,13 @@ module jk_sched_fetch #(
       assign head_slices_log2[h*2+:2] = head_slices_reg[h];
       assign head_total[h*32+:32] = head_total_reg[h];
       assign desc_consumer[h*16+:16] = consumer_reg[h];
-      assign fetch_busy[h] = pending_reg[h] || head_valid_reg[h];
+      assign fetch_outstanding[h] = outstanding_reg[h] != 2'd0;
+      assign fetch_busy[h] = fetch_outstanding[h] || claim_hit[h] || head_valid_reg[h] ||
+          next_valid_reg[h];
       assign desc_queued[h] = queued[h];
     end
   endgenerate
 
-  wire unused_inputs = &{
-    1'b0,
-    order_m_valid,
-    return_data[255:192],
-    return_word1[31:8],
-    return_word3[31:15],
-    return_word3[7:2],
-    config_write_value[31:16],
-    total_bytes_reg[36:32],
-    total_sum[38:37],
-    side_split_reg[LAST_STAGE]
-  };
+  wire unused_inputs = &{1'b0, order_m_valid, config_write_value[31:16]};
 
 endmodule

@@ -63,7 +63,6 @@ module jk_sched_retire #(
     output wire                     retire_valid,
     output wire [`JK_CHANNEL_W-1:0] retire_channel,
     output wire                     retire_failed,
-    output wire                     retire_desc,
     output wire                     visible_valid,
     output wire [`JK_CHANNEL_W-1:0] visible_channel,
     output wire [             31:0] visible_tag,
@@ -73,6 +72,10 @@ module jk_sched_retire #(
     output wire [             31:0] stop_tag,
     output wire [             31:0] stop_status
 );
+
+  // Frames in flight per channel. One engine still allows two, so that a
+  // channel's next frame can wait for the engine while its last one retires.
+  localparam FLIGHT_LIMIT = (NUM_ENGINES > 1) ? NUM_ENGINES : 2;
 
   // ---------------------------------------------------------------------------
   // Constants
@@ -104,7 +107,6 @@ module jk_sched_retire #(
   reg [        SLOTS-1:0] slot_valid_reg;
   reg [`JK_CHANNEL_W-1:0] slot_channel_reg  [       0:SLOTS-1];
   reg [              2:0] slot_state_reg    [       0:SLOTS-1];
-  reg [        SLOTS-1:0] slot_desc_reg;
   reg [ `JK_ENGINE_W-1:0] slot_base_reg     [       0:SLOTS-1];
   reg [              1:0] slot_slices_reg   [       0:SLOTS-1];
   reg [             31:0] slot_start_reg    [       0:SLOTS-1];
@@ -351,7 +353,6 @@ module jk_sched_retire #(
         slot_valid_reg[i]    <= 1'b0;
         slot_channel_reg[i]  <= {`JK_CHANNEL_W{1'b0}};
         slot_state_reg[i]    <= SLOT_RUN;
-        slot_desc_reg[i]     <= 1'b0;
         slot_base_reg[i]     <= {`JK_ENGINE_W{1'b0}};
         slot_slices_reg[i]   <= 2'd0;
         slot_start_reg[i]    <= 32'd0;
@@ -368,7 +369,6 @@ module jk_sched_retire #(
           slot_valid_reg[i]    <= 1'b1;
           slot_channel_reg[i]  <= slot_allocate_channel;
           slot_state_reg[i]    <= slot_allocate_desc ? SLOT_READY : SLOT_RUN;
-          slot_desc_reg[i]     <= slot_allocate_desc;
           slot_base_reg[i]     <= slot_allocate_base;
           slot_slices_reg[i]   <= slot_allocate_slices_log2;
           slot_start_reg[i]    <= slot_allocate_start;
@@ -499,7 +499,6 @@ module jk_sched_retire #(
   reg retire_valid_reg;
   reg [`JK_CHANNEL_W-1:0] retire_channel_reg;
   reg retire_failed_reg;
-  reg retire_desc_reg;
   reg visible_valid_reg;
   reg [`JK_CHANNEL_W-1:0] visible_channel_reg;
   reg [31:0] visible_tag_reg;
@@ -516,7 +515,6 @@ module jk_sched_retire #(
       retire_valid_reg    <= 1'b0;
       retire_channel_reg  <= {`JK_CHANNEL_W{1'b0}};
       retire_failed_reg   <= 1'b0;
-      retire_desc_reg     <= 1'b0;
       visible_valid_reg   <= 1'b0;
       visible_channel_reg <= {`JK_CHANNEL_W{1'b0}};
       visible_tag_reg     <= 32'd0;
@@ -529,8 +527,6 @@ module jk_sched_retire #(
       // Event fields change only with their event, so they never carry the
       // unknown contents of an empty answer FIFO
       retire_valid_reg <= answer_valid && (answer_written || answer_give_up);
-      retire_desc_reg   <= answer_valid && (answer_written || answer_give_up) &&
-          slot_desc_reg[answer_slot];
       visible_valid_reg <= apply_valid_reg;
       stop_valid_reg <= answer_valid && answer_give_up;
       if (answer_valid && (answer_written || answer_give_up)) begin
@@ -553,7 +549,6 @@ module jk_sched_retire #(
   assign retire_valid     = retire_valid_reg;
   assign retire_channel   = retire_channel_reg;
   assign retire_failed    = retire_failed_reg;
-  assign retire_desc      = retire_desc_reg;
   assign visible_valid    = visible_valid_reg;
   assign visible_channel  = visible_channel_reg;
   assign visible_tag      = visible_tag_reg;
@@ -570,7 +565,7 @@ module jk_sched_retire #(
   generate
     for (h = 0; h < NUM_CHANNELS; h = h + 1) begin : gen_channel
       assign out_producer[h*32+:32] = producer_reg[h];
-      assign channel_full[h] = inflight_reg[h] >= NUM_ENGINES[`JK_ENGINE_W:0];
+      assign channel_full[h] = inflight_reg[h] >= FLIGHT_LIMIT[`JK_ENGINE_W:0];
       assign channel_frames_busy[h] = (inflight_reg[h] != 0) || stopped_reg[h];
       assign channel_stopped[h] = stopped_reg[h];
       assign channel_slot_held[h] = inflight_reg[h] != 0;

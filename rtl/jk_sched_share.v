@@ -30,8 +30,8 @@ module jk_sched_share #(
     input wire                       reserve_valid,
     input wire [  `JK_CHANNEL_W-1:0] reserve_channel,
     input wire [`JK_MAX_ENGINES-1:0] reserve_mask,
-    input wire                       retire_desc,
-    input wire [  `JK_CHANNEL_W-1:0] retire_channel,
+    input wire                       desc_take_valid,
+    input wire [  `JK_CHANNEL_W-1:0] desc_take_channel,
 
     // Selection
     input  wire [              NUM_CHANNELS-1:0] credit_request,
@@ -49,6 +49,7 @@ module jk_sched_share #(
   localparam QUANTUM_LOG2 = `JK_QUANTUM_LOG2;
   localparam ADDEND_W = `JK_WEIGHT_W + QUANTUM_LOG2 + 2;
   localparam CHARGE_W = QUANTUM_LOG2 + 2;
+  localparam AMOUNT_W = QUANTUM_LOG2 + 1;
   localparam MOVE_W = 16;
   localparam LOW_W = 20;
   localparam HIGH_W = DEFICIT_W + 1 - LOW_W;
@@ -172,10 +173,11 @@ module jk_sched_share #(
   // Credit is granted only when no channel that can still use it holds any:
   // channels fetching their next descriptor, ready heads, heads waiting out
   // the reservation and its holder. A head held back by its own frames in
-  // flight does not count, because it may wait for as long as they run, and
-  // neither does a channel stopped on a failed completion write. Both halves
-  // are registered in the same cycle, so that a head taken for admission
-  // passes from one to the other without a gap.
+  // flight, by the frame slots or by its output ring does not count, because
+  // it may wait for as long as they run or the consumer stalls, and neither
+  // does a channel stopped on a failed completion write. Both halves are
+  // registered in the same cycle, so that a head taken for admission passes
+  // from one to the other without a gap.
   reg replenish_reg;
   reg [1:0] cooldown_reg;
   wire [NUM_CHANNELS-1:0] holding = (fetching_reg | credit_hold_reg) & positive;
@@ -196,6 +198,51 @@ module jk_sched_share #(
   end
 
   // ---------------------------------------------------------------------------
+  // DESC charge above the floor
+  // ---------------------------------------------------------------------------
+  // A DESC charge never takes the deficit below -(WEIGHT x 512). The room
+  // above the floor is worked out every cycle from the registered deficit,
+  // so the charge of a take sees the deficit of the take's cycle. Grants and
+  // engine-cycles still on their way are not seen, and the floor does not
+  // cover engine-cycles. Below -2^(LOW_W - 1) there is no room, because
+  // WEIGHT x 512 is less than 2^17.
+  localparam [AMOUNT_W-1:0] AMOUNT_FULL = QUANTUM[AMOUNT_W-1:0];
+
+  function automatic [AMOUNT_W-1:0] desc_amount;
+    input [DEFICIT_W-1:0] value;
+    input [`JK_WEIGHT_W-1:0] channel_weight;
+    reg near;
+    reg [LOW_W:0] room;
+    begin
+      near = &value[DEFICIT_W-1:LOW_W-1];
+      room = {value[LOW_W-1], value[LOW_W-1:0]} +
+          {{(LOW_W + 1 - `JK_WEIGHT_W - QUANTUM_LOG2) {1'b0}}, channel_weight,
+           {QUANTUM_LOG2{1'b0}}};
+      if (!value[DEFICIT_W-1]) begin
+        desc_amount = AMOUNT_FULL;
+      end else if (!near || room[LOW_W]) begin
+        desc_amount = {AMOUNT_W{1'b0}};
+      end else if (|room[LOW_W-1:QUANTUM_LOG2]) begin
+        desc_amount = AMOUNT_FULL;
+      end else begin
+        desc_amount = {1'b0, room[QUANTUM_LOG2-1:0]};
+      end
+    end
+  endfunction
+
+  reg [NUM_CHANNELS*AMOUNT_W-1:0] desc_amount_reg;
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (!rst_n) begin
+        desc_amount_reg[c*AMOUNT_W+:AMOUNT_W] <= {AMOUNT_W{1'b0}};
+      end else begin
+        desc_amount_reg[c*AMOUNT_W+:AMOUNT_W] <=
+            desc_amount(deficit_reg[c], weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Each cycle's change, registered
   // ---------------------------------------------------------------------------
   reg [ADDEND_W-1:0] addend_reg[0:NUM_CHANNELS-1];
@@ -203,15 +250,17 @@ module jk_sched_share #(
   reg [ADDEND_W-1:0] grant     [0:NUM_CHANNELS-1];
   reg [ADDEND_W-1:0] moved     [0:NUM_CHANNELS-1];
 
-  // A DESC frame uses no engine, so it is charged one quantum as it retires
+  // A DESC frame uses no engine, so it is charged up to one quantum as it is
+  // taken from the head
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       charge[c] = {{(CHARGE_W - 4) {1'b0}}, channel_engines[c*4+:4]};
       if (idle_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
         charge[c] = charge[c] + {{(CHARGE_W - `JK_ENGINE_W - 1) {1'b0}}, idle_count_reg};
       end
-      if (retire_desc && retire_channel == c[`JK_CHANNEL_W-1:0]) begin
-        charge[c] = charge[c] + QUANTUM[CHARGE_W-1:0];
+      if (desc_take_valid && desc_take_channel == c[`JK_CHANNEL_W-1:0]) begin
+        charge[c] = charge[c] +
+            {{(CHARGE_W - AMOUNT_W) {1'b0}}, desc_amount_reg[c*AMOUNT_W+:AMOUNT_W]};
       end
       grant[c] = {ADDEND_W{1'b0}};
       if (replenish_reg && backlogged_reg[c]) begin

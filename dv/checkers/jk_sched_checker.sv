@@ -11,7 +11,7 @@ module jk_sched_checker #(
     parameter DEFICIT_W    = `JK_DEFICIT_W
 ) (
     input wire clk,
-    input wire rst_n,
+    input wire unit_rst_n,
 
     input wire                               m_read_valid,
     input wire                               m_read_ready,
@@ -46,11 +46,32 @@ module jk_sched_checker #(
     input wire [                       1:0] slot_allocate_slices_log2,
     input wire [NUM_CHANNELS*DEFICIT_W-1:0] deficit,
     input wire [          NUM_CHANNELS-1:0] backlogged,
+    input wire [        NUM_CHANNELS*8-1:0] weight,
+    input wire                              desc_take_valid,
+    input wire [                       3:0] desc_take_channel,
+    input wire [       NUM_CHANNELS*10-1:0] desc_amount,
 
     // Admission of the reservation holder
-    input wire       holder_ready,
-    input wire [1:0] holder_size
+    input wire        holder_ready,
+    input wire [ 1:0] holder_size,
+    input wire        holder_enable,
+    input wire        holder_stopped,
+    input wire        holder_head_ready,
+    input wire        holder_ring_blocked,
+    input wire [31:0] holder_allocation,
+    input wire [31:0] holder_consumer,
+    input wire [31:0] holder_total,
+    input wire [ 4:0] holder_ring_log2
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   localparam QUANTUM = 512;
   // A grant, a step of a takeover's moved idle charge and a cycle's charges
@@ -206,33 +227,54 @@ module jk_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) wait_count_reg <= START_LIMIT)
   else $error("reserved head of channel %0d waits on a free block", reserve_channel);
 
-  // A reservation ends only when its head is placed or its channel is disabled
-  reg holder_enabled;
-  always @(*) begin
-    holder_enabled = 1'b0;
-    for (int i = 0; i < NUM_CHANNELS; i++) begin
-      if (reserve_channel == 4'(i)) holder_enabled = channel_enable[i];
-    end
-  end
-  reg holder_placed_last;
-  reg holder_enabled_last;
+  // A reservation ends only when its head is placed or its holder can't
+  // start for a reason other than engines, and then in the next cycle
+  formal_reserve_release :
+  assert property (@(posedge clk) disable iff (!rst_n) rule_reserve_release)
+  else $error("reservation of channel %0d dropped", reserve_channel_last);
+  formal_reserve_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) rule_reserve_drop)
+  else $error("reservation of channel %0d kept by a holder that can't start", reserve_channel);
+  formal_reserve_release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rule_reserve_release_bound)
+  else $error("reservation of channel %0d outlives its holder's cause", reserve_channel);
+
+  // A DESC take shows in the cycle after its admission
+  reg desc_allocate_last;
+  reg [3:0] desc_allocate_channel_last;
   always @(posedge clk) begin
-    holder_placed_last  <= holder_placed;
-    holder_enabled_last <= holder_enabled;
+    desc_allocate_last <= rst_n && slot_allocate && slot_allocate_desc;
+    desc_allocate_channel_last <= slot_allocate_channel;
   end
   assert property (@(posedge clk) disable iff (!rst_n)
-      reserve_valid_last && !reserve_valid |-> holder_placed_last || !holder_enabled_last)
-  else $error("reservation of channel %0d dropped", reserve_channel_last);
+      desc_take_valid == desc_allocate_last &&
+      (!desc_take_valid || desc_take_channel == desc_allocate_channel_last))
+  else $error("DESC take of channel %0d out of step with its admission", desc_take_channel);
 
   // ---------------------------------------------------------------------------
   // Deficits
   // ---------------------------------------------------------------------------
   reg [NUM_CHANNELS*DEFICIT_W-1:0] deficit_last;
+  reg [        NUM_CHANNELS*8-1:0] weight_last;
   reg                              deficit_last_valid;
   always @(posedge clk) begin
     deficit_last_valid <= rst_n;
     deficit_last <= deficit;
+    weight_last <= weight;
   end
+
+  // DESC charge of a take: one quantum, less only where the deficit of the
+  // take's cycle is within a quantum of -(WEIGHT x 512)
+  function automatic [9:0] desc_expected(input logic signed [DEFICIT_W-1:0] value,
+                                         input logic [7:0] channel_weight);
+    logic signed [DEFICIT_W+1:0] room;
+    room = value + signed'({1'b0, channel_weight}) * QUANTUM;
+    if (room >= QUANTUM) return 10'(QUANTUM);
+    if (room <= 0) return 10'd0;
+    return 10'(room);
+  endfunction
+
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
 
   genvar c;
   generate
@@ -246,6 +288,17 @@ module jk_sched_checker #(
       assert property (@(posedge clk) disable iff (!rst_n || !deficit_last_valid)
           step <= STEP_MAX && (step >= -STEP_MAX || value <= QUANTUM))
       else $error("deficit of channel %0d jumped from %0d to %0d", c, value_last, value);
+      // DESC charges stop at -(WEIGHT x 512), and the counter's own floor
+      // is never reached
+      wire [9:0] amount = desc_amount[c*10+:10];
+      wire signed [DEFICIT_W+1:0] desc_floor = -(signed'({1'b0, weight_last[c*8+:8]}) * QUANTUM);
+      assert property (@(posedge clk) disable iff (!rst_n || !deficit_last_valid)
+          desc_take_valid && desc_take_channel == c |->
+          amount == desc_expected(value_last, weight_last[c*8+:8]) &&
+          (amount == 10'd0 || value_last - signed'({1'b0, amount}) >= desc_floor))
+      else $error("DESC charge of channel %0d was %0d at deficit %0d", c, amount, value_last);
+      assert property (@(posedge clk) disable iff (!rst_n) value != DEFICIT_FLOOR)
+      else $error("deficit of channel %0d reached the floor of its range", c);
       // A channel without backlog keeps at most one quantum
       assert property (@(posedge clk) disable iff (!rst_n) !backlogged[c] && $past(
           !backlogged[c]
@@ -265,7 +318,7 @@ bind jk_sched jk_sched_checker #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) assertions (
     .clk                      (clk),
-    .rst_n                    (rst_n),
+    .unit_rst_n               (rst_n),
     .m_read_valid             (m_read_valid),
     .m_read_ready             (m_read_ready),
     .m_read_address           (m_read_address),
@@ -297,6 +350,18 @@ bind jk_sched jk_sched_checker #(
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
     .deficit                  (deficit),
     .backlogged               (backlogged),
+    .weight                   (weight),
+    .desc_take_valid          (desc_take_valid),
+    .desc_take_channel        (desc_take_channel),
+    .desc_amount              (share.desc_amount_reg),
     .holder_ready             (admit.channel_ready[reserve_channel]),
-    .holder_size              (slot_slices_log2[reserve_channel*2+:2])
+    .holder_size              (slot_slices_log2[reserve_channel*2+:2]),
+    .holder_enable            (channel_enable[reserve_channel]),
+    .holder_stopped           (channel_stopped[reserve_channel]),
+    .holder_head_ready        (head_ready[reserve_channel]),
+    .holder_ring_blocked      (ring_blocked[reserve_channel]),
+    .holder_allocation        (admit.allocation_reg[reserve_channel]),
+    .holder_consumer          (out_consumer[reserve_channel*32+:32]),
+    .holder_total             (head_total[reserve_channel*32+:32]),
+    .holder_ring_log2         (ring_size_log2[reserve_channel*5+:5])
 );

@@ -8,7 +8,7 @@ module jk_sched_frame_checker #(
     parameter SLOTS       = 16
 ) (
     input wire                   clk,
-    input wire                   rst_n,
+    input wire                   unit_rst_n,
     input wire [NUM_ENGINES-1:0] engine_owned,
     input wire [NUM_ENGINES-1:0] engine_release,
     input wire [NUM_ENGINES-1:0] frame_abort,
@@ -16,6 +16,15 @@ module jk_sched_frame_checker #(
     input wire [NUM_ENGINES-1:0] gang_ready,
     input wire [NUM_ENGINES-1:0] slice_done
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   genvar e;
   generate
@@ -48,7 +57,7 @@ bind jk_sched_frame jk_sched_frame_checker #(
     .SLOTS      (SLOTS)
 ) assertions (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .unit_rst_n      (rst_n),
     .engine_owned    (engine_owned),
     .engine_release  (engine_release),
     .frame_abort     (frame_abort),

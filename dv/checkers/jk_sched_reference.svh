@@ -6,10 +6,14 @@
 // Included in the body of the scheduler checker and of the scheduler proof,
 // so that simulation and the proofs check the same expressions. The
 // including module declares NUM_ENGINES and NUM_CHANNELS and the owner table,
-// reservation, frame placement and holder signals named below.
+// reservation, frame placement, RUN and holder signals named below.
 
 // Cycles from a free block to the reserved head's commit
 localparam REFERENCE_WAIT_LIMIT = 16;
+
+// Cycles a reservation stands while its holder can't start for a reason
+// other than engines: one output-ring check round and its four stages
+localparam REFERENCE_RELEASE_CYCLES = NUM_CHANNELS + 4;
 
 // -----------------------------------------------------------------------------
 // Gang blocks
@@ -109,6 +113,25 @@ always @(posedge clk) begin
   reference_reserve_mask_last    <= reserve_mask;
 end
 
+// The holder can't start for a reason other than engines, or it starts
+wire reference_holder_drop = !run || !holder_enable || holder_stopped || !holder_head_ready ||
+    holder_ring_blocked;
+wire reference_holder_start = slot_allocate && reserve_valid && slot_allocate_channel == reserve_channel;
+
+// The same causes as the architecture states them, with the output-ring room
+// taken from the allocation point and OUT_CONSUMER
+wire [31:0] reference_holder_used = holder_allocation - holder_consumer;
+wire reference_holder_ring_short = ({1'b0, reference_holder_used} + {1'b0, holder_total}) >
+    (33'd1 << holder_ring_log2);
+wire reference_holder_cause = !run || !holder_enable || holder_stopped || !holder_head_ready ||
+    reference_holder_ring_short;
+reg  reference_holder_drop_last;
+reg  reference_holder_start_last;
+always @(posedge clk) begin
+  reference_holder_drop_last  <= reference_holder_drop;
+  reference_holder_start_last <= reference_holder_start;
+end
+
 // A free aligned block of the holder's size below NUM_ENGINES
 reg     [7:0] reference_holder_block;
 reg           reference_holder_fits;
@@ -142,6 +165,19 @@ always @(posedge clk) begin
   end
 end
 
+// Earlier consecutive cycles in which the same holder has such a cause. A
+// takeover starts the count again for the taker.
+reg  [4:0] reference_cause_wait_reg;
+wire [4:0] reference_cause_wait = (reference_reserve_valid_last &&
+    reserve_channel != reference_reserve_channel_last) ? 5'd0 : reference_cause_wait_reg;
+always @(posedge clk) begin
+  if (!rst_n || !reserve_valid || !reference_holder_cause) begin
+    reference_cause_wait_reg <= 5'd0;
+  end else if (reference_cause_wait != 5'd31) begin
+    reference_cause_wait_reg <= reference_cause_wait + 5'd1;
+  end
+end
+
 // -----------------------------------------------------------------------------
 // Rules, true in every cycle outside reset
 // -----------------------------------------------------------------------------
@@ -165,3 +201,13 @@ wire rule_reserve_single = !(reference_reserve_valid_last && reserve_valid) ||
 wire rule_reserve_kept = !reference_placed || reference_holder_placed ||
     (reference_placed_mask & reserve_mask) == 8'd0;
 wire rule_reserve_progress = reference_free_wait_reg <= REFERENCE_WAIT_LIMIT;
+// A reservation ends only when its head starts or its holder can't start
+// for a reason other than engines, and then in the next cycle
+wire rule_reserve_release = !(reference_reserve_valid_last && !reserve_valid) ||
+    reference_holder_start_last || reference_holder_drop_last;
+wire rule_reserve_drop = !(reference_reserve_valid_last && reference_holder_drop_last) ||
+    !reserve_valid || reserve_channel != reference_reserve_channel_last;
+// A holder that can't start for a reason other than engines loses the
+// reservation within REFERENCE_RELEASE_CYCLES cycles
+wire rule_reserve_release_bound = !(reserve_valid && reference_holder_cause) ||
+    reference_cause_wait < REFERENCE_RELEASE_CYCLES;

@@ -97,6 +97,8 @@
 `define JK_COMPLETION_WORD_INDEX 2
 `define JK_COMPLETION_WORD_BYTES 4
 `define JK_COMPLETION_WORD_CTUS 12
+// Completion entries written and not yet answered
+`define JK_COMPLETION_OUTSTANDING 8
 // Status word fields
 `define JK_ENTRY_STATUS_LSB    0
 `define JK_ENTRY_STATUS_MSB    3

@@ -1,8 +1,10 @@
 +define+TB_ENGINES=1
 +incdir+rtl/include
++incdir+dv/unit/jk_sched
 rtl/jk_ram_1r1w.v
 rtl/jk_fifo.v
 rtl/jk_sched.v
+rtl/jk_sched_check.v
 rtl/jk_sched_fetch.v
 rtl/jk_sched_admit.v
 rtl/jk_sched_frame.v

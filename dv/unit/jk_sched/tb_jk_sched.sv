@@ -1142,6 +1142,9 @@ module tb_jk_sched;
     return f;
   endfunction
 
+  `include "jk_sched_slot_cases.svh"
+  `include "jk_sched_release_cases.svh"
+
   initial begin
     Frame f;
     Frame elder;
@@ -1457,6 +1460,8 @@ module tb_jk_sched;
     channel_enable[3] <= 1'b1;
     post(new_frame(3, 0, 2, 256));
     wait_quiet("completion failure");
+
+    slot_cases();
 
 
     // Weights 4 and 1 on two backlogged channels share the engine-cycles
@@ -1838,6 +1843,8 @@ module tb_jk_sched;
       wait_quiet("long frame under a reservation");
     end
 
+
+    release_cases();
 
     // Totals
     wait_cycles(20);
