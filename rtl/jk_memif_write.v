@@ -25,6 +25,10 @@ module jk_memif_write #(
     output wire [              (NUM_ENGINES+1)-1:0] lane_failed,
     input  wire [              (NUM_ENGINES+1)-1:0] lane_clear,
 
+    // One answer per completion line, in the order the lines were taken
+    output wire completion_answer_valid,
+    output wire completion_answer_error,
+
     // Channel windows
     input wire [`JK_MAX_CHANNELS*(`JK_ADDR_W-12)-1:0] window_base,
     input wire [`JK_MAX_CHANNELS*(`JK_ADDR_W-12)-1:0] window_limit,
@@ -211,10 +215,13 @@ module jk_memif_write #(
   wire [QUEUE_COUNT_W-1:0] queue_count;
   wire queue_room = queue_count != QUEUE_FULL;
 
-  wire [LANES-1:0] push_masked = line_closed & push_mask_reg;
+  // The completion lane pushes a line only while its answer queues have room
+  wire completion_lines_full;
+  wire [LANES-1:0] line_pushable = line_closed & ~({completion_lines_full, {NUM_ENGINES{1'b0}}});
+  wire [LANES-1:0] push_masked = line_pushable & push_mask_reg;
   wire [LANES-1:0] push_pick = (|push_masked) ? (push_masked & (~push_masked + 1'b1)) :
-      (line_closed & (~line_closed + 1'b1));
-  wire push_valid = queue_room && (|line_closed);
+      (line_pushable & (~line_pushable + 1'b1));
+  wire push_valid = queue_room && (|line_pushable);
 
   assign push_grant = push_pick & {LANES{queue_room}};
 
@@ -463,5 +470,112 @@ module jk_memif_write #(
   endgenerate
 
   assign lane_failed = failed_reg;
+
+  // ===========================================================================
+  // Completion answers
+  // ===========================================================================
+  // Every completion line leaves the queue once, refused by the window check
+  // or as one or two writes. The order queue keeps, for each line in turn,
+  // whether it was refused and whether it took two writes. A refused line is
+  // answered when it reaches the front, a written one with the next responses
+  // on the completion ID, since responses on one ID come back in issue order.
+  localparam [31:0] COMPLETION_ID_VALUE = NUM_ENGINES;
+  localparam [ID_W-1:0] COMPLETION_ID = COMPLETION_ID_VALUE[ID_W-1:0];
+  localparam ANSWER_DEPTH = `JK_COMPLETION_OUTSTANDING;
+  localparam ANSWER_COUNT_W = $clog2(ANSWER_DEPTH + 1);
+  localparam [31:0] ANSWER_DEPTH_VALUE = ANSWER_DEPTH;
+  localparam [ANSWER_COUNT_W-1:0] ANSWER_FULL = ANSWER_DEPTH_VALUE[ANSWER_COUNT_W-1:0];
+
+  wire order_push = head_pop && (head_lane == COMPLETION_ID);
+  wire order_valid;
+  wire order_refused;
+  wire order_two;
+  wire response_push = response_valid_reg && (response_id_reg == COMPLETION_ID);
+  wire completion_response_valid;
+  wire completion_response_error;
+  /* verilator lint_off UNUSEDSIGNAL */  // bounded by the line count, asserted by the checker
+  wire order_ready;
+  wire completion_response_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  answer_second_reg;
+  reg  answer_first_error_reg;
+
+  wire answer_response = order_valid && !order_refused && completion_response_valid;
+  wire answer_first = answer_response && order_two && !answer_second_reg;
+  wire answer = order_valid && (order_refused || (answer_response && !answer_first));
+
+  jk_fifo #(
+      .WIDTH(2),
+      .DEPTH(ANSWER_DEPTH)
+  ) u_answer_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(order_push),
+      .s_ready(order_ready),
+      .s_data ({head_refused, aw_total == 2'd2}),
+      .m_valid(order_valid),
+      .m_ready(answer),
+      .m_data ({order_refused, order_two}),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  jk_fifo #(
+      .WIDTH(1),
+      .DEPTH(2 * ANSWER_DEPTH)
+  ) u_completion_responses (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(response_push),
+      .s_ready(completion_response_ready),
+      .s_data (response_error_reg),
+      .m_valid(completion_response_valid),
+      .m_ready(answer_response),
+      .m_data (completion_response_error),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Lines of the completion lane from their push to their answer
+  reg [ANSWER_COUNT_W-1:0] completion_lines_reg;
+  assign completion_lines_full = completion_lines_reg == ANSWER_FULL;
+
+  reg answer_valid_reg;
+  reg answer_failed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      completion_lines_reg   <= {ANSWER_COUNT_W{1'b0}};
+      answer_second_reg      <= 1'b0;
+      answer_first_error_reg <= 1'b0;
+      answer_valid_reg       <= 1'b0;
+      answer_failed_reg      <= 1'b0;
+    end else begin
+      case ({
+        push_grant[NUM_ENGINES], answer
+      })
+        2'b10:   completion_lines_reg <= completion_lines_reg + 1'b1;
+        2'b01:   completion_lines_reg <= completion_lines_reg - 1'b1;
+        default: completion_lines_reg <= completion_lines_reg;
+      endcase
+      if (answer_first) begin
+        answer_second_reg      <= 1'b1;
+        answer_first_error_reg <= completion_response_error;
+      end else if (answer) begin
+        answer_second_reg <= 1'b0;
+      end
+      answer_valid_reg <= answer;
+      if (answer) begin
+        answer_failed_reg <= order_refused || completion_response_error ||
+            (answer_second_reg && answer_first_error_reg);
+      end
+    end
+  end
+
+  assign completion_answer_valid = answer_valid_reg;
+  assign completion_answer_error = answer_failed_reg;
 
 endmodule

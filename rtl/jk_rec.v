@@ -54,7 +54,11 @@ module jk_rec #(
     output wire [              (NUM_ENGINES+1)-1:0] m_write_flush,
     input  wire [              (NUM_ENGINES+1)-1:0] write_lane_idle,
     input  wire [              (NUM_ENGINES+1)-1:0] write_lane_failed,
-    output wire [              (NUM_ENGINES+1)-1:0] write_lane_clear
+    output wire [              (NUM_ENGINES+1)-1:0] write_lane_clear,
+
+    // Answers to completion lines, in the order the lines were written
+    input wire line_answer_valid,
+    input wire line_answer_error
 );
 
   // ===========================================================================
@@ -226,21 +230,35 @@ module jk_rec #(
   // ===========================================================================
   // Completion writer
   // ===========================================================================
-  localparam [2:0] ENTRY_IDLE = 3'd0;
-  localparam [2:0] ENTRY_LOW = 3'd1;
-  localparam [2:0] ENTRY_HIGH = 3'd2;
-  localparam [2:0] ENTRY_SEND = 3'd3;
-  localparam [2:0] ENTRY_WAIT = 3'd4;
+  // The entry on offer has its line address formed before it is taken, while
+  // the entry before it is still being sent. Entries are answered in the
+  // order they were taken, so the writer only counts the lines in flight.
+  localparam OUTSTANDING_W = $clog2(`JK_COMPLETION_OUTSTANDING + 1);
+  localparam [31:0] OUTSTANDING_VALUE = `JK_COMPLETION_OUTSTANDING;
+  localparam [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = OUTSTANDING_VALUE[OUTSTANDING_W-1:0];
 
-  reg [2:0] entry_state_reg;
-  reg [ENTRY_WORD_W-1:0] entry_word_reg;
-  reg [LINE_ADDRESS_W-1:0] entry_line_reg;
-  reg entry_carry_reg;
+  localparam [1:0] ADDRESS_EMPTY = 2'd0;
+  localparam [1:0] ADDRESS_LOW = 2'd1;
+  localparam [1:0] ADDRESS_HIGH = 2'd2;
+  localparam [1:0] ADDRESS_READY = 2'd3;
+
+  // Address stage
+  reg [1:0] address_state_reg;
   reg [`JK_CHANNEL_W-1:0] entry_channel_reg;
   reg [ENTRY_POSITION_W-1:0] entry_position_reg;
-  reg [`JK_COMPLETION_BYTES*8-1:0] entry_data_reg;
-  reg entry_done_reg;
-  reg entry_failed_reg;
+  reg [LINE_ADDRESS_W-1:0] entry_line_reg;
+  reg entry_carry_reg;
+
+  // Send stage
+  reg send_valid_reg;
+  reg [ENTRY_WORD_W-1:0] send_word_reg;
+  reg [LINE_ADDRESS_W-1:0] send_line_reg;
+  reg [`JK_CHANNEL_W-1:0] send_channel_reg;
+  reg [`JK_COMPLETION_BYTES*8-1:0] send_data_reg;
+
+  reg [OUTSTANDING_W-1:0] outstanding_reg;
+  reg answer_done_reg;
+  reg answer_failed_reg;
 
   // The address is added from registered values in two halves, to keep the
   // ring table and the carry chain off the input ports
@@ -259,43 +277,33 @@ module jk_rec #(
        entry_position[ENTRY_POSITION_W-1:ENTRY_LOW_W]} +
       {{(LINE_ADDRESS_W - ENTRY_LOW_W - 1) {1'b0}}, entry_carry_reg};
 
-  wire entry_accept = completion_valid && (entry_state_reg == ENTRY_IDLE);
-  wire entry_send = entry_state_reg == ENTRY_SEND;
-  wire entry_fire = entry_send && m_write_ready[NE];
-  wire entry_answer = (entry_state_reg == ENTRY_WAIT) && write_lane_idle[NE];
+  // An offered entry stays on offer until it is taken, so its address can be
+  // formed from the port before the handshake
+  wire entry_capture = completion_valid && (address_state_reg == ADDRESS_EMPTY);
+  wire entry_accept = completion_valid && completion_ready;
+  wire send_fire = send_valid_reg && m_write_ready[NE];
+  wire send_last = send_word_reg == LAST_ENTRY_WORD;
 
+  // Address stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      entry_state_reg <= ENTRY_IDLE;
-      entry_word_reg  <= {ENTRY_WORD_W{1'b0}};
-      entry_done_reg  <= 1'b0;
+      address_state_reg <= ADDRESS_EMPTY;
     end else begin
-      entry_done_reg <= entry_answer;
-      case (entry_state_reg)
-        ENTRY_IDLE: begin
-          if (entry_accept) begin
-            entry_state_reg <= ENTRY_LOW;
-            entry_word_reg  <= {ENTRY_WORD_W{1'b0}};
+      case (address_state_reg)
+        ADDRESS_EMPTY: begin
+          if (entry_capture) begin
+            address_state_reg <= ADDRESS_LOW;
           end
         end
-        ENTRY_LOW: begin
-          entry_state_reg <= ENTRY_HIGH;
+        ADDRESS_LOW: begin
+          address_state_reg <= ADDRESS_HIGH;
         end
-        ENTRY_HIGH: begin
-          entry_state_reg <= ENTRY_SEND;
-        end
-        ENTRY_SEND: begin
-          if (entry_fire) begin
-            entry_word_reg <= entry_word_reg + 1'b1;
-            if (entry_word_reg == LAST_ENTRY_WORD) begin
-              entry_state_reg <= ENTRY_WAIT;
-            end
-          end
+        ADDRESS_HIGH: begin
+          address_state_reg <= ADDRESS_READY;
         end
         default: begin
-          // The lane is busy from the cycle after the last write was taken
-          if (entry_answer) begin
-            entry_state_reg <= ENTRY_IDLE;
+          if (entry_accept) begin
+            address_state_reg <= ADDRESS_EMPTY;
           end
         end
       endcase
@@ -303,39 +311,79 @@ module jk_rec #(
   end
 
   always @(posedge clk) begin
-    if (entry_accept) begin
+    if (entry_capture) begin
       entry_channel_reg  <= completion_channel;
       entry_position_reg <= completion_offset[31:LINE_OFFSET_W];
-      entry_data_reg     <= completion_data;
     end
-    if (entry_state_reg == ENTRY_LOW) begin
+    if (address_state_reg == ADDRESS_LOW) begin
       entry_line_reg[0+:ENTRY_LOW_W] <= entry_low_sum[ENTRY_LOW_W-1:0];
       entry_carry_reg                <= entry_low_sum[ENTRY_LOW_W];
     end
-    if (entry_state_reg == ENTRY_HIGH) begin
+    if (address_state_reg == ADDRESS_HIGH) begin
       entry_line_reg[LINE_ADDRESS_W-1:ENTRY_LOW_W] <= entry_high_sum;
     end
   end
 
+  // Send stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      entry_failed_reg <= 1'b0;
-    end else if (entry_answer) begin
-      entry_failed_reg <= write_lane_failed[NE];
+      send_valid_reg <= 1'b0;
+      send_word_reg  <= {ENTRY_WORD_W{1'b0}};
+    end else if (entry_accept) begin
+      send_valid_reg <= 1'b1;
+      send_word_reg  <= {ENTRY_WORD_W{1'b0}};
+    end else if (send_fire) begin
+      send_word_reg <= send_word_reg + 1'b1;
+      if (send_last) begin
+        send_valid_reg <= 1'b0;
+      end
     end
   end
 
-  assign completion_ready = entry_state_reg == ENTRY_IDLE;
-  assign completion_done = entry_done_reg;
-  assign completion_failed = entry_failed_reg;
+  always @(posedge clk) begin
+    if (entry_accept) begin
+      send_line_reg    <= entry_line_reg;
+      send_channel_reg <= entry_channel_reg;
+      send_data_reg    <= completion_data;
+    end
+  end
 
-  assign m_write_valid[NE] = entry_send;
+  // Lines in flight and their answers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_reg   <= {OUTSTANDING_W{1'b0}};
+      answer_done_reg   <= 1'b0;
+      answer_failed_reg <= 1'b0;
+    end else begin
+      case ({
+        entry_accept, line_answer_valid
+      })
+        2'b10:   outstanding_reg <= outstanding_reg + 1'b1;
+        2'b01:   outstanding_reg <= outstanding_reg - 1'b1;
+        default: outstanding_reg <= outstanding_reg;
+      endcase
+      answer_done_reg <= line_answer_valid;
+      if (line_answer_valid) begin
+        answer_failed_reg <= line_answer_error;
+      end
+    end
+  end
+
+  assign completion_ready = (address_state_reg == ADDRESS_READY) && !send_valid_reg &&
+      (outstanding_reg != OUTSTANDING_LIMIT);
+  assign completion_done = answer_done_reg;
+  assign completion_failed = answer_failed_reg;
+
+  assign m_write_valid[NE] = send_valid_reg;
   assign m_write_address[NE*ADDRESS_W+:ADDRESS_W] = {
-    entry_line_reg, entry_word_reg, {WORD_OFFSET_W{1'b0}}
+    send_line_reg, send_word_reg, {WORD_OFFSET_W{1'b0}}
   };
-  assign m_write_data[NE*RECORD_W+:RECORD_W] = entry_data_reg[entry_word_reg*RECORD_W+:RECORD_W];
-  assign m_write_channel[NE*`JK_CHANNEL_W+:`JK_CHANNEL_W] = entry_channel_reg;
-  assign m_write_flush[NE] = entry_word_reg == LAST_ENTRY_WORD;
+  assign m_write_data[NE*RECORD_W+:RECORD_W] = send_data_reg[send_word_reg*RECORD_W+:RECORD_W];
+  assign m_write_channel[NE*`JK_CHANNEL_W+:`JK_CHANNEL_W] = send_channel_reg;
+  assign m_write_flush[NE] = send_last;
   assign write_lane_clear[NE] = entry_accept;
+
+  // The completion lane's idle and failed flags are replaced by the answers
+  wire unused_completion_lane = &{1'b0, write_lane_idle[NE], write_lane_failed[NE]};
 
 endmodule

@@ -9,7 +9,7 @@ module jk_memif_checker #(
     parameter NUM_ENGINES = 8
 ) (
     input wire clk,
-    input wire rst_n,
+    input wire unit_rst_n,
 
     // Requesters
     input wire                               descriptor_read_valid,
@@ -97,11 +97,28 @@ module jk_memif_checker #(
     input wire line_push,
     input wire line_push_ready,
 
+    // Completion answers
+    input wire                                            completion_order_push,
+    input wire                                            completion_order_ready,
+    input wire                                            completion_response_push,
+    input wire                                            completion_response_ready,
+    input wire [$clog2(`JK_COMPLETION_OUTSTANDING+1)-1:0] completion_lines,
+    input wire                                            completion_answer,
+
     // Read path occupancy
     input wire [1+(2+5)*NUM_ENGINES-1:0] held_valid,
     input wire                           request_valid,
     input wire [                    1:0] drain_busy
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   localparam int NE = NUM_ENGINES;
   localparam int STREAMS = 5 * NE;
@@ -239,6 +256,27 @@ module jk_memif_checker #(
                    !(m_axi_awlen[0] && m_axi_awaddr[5]) && m_axi_awid <= 4'(NE))
   else
     $error("jk_memif: write of len %0d at %h with ID %0d", m_axi_awlen, m_axi_awaddr, m_axi_awid);
+
+  // ===========================================================================
+  // Completion answers
+  // ===========================================================================
+  // The line count holds the completion lane back before either answer
+  // queue can fill, and every answer is for a line the lane pushed
+  completion_order_room :
+  assert property (completion_order_push |-> completion_order_ready)
+  else $error("jk_memif: completion line taken with the order queue full");
+
+  completion_response_room :
+  assert property (completion_response_push |-> completion_response_ready)
+  else $error("jk_memif: completion response with its queue full");
+
+  completion_lines_bounded :
+  assert property (completion_lines <= `JK_COMPLETION_OUTSTANDING)
+  else $error("jk_memif: %0d completion lines unanswered", completion_lines);
+
+  completion_answer_owed :
+  assert property (completion_answer |-> completion_lines != 0)
+  else $error("jk_memif: completion answer with no line unanswered");
 
   // ===========================================================================
   // Reads outstanding per ID, counted at the port
@@ -443,83 +481,89 @@ endmodule
 bind jk_memif jk_memif_checker #(
     .NUM_ENGINES(NUM_ENGINES)
 ) u_memif_checker (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .descriptor_read_valid  (descriptor_read_valid),
-    .descriptor_read_ready  (descriptor_read_ready),
-    .descriptor_read_address(descriptor_read_address),
-    .descriptor_read_beats  (descriptor_read_beats),
-    .descriptor_read_channel(descriptor_read_channel),
-    .header_read_valid      (header_read_valid),
-    .header_read_ready      (header_read_ready),
-    .header_read_address    (header_read_address),
-    .header_read_beats      (header_read_beats),
-    .header_read_channel    (header_read_channel),
-    .context_read_valid     (context_read_valid),
-    .context_read_ready     (context_read_ready),
-    .context_read_address   (context_read_address),
-    .context_read_beats     (context_read_beats),
-    .context_read_channel   (context_read_channel),
-    .context_read_mask      (context_read_mask),
-    .stream_read_valid      (stream_read_valid),
-    .stream_read_ready      (stream_read_ready),
-    .stream_read_address    (stream_read_address),
-    .stream_read_beats      (stream_read_beats),
-    .stream_read_channel    (stream_read_channel),
-    .return_valid           (return_valid),
-    .return_kind            (return_kind),
-    .return_engine_mask     (return_engine_mask),
-    .return_poison          (return_poison),
-    .return_poison_window   (return_poison_window),
-    .write_valid            (write_valid),
-    .write_ready            (write_ready),
-    .write_address          (write_address),
-    .write_data             (write_data),
-    .write_channel          (write_channel),
-    .write_flush            (write_flush),
-    .m_axi_arvalid          (m_axi_arvalid),
-    .m_axi_arready          (m_axi_arready),
-    .m_axi_arid             (m_axi_arid),
-    .m_axi_araddr           (m_axi_araddr),
-    .m_axi_arlen            (m_axi_arlen),
-    .m_axi_rvalid           (m_axi_rvalid),
-    .m_axi_rready           (m_axi_rready),
-    .m_axi_rid              (m_axi_rid),
-    .m_axi_rlast            (m_axi_rlast),
-    .m_axi_awvalid          (m_axi_awvalid),
-    .m_axi_awready          (m_axi_awready),
-    .m_axi_awid             (m_axi_awid),
-    .m_axi_awaddr           (m_axi_awaddr),
-    .m_axi_awlen            (m_axi_awlen),
-    .m_axi_wvalid           (m_axi_wvalid),
-    .m_axi_wready           (m_axi_wready),
-    .m_axi_wdata            (m_axi_wdata),
-    .m_axi_wstrb            (m_axi_wstrb),
-    .m_axi_wlast            (m_axi_wlast),
-    .m_axi_bvalid           (m_axi_bvalid),
-    .m_axi_bready           (m_axi_bready),
-    .m_axi_bid              (m_axi_bid),
-    .grant_valid            (u_read.grant_valid),
-    .grant_context          (u_read.grant_context),
-    .grant_slot             (u_read.grant_slot),
-    .slot_busy              (u_read.slot_busy_reg),
-    .slot_complete          (u_read.slot_complete_reg),
-    .slot_two_beats         (u_read.slot_two_beats_reg),
-    .free_valid             (u_read.free_valid),
-    .free_slot              (u_read.free_slot),
-    .request_issue          (u_read.request_issue),
-    .request_refuse         (u_read.request_refuse),
-    .issue_id               (u_read.issue_id),
-    .request_slot           (u_read.request_slot_reg),
-    .ar_push_ready          (u_read.ar_push_ready),
-    .beat_valid             (u_read.beat_valid_reg),
-    .beat_id                (u_read.beat_id_reg),
-    .beat_slot              (u_read.beat_slot),
-    .beat_index             (u_read.beat_index),
-    .beat_last              (u_read.beat_last_reg),
-    .line_push              (u_write.push_valid),
-    .line_push_ready        (u_write.queue_ready),
-    .held_valid             (u_read.held_valid_reg),
-    .request_valid          (u_read.request_valid_reg),
-    .drain_busy             ({u_read.drain_second_reg, u_read.drain_single_reg})
+    .clk                      (clk),
+    .unit_rst_n               (rst_n),
+    .descriptor_read_valid    (descriptor_read_valid),
+    .descriptor_read_ready    (descriptor_read_ready),
+    .descriptor_read_address  (descriptor_read_address),
+    .descriptor_read_beats    (descriptor_read_beats),
+    .descriptor_read_channel  (descriptor_read_channel),
+    .header_read_valid        (header_read_valid),
+    .header_read_ready        (header_read_ready),
+    .header_read_address      (header_read_address),
+    .header_read_beats        (header_read_beats),
+    .header_read_channel      (header_read_channel),
+    .context_read_valid       (context_read_valid),
+    .context_read_ready       (context_read_ready),
+    .context_read_address     (context_read_address),
+    .context_read_beats       (context_read_beats),
+    .context_read_channel     (context_read_channel),
+    .context_read_mask        (context_read_mask),
+    .stream_read_valid        (stream_read_valid),
+    .stream_read_ready        (stream_read_ready),
+    .stream_read_address      (stream_read_address),
+    .stream_read_beats        (stream_read_beats),
+    .stream_read_channel      (stream_read_channel),
+    .return_valid             (return_valid),
+    .return_kind              (return_kind),
+    .return_engine_mask       (return_engine_mask),
+    .return_poison            (return_poison),
+    .return_poison_window     (return_poison_window),
+    .write_valid              (write_valid),
+    .write_ready              (write_ready),
+    .write_address            (write_address),
+    .write_data               (write_data),
+    .write_channel            (write_channel),
+    .write_flush              (write_flush),
+    .m_axi_arvalid            (m_axi_arvalid),
+    .m_axi_arready            (m_axi_arready),
+    .m_axi_arid               (m_axi_arid),
+    .m_axi_araddr             (m_axi_araddr),
+    .m_axi_arlen              (m_axi_arlen),
+    .m_axi_rvalid             (m_axi_rvalid),
+    .m_axi_rready             (m_axi_rready),
+    .m_axi_rid                (m_axi_rid),
+    .m_axi_rlast              (m_axi_rlast),
+    .m_axi_awvalid            (m_axi_awvalid),
+    .m_axi_awready            (m_axi_awready),
+    .m_axi_awid               (m_axi_awid),
+    .m_axi_awaddr             (m_axi_awaddr),
+    .m_axi_awlen              (m_axi_awlen),
+    .m_axi_wvalid             (m_axi_wvalid),
+    .m_axi_wready             (m_axi_wready),
+    .m_axi_wdata              (m_axi_wdata),
+    .m_axi_wstrb              (m_axi_wstrb),
+    .m_axi_wlast              (m_axi_wlast),
+    .m_axi_bvalid             (m_axi_bvalid),
+    .m_axi_bready             (m_axi_bready),
+    .m_axi_bid                (m_axi_bid),
+    .grant_valid              (u_read.grant_valid),
+    .grant_context            (u_read.grant_context),
+    .grant_slot               (u_read.grant_slot),
+    .slot_busy                (u_read.slot_busy_reg),
+    .slot_complete            (u_read.slot_complete_reg),
+    .slot_two_beats           (u_read.slot_two_beats_reg),
+    .free_valid               (u_read.free_valid),
+    .free_slot                (u_read.free_slot),
+    .request_issue            (u_read.request_issue),
+    .request_refuse           (u_read.request_refuse),
+    .issue_id                 (u_read.issue_id),
+    .request_slot             (u_read.request_slot_reg),
+    .ar_push_ready            (u_read.ar_push_ready),
+    .beat_valid               (u_read.beat_valid_reg),
+    .beat_id                  (u_read.beat_id_reg),
+    .beat_slot                (u_read.beat_slot),
+    .beat_index               (u_read.beat_index),
+    .beat_last                (u_read.beat_last_reg),
+    .line_push                (u_write.push_valid),
+    .completion_order_push    (u_write.order_push),
+    .completion_order_ready   (u_write.order_ready),
+    .completion_response_push (u_write.response_push),
+    .completion_response_ready(u_write.completion_response_ready),
+    .completion_lines         (u_write.completion_lines_reg),
+    .completion_answer        (u_write.answer),
+    .line_push_ready          (u_write.queue_ready),
+    .held_valid               (u_read.held_valid_reg),
+    .request_valid            (u_read.request_valid_reg),
+    .drain_busy               ({u_read.drain_second_reg, u_read.drain_single_reg})
 );

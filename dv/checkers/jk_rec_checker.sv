@@ -9,7 +9,7 @@ module jk_rec_checker #(
     parameter NUM_ENGINES = 8
 ) (
     input wire                          clk,
-    input wire                          rst_n,
+    input wire                          unit_rst_n,
     input wire [       NUM_ENGINES-1:0] region_valid,
     input wire [    NUM_ENGINES*32-1:0] region_bytes,
     input wire [       NUM_ENGINES-1:0] s_lane_valid,
@@ -23,6 +23,8 @@ module jk_rec_checker #(
     input wire [                  31:0] completion_offset,
     input wire [                 511:0] completion_data,
     input wire                          completion_done,
+    input wire                          completion_answer_valid,
+    input wire [                   3:0] outstanding,
     input wire [         NUM_ENGINES:0] m_write_valid,
     input wire [         NUM_ENGINES:0] m_write_ready,
     input wire [(NUM_ENGINES+1)*40-1:0] m_write_address,
@@ -31,7 +33,17 @@ module jk_rec_checker #(
     input wire [         NUM_ENGINES:0] m_write_flush
 );
 
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
+
   localparam int NE = NUM_ENGINES;
+  localparam int Outstanding = `JK_COMPLETION_OUTSTANDING;
 
   default clocking @(posedge clk);
   endclocking
@@ -109,35 +121,80 @@ module jk_rec_checker #(
   end
 
   // ===========================================================================
-  // Completion entries: one line of eight words, one answer each
+  // Completion entries
   // ===========================================================================
-  int entries_open;
+  // Lines in flight stay within the limit, an entry is taken only below it,
+  // and every answer is for a line in flight and reaches the scheduler in
+  // the next cycle
+  outstanding_bounded :
+  assert property (outstanding <= 4'(Outstanding))
+  else $error("jk_rec: %0d completion lines in flight", outstanding);
+
+  accept_below_limit :
+  assert property (completion_valid && completion_ready |-> outstanding < 4'(Outstanding))
+  else $error("jk_rec: completion entry taken with %0d lines in flight", outstanding);
+
+  answer_in_flight :
+  assert property (completion_answer_valid |-> outstanding != 4'd0)
+  else $error("jk_rec: completion answer with no line in flight");
+
+  answer_passed :
+  assert property (completion_done == $past(completion_answer_valid))
+  else $error("jk_rec: completion_done does not follow the answer");
+
+  // Each taken entry is written as one line of eight words, in the order the
+  // entries were taken, with the data and channel it was offered with
+  logic [511:0] taken_data[$];
+  logic [3:0] taken_channel[$];
+  int taken_total;
+  int answered_total;
   int entry_words;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      entries_open = 0;
-      entry_words  = 0;
+      taken_data.delete();
+      taken_channel.delete();
+      taken_total = 0;
+      answered_total = 0;
+      entry_words = 0;
     end else begin
       if (m_write_valid[NE] && m_write_ready[NE]) begin
-        if (entries_open == 0) $error("jk_rec: completion write with no entry accepted");
-        if (m_write_address[NE*40+:6] != 6'(8 * entry_words)) begin
-          $error("jk_rec: completion word %0d at %h", entry_words, m_write_address[NE*40+:40]);
+        if (taken_data.size() == 0) begin
+          $error("jk_rec: completion write with no entry taken");
+        end else begin
+          if (m_write_address[NE*40+:6] != 6'(8 * entry_words)) begin
+            $error("jk_rec: completion word %0d at %h", entry_words, m_write_address[NE*40+:40]);
+          end
+          if (m_write_flush[NE] != (entry_words == 7)) begin
+            $error("jk_rec: completion word %0d with flush %b", entry_words, m_write_flush[NE]);
+          end
+          if (m_write_data[NE*64+:64] !== taken_data[0][64*entry_words+:64] ||
+              m_write_channel[NE*4+:4] !== taken_channel[0]) begin
+            $error("jk_rec: completion word %0d is not that of the oldest entry taken",
+                   entry_words);
+          end
+          if (entry_words == 7) begin
+            void'(taken_data.pop_front());
+            void'(taken_channel.pop_front());
+          end
+          entry_words = (entry_words + 1) % 8;
         end
-        if (m_write_flush[NE] != (entry_words == 7)) begin
-          $error("jk_rec: completion word %0d with flush %b", entry_words, m_write_flush[NE]);
-        end
-        entry_words = (entry_words + 1) % 8;
       end
       if (completion_done) begin
-        if (entries_open == 0 || entry_words != 0) begin
-          $error("jk_rec: completion answered with %0d entries open, word %0d", entries_open,
-                 entry_words);
+        answered_total++;
+        if (answered_total > taken_total) begin
+          $error("jk_rec: completion answer %0d with %0d entries taken", answered_total,
+                 taken_total);
         end
-        entries_open--;
       end
-      if (completion_valid && completion_ready) entries_open++;
-      if (entries_open > 1) $error("jk_rec: %0d completion entries open", entries_open);
+      if (completion_valid && completion_ready) begin
+        taken_data.push_back(completion_data);
+        taken_channel.push_back(completion_channel);
+        taken_total++;
+      end
+      if (taken_total - answered_total > Outstanding) begin
+        $error("jk_rec: %0d completion entries open", taken_total - answered_total);
+      end
     end
   end
 
@@ -146,25 +203,27 @@ endmodule
 bind jk_rec jk_rec_checker #(
     .NUM_ENGINES(NUM_ENGINES)
 ) u_rec_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .region_valid      (region_valid),
-    .region_bytes      (region_bytes),
-    .s_lane_valid      (s_lane_valid),
-    .s_lane_ready      (s_lane_ready),
-    .s_lane_data       (s_lane_data),
-    .s_lane_end        (s_lane_end),
-    .lane_done         (lane_done),
-    .completion_valid  (completion_valid),
-    .completion_ready  (completion_ready),
-    .completion_channel(completion_channel),
-    .completion_offset (completion_offset),
-    .completion_data   (completion_data),
-    .completion_done   (completion_done),
-    .m_write_valid     (m_write_valid),
-    .m_write_ready     (m_write_ready),
-    .m_write_address   (m_write_address),
-    .m_write_data      (m_write_data),
-    .m_write_channel   (m_write_channel),
-    .m_write_flush     (m_write_flush)
+    .clk                    (clk),
+    .unit_rst_n             (rst_n),
+    .region_valid           (region_valid),
+    .region_bytes           (region_bytes),
+    .s_lane_valid           (s_lane_valid),
+    .s_lane_ready           (s_lane_ready),
+    .s_lane_data            (s_lane_data),
+    .s_lane_end             (s_lane_end),
+    .lane_done              (lane_done),
+    .completion_valid       (completion_valid),
+    .completion_ready       (completion_ready),
+    .completion_channel     (completion_channel),
+    .completion_offset      (completion_offset),
+    .completion_data        (completion_data),
+    .completion_done        (completion_done),
+    .completion_answer_valid(line_answer_valid),
+    .outstanding            (4'(outstanding_reg)),
+    .m_write_valid          (m_write_valid),
+    .m_write_ready          (m_write_ready),
+    .m_write_address        (m_write_address),
+    .m_write_data           (m_write_data),
+    .m_write_channel        (m_write_channel),
+    .m_write_flush          (m_write_flush)
 );

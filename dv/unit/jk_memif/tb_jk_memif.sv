@@ -96,9 +96,9 @@ module tb_jk_memif;
   // Write lanes
   logic [   LANES-1:0] write_valid = '0;
   logic [   LANES-1:0] write_ready;
-  logic [        39:0] write_address_drive  [LANES];
-  logic [        63:0] write_data_drive     [LANES];
-  logic [         3:0] write_channel_drive  [LANES];
+  logic [        39:0] write_address_drive      [LANES];
+  logic [        63:0] write_data_drive         [LANES];
+  logic [         3:0] write_channel_drive      [LANES];
   logic [   LANES-1:0] write_flush = '0;
   logic [LANES*40-1:0] write_address;
   logic [LANES*64-1:0] write_data;
@@ -106,6 +106,8 @@ module tb_jk_memif;
   logic [   LANES-1:0] lane_idle;
   logic [   LANES-1:0] lane_failed;
   logic [   LANES-1:0] lane_clear = '0;
+  logic                completion_answer_valid;
+  logic                completion_answer_failed;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -204,6 +206,8 @@ module tb_jk_memif;
       .lane_idle              (lane_idle),
       .lane_failed            (lane_failed),
       .lane_clear             (lane_clear),
+      .completion_answer_valid(completion_answer_valid),
+      .completion_answer_error(completion_answer_failed),
       .window_base            (window_base),
       .window_limit           (window_limit),
       .m_axi_arvalid          (m_axi_arvalid),
@@ -707,6 +711,10 @@ module tb_jk_memif;
   int            responses_due     [LANES];
   bit            failure_due       [LANES];
 
+  // Answers of the completion lane, one per line in the order they close
+  bit            answers_expected  [    $];
+  int            answers_seen = 0;
+
   // Open line of each lane in the model
   bit            model_open        [LANES];
   logic   [39:0] model_line        [LANES];
@@ -730,6 +738,7 @@ module tb_jk_memif;
     if (failed) failure_due[l] = 1'b1;
     if (!allowed) refused_lines++;
     else if (failed) error_lines++;
+    if (l == NE) answers_expected.push_back(failed);
     if (allowed) begin
       write_t write;
       if (model_mask[l] == 8'hFF) begin
@@ -816,6 +825,22 @@ module tb_jk_memif;
         if (lane_failed[l] && !failure_due[l]) begin
           $error("lane_failed[%0d] without a failed write", l);
           errors++;
+        end
+
+        if (l == NE && completion_answer_valid) begin
+          if (answers_expected.size() == 0) begin
+            $error("completion answer with no line closed");
+            errors++;
+          end else begin
+            bit failed;
+            failed = answers_expected.pop_front();
+            answers_seen++;
+            if (completion_answer_failed !== failed) begin
+              $error("completion answer %0d failed %b, expected %b", answers_seen,
+                     completion_answer_failed, failed);
+              errors++;
+            end
+          end
         end
 
         if (write_valid[l] && write_ready[l]) begin
@@ -1046,6 +1071,10 @@ module tb_jk_memif;
       $error("%s: lane_idle %b after every write was answered", phase, lane_idle);
       errors++;
     end
+    if (answers_expected.size() != 0) begin
+      $error("%s: %0d completion lines never answered", phase, answers_expected.size());
+      errors++;
+    end
     for (int l = 0; l < LANES; l++) begin
       if (lane_failed[l] !== failure_due[l]) begin
         $error("%s: lane_failed[%0d] is %b, expected %b", phase, l, lane_failed[l], failure_due[l]);
@@ -1064,8 +1093,9 @@ module tb_jk_memif;
     end
     $display("%s: cycle %0d, %0d beats returned (%0d refused, %0d with errors), %0d writes", phase,
              cycle, returned_beats, window_beats, error_beats, write_transactions);
-    $display("%s: %0d lines refused, %0d with errors, peak %0d reads outstanding", phase,
-             refused_lines, error_lines, reads_outstanding_peak);
+    $display(
+        "%s: %0d lines refused, %0d with errors, peak %0d reads outstanding, %0d completion lines answered",
+        phase, refused_lines, error_lines, reads_outstanding_peak, answers_seen);
   endtask
 
   logic [39:0] check_start[LANES];
@@ -1098,6 +1128,7 @@ module tb_jk_memif;
     reads_outstanding = 0;
     write_addresses.delete();
     write_beats.delete();
+    answers_expected.delete();
     for (int l = 0; l < LANES; l++) begin
       expected_writes[l].delete();
       model_open[l] = 1'b0;

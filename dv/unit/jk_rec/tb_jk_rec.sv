@@ -16,6 +16,11 @@ module tb_jk_rec;
   localparam int MaxRecords = 4096;
   localparam longint WatchdogCycles = 2000000;
   localparam int DoneTimeout = 20000;
+  localparam int Outstanding = `JK_COMPLETION_OUTSTANDING;
+  // Write latency of completion lines in the back-to-back phase, as the
+  // memory of the top-level testbench answers
+  localparam int SlowLatencyLow = 50;
+  localparam int SlowLatencyHigh = 400;
 
   // ===========================================================================
   // Clock, reset and the record writer
@@ -55,6 +60,8 @@ module tb_jk_rec;
   logic [   LANES-1:0] write_lane_idle;
   logic [   LANES-1:0] write_lane_failed = '0;
   logic [   LANES-1:0] write_lane_clear;
+  logic                completion_answer_valid = 1'b0;
+  logic                completion_answer_failed = 1'b0;
 
   jk_rec #(
       .NUM_ENGINES (NE),
@@ -89,7 +96,9 @@ module tb_jk_rec;
       .m_write_flush     (m_write_flush),
       .write_lane_idle   (write_lane_idle),
       .write_lane_failed (write_lane_failed),
-      .write_lane_clear  (write_lane_clear)
+      .write_lane_clear  (write_lane_clear),
+      .line_answer_valid (completion_answer_valid),
+      .line_answer_error (completion_answer_failed)
   );
 
   // ===========================================================================
@@ -226,6 +235,15 @@ module tb_jk_rec;
   bit lane_fail_now[LANES];
   int writes_seen = 0;
 
+  // Completion lines: the entries in the order they were taken, and the due
+  // cycle of each written line's answer
+  int entries_taken[$];
+  int lines_written[$];
+  longint line_due[$];
+  bit slow_answers = 1'b0;
+  bit entry_answered[MaxFrames];
+  longint entry_answer_cycle[MaxFrames];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       m_write_ready     <= '0;
@@ -254,7 +272,19 @@ module tb_jk_rec;
               errors++;
             end
           end
-          response_due[l].push_back(cycle + draw_range(DrawMemory, 4, 60));
+          if (l != NE) begin
+            response_due[l].push_back(cycle + draw_range(DrawMemory, 4, 60));
+          end else if (actual.flush) begin
+            if (entries_taken.size() == 0) begin
+              $error("completion line written with no entry taken");
+              errors++;
+            end else begin
+              lines_written.push_back(entries_taken.pop_front());
+              line_due.push_back(cycle + (slow_answers ? draw_range(
+                                 DrawMemory, SlowLatencyLow, SlowLatencyHigh) : draw_range(
+                                 DrawMemory, 4, 60)));
+            end
+          end
         end
 
         // Responses in order, failing as the vectors say
@@ -266,6 +296,20 @@ module tb_jk_rec;
 
         m_write_ready[l]   <= draw_range(DrawMemory, 1, 100) <= 60;
         write_lane_idle[l] <= response_due[l].size() == 0;
+      end
+
+      // One answer per completion line, in the order the lines were written
+      completion_answer_valid <= 1'b0;
+      if (line_due.size() != 0 && line_due[0] <= cycle && draw_range(
+              DrawMemory, 1, 100
+          ) <= 80) begin
+        int f;
+        f = lines_written.pop_front();
+        void'(line_due.pop_front());
+        completion_answer_valid  <= 1'b1;
+        completion_answer_failed <= entry_fail[f];
+        entry_answered[f] = 1'b1;
+        entry_answer_cycle[f] = cycle;
       end
     end
   end
@@ -410,9 +454,13 @@ module tb_jk_rec;
     end
   endtask
 
-  // Completion entries, each after its frame's lanes are done
+  // Completion entries, each after its frame's lanes are done, offered as
+  // soon as the writer takes them and checked against their answers apart
   int entries_queued[$];
+  int answers_owed[$];
+  int entries_offered = 0;
   int entries_done = 0;
+  int offer_gap_high = 5;
 
   initial begin
     forever begin
@@ -421,7 +469,20 @@ module tb_jk_rec;
       wait (entries_queued.size() != 0);
       @(posedge clk);
       f = entries_queued.pop_front();
-      repeat (draw_range(DrawControl, 0, 5)) @(posedge clk);
+      repeat (draw_range(DrawControl, 0, offer_gap_high)) @(posedge clk);
+      for (int w = 0; w < 8; w++) begin
+        completion_data[64*w+:64] <= entry_data[f][w];
+      end
+      completion_valid   <= 1'b1;
+      completion_channel <= frame_channel[f];
+      completion_offset  <= entry_offset[f];
+      start = cycle;
+      @(posedge clk);
+      while (!completion_ready) begin
+        @(posedge clk);
+        if (cycle - start > DoneTimeout) $fatal(1, "completion %0d not taken", f);
+      end
+      // Taken at this edge: its words are expected in order on the lane
       for (int w = 0; w < 8; w++) begin
         write_t write;
         write.address = entry_address[f][w];
@@ -429,44 +490,44 @@ module tb_jk_rec;
         write.channel = frame_channel[f];
         write.flush = w == 7;
         expected_writes[NE].push_back(write);
-        completion_data[64*w+:64] <= entry_data[f][w];
       end
-      lane_fail_now[NE] = entry_fail[f];
-      completion_valid   <= 1'b1;
-      completion_channel <= frame_channel[f];
-      completion_offset  <= entry_offset[f];
-      @(posedge clk);
-      while (!completion_ready) @(posedge clk);
+      entries_taken.push_back(f);
+      answers_owed.push_back(f);
+      entry_answered[f] = 1'b0;
+      entries_offered++;
       completion_valid <= 1'b0;
-      start = cycle;
-      while (!completion_done) begin
-        @(posedge clk);
-        if (cycle - start > DoneTimeout) $fatal(1, "completion %0d not answered", f);
-      end
-      if (expected_writes[NE].size() != 0 || response_due[NE].size() != 0) begin
-        $error("completion %0d answered with writes outstanding", f);
-        errors++;
-      end
-      if (completion_failed !== entry_fail[f]) begin
-        $error("completion %0d: failed %b, expected %b", f, completion_failed, entry_fail[f]);
-        errors++;
-      end
-      entries_done++;
     end
   end
 
-  // Answer pulse only for an entry in flight
-  int entries_in_flight = 0;
+  // Every answer in the order the entries were taken, after the answer of
+  // the entry's own line and with its result
+  int in_flight = 0;
+  int in_flight_peak = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       if (completion_done) begin
-        if (entries_in_flight == 0) begin
+        if (answers_owed.size() == 0) begin
           $error("completion_done without an entry in flight");
           errors++;
+        end else begin
+          int f;
+          f = answers_owed.pop_front();
+          if (!entry_answered[f] || entry_answer_cycle[f] >= cycle) begin
+            $error("completion %0d answered before its own line", f);
+            errors++;
+          end
+          if (completion_failed !== entry_fail[f]) begin
+            $error("completion %0d: failed %b, expected %b", f, completion_failed, entry_fail[f]);
+            errors++;
+          end
+          entries_done++;
         end
-        entries_in_flight--;
+        in_flight--;
       end
-      if (completion_valid && completion_ready) entries_in_flight++;
+      if (completion_valid && completion_ready) begin
+        in_flight++;
+        if (in_flight > in_flight_peak) in_flight_peak = in_flight;
+      end
     end
   end
 
@@ -485,8 +546,9 @@ module tb_jk_rec;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
-    if (lane_done !== '0 || completion_ready !== 1'b1) begin
-      $error("after reset: lane_done %b, completion_ready %b", lane_done, completion_ready);
+    if (lane_done !== '0 || completion_ready !== 1'b0) begin
+      $error("after reset: lane_done %b, completion_ready %b with no entry", lane_done,
+             completion_ready);
       errors++;
     end
 
@@ -496,6 +558,28 @@ module tb_jk_rec;
       entries_queued.push_back(f);
     end
     wait (entries_done == frames);
+    repeat (10) @(posedge clk);
+    $display("frames: %0d completion entries, peak %0d in flight", frames, in_flight_peak);
+
+    // Every entry again, back to back, with lines answered 50 to 400 cycles
+    // after they are written: the writer must keep the limit of entries in
+    // flight rather than wait for each answer
+    begin
+      longint start;
+      start = cycle;
+      in_flight_peak = 0;
+      slow_answers = 1'b1;
+      offer_gap_high = 0;
+      for (int f = 0; f < frames; f++) entries_queued.push_back(f);
+      wait (entries_done == 2 * frames);
+      $display("back to back: %0d completion entries in %0d cycles, peak %0d in flight (limit %0d)",
+               frames, cycle - start, in_flight_peak, Outstanding);
+      if (in_flight_peak != Outstanding) begin
+        $error("back to back: at most %0d entries in flight, %0d allowed", in_flight_peak,
+               Outstanding);
+        errors++;
+      end
+    end
     repeat (10) @(posedge clk);
     for (int l = 0; l < LANES; l++) begin
       if (expected_writes[l].size() != 0) begin
