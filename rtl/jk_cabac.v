@@ -220,6 +220,8 @@ module jk_cabac #(
   wire [                      LANES-1:0] write_lane_idle;
   wire [                      LANES-1:0] write_lane_failed;
   wire [                      LANES-1:0] write_lane_clear;
+  wire                                   completion_answer_valid;
+  wire                                   completion_answer_error;
 
   // Neighbor properties: engine outputs into the crossbar and back
   wire [                         NE-1:0] neighbor_out_valid;
@@ -240,6 +242,85 @@ module jk_cabac #(
   wire [                      NE*15-1:0] partition_bins;
 
   // ---------------------------------------------------------------------------
+  // Reset distribution
+  // ---------------------------------------------------------------------------
+  // rst_n is sampled once and reaches each unit through a copy of its own, so
+  // no reset net spans the block. Every copy loads the sampled value on the
+  // same edge, so the units enter and leave reset together, two edges after
+  // rst_n. The copies are equal by design and must not be joined.
+  reg                                    rst_n_sample_reg;
+
+  (* dont_touch = "true" *)
+  reg                                    rst_n_registers_reg;
+  (* dont_touch = "true" *)
+  reg                                    rst_n_scheduler_reg;
+  (* dont_touch = "true" *)
+  reg                                    rst_n_gang_reg;
+  (* dont_touch = "true" *)
+  reg                                    rst_n_memory_reg;
+  (* dont_touch = "true" *)
+  reg                                    rst_n_record_reg;
+  (* dont_touch = "true" *)
+  reg                                    rst_n_staging_reg;
+  (* dont_touch = "true" *)
+  reg  [                         NE-1:0] rst_n_engine_reg;
+
+  always @(posedge clk) begin
+    rst_n_sample_reg    <= rst_n;
+    rst_n_registers_reg <= rst_n_sample_reg;
+    rst_n_scheduler_reg <= rst_n_sample_reg;
+    rst_n_gang_reg      <= rst_n_sample_reg;
+    rst_n_memory_reg    <= rst_n_sample_reg;
+    rst_n_record_reg    <= rst_n_sample_reg;
+    rst_n_staging_reg   <= rst_n_sample_reg;
+    rst_n_engine_reg    <= {NE{rst_n_sample_reg}};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port gates
+  // ---------------------------------------------------------------------------
+  // A port closes in the cycle after rst_n is first sampled low, before its
+  // unit's copy follows, and opens once that unit has left reset. Both sides
+  // of every handshake are gated, so the unit sees exactly the transfers
+  // that the bus sees.
+  wire register_port_open = rst_n_sample_reg && rst_n_registers_reg;
+  wire memory_port_open = rst_n_sample_reg && rst_n_memory_reg;
+
+  wire registers_awvalid = s_axil_awvalid && register_port_open;
+  wire registers_awready;
+  wire registers_wvalid = s_axil_wvalid && register_port_open;
+  wire registers_wready;
+  wire registers_bvalid;
+  wire registers_bready = s_axil_bready && register_port_open;
+  wire registers_arvalid = s_axil_arvalid && register_port_open;
+  wire registers_arready;
+  wire registers_rvalid;
+  wire registers_rready = s_axil_rready && register_port_open;
+
+  assign s_axil_awready = registers_awready && register_port_open;
+  assign s_axil_wready  = registers_wready && register_port_open;
+  assign s_axil_bvalid  = registers_bvalid && register_port_open;
+  assign s_axil_arready = registers_arready && register_port_open;
+  assign s_axil_rvalid  = registers_rvalid && register_port_open;
+
+  wire memory_arvalid;
+  wire memory_arready = m_axi_arready && memory_port_open;
+  wire memory_rvalid = m_axi_rvalid && memory_port_open;
+  wire memory_rready;
+  wire memory_awvalid;
+  wire memory_awready = m_axi_awready && memory_port_open;
+  wire memory_wvalid;
+  wire memory_wready = m_axi_wready && memory_port_open;
+  wire memory_bvalid = m_axi_bvalid && memory_port_open;
+  wire memory_bready;
+
+  assign m_axi_arvalid = memory_arvalid && memory_port_open;
+  assign m_axi_rready  = memory_rready && memory_port_open;
+  assign m_axi_awvalid = memory_awvalid && memory_port_open;
+  assign m_axi_wvalid  = memory_wvalid && memory_port_open;
+  assign m_axi_bready  = memory_bready && memory_port_open;
+
+  // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
   jk_regs #(
@@ -248,24 +329,24 @@ module jk_cabac #(
       .MAX_WIDTH   (MAX_WIDTH)
   ) regs (
       .clk                (clk),
-      .rst_n              (rst_n),
-      .s_axil_awvalid     (s_axil_awvalid),
-      .s_axil_awready     (s_axil_awready),
+      .rst_n              (rst_n_registers_reg),
+      .s_axil_awvalid     (registers_awvalid),
+      .s_axil_awready     (registers_awready),
       .s_axil_awaddr      (s_axil_awaddr),
       .s_axil_awprot      (s_axil_awprot),
-      .s_axil_wvalid      (s_axil_wvalid),
-      .s_axil_wready      (s_axil_wready),
+      .s_axil_wvalid      (registers_wvalid),
+      .s_axil_wready      (registers_wready),
       .s_axil_wdata       (s_axil_wdata),
       .s_axil_wstrb       (s_axil_wstrb),
-      .s_axil_bvalid      (s_axil_bvalid),
-      .s_axil_bready      (s_axil_bready),
+      .s_axil_bvalid      (registers_bvalid),
+      .s_axil_bready      (registers_bready),
       .s_axil_bresp       (s_axil_bresp),
-      .s_axil_arvalid     (s_axil_arvalid),
-      .s_axil_arready     (s_axil_arready),
+      .s_axil_arvalid     (registers_arvalid),
+      .s_axil_arready     (registers_arready),
       .s_axil_araddr      (s_axil_araddr),
       .s_axil_arprot      (s_axil_arprot),
-      .s_axil_rvalid      (s_axil_rvalid),
-      .s_axil_rready      (s_axil_rready),
+      .s_axil_rvalid      (registers_rvalid),
+      .s_axil_rready      (registers_rready),
       .s_axil_rdata       (s_axil_rdata),
       .s_axil_rresp       (s_axil_rresp),
       .irq                (irq),
@@ -310,7 +391,7 @@ module jk_cabac #(
       .NUM_CHANNELS(NC)
   ) sched (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (rst_n_scheduler_reg),
       .run                  (run),
       .channel_enable       (channel_enable),
       .watchdog_limit       (watchdog_limit),
@@ -350,6 +431,8 @@ module jk_cabac #(
       .reserve_valid        (),
       .reserve_channel      (),
       .reserve_engines      (),
+      .desc_take_valid      (),
+      .desc_take_channel    (),
       .m_read_valid         (descriptor_read_valid),
       .m_read_ready         (descriptor_read_ready),
       .m_read_address       (descriptor_read_address),
@@ -410,7 +493,7 @@ module jk_cabac #(
       .NUM_ENGINES(NE)
   ) gang (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (rst_n_gang_reg),
       .engine_owned             (engine_owned),
       .engine_gang_base         (engine_gang_base),
       .engine_gang_size_log2    (engine_gang_size_log2),
@@ -432,7 +515,7 @@ module jk_cabac #(
       .NUM_CHANNELS(NC)
   ) memif (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (rst_n_memory_reg),
       .descriptor_read_valid  (descriptor_read_valid),
       .descriptor_read_ready  (descriptor_read_ready),
       .descriptor_read_address(descriptor_read_address),
@@ -470,10 +553,12 @@ module jk_cabac #(
       .lane_idle              (write_lane_idle),
       .lane_failed            (write_lane_failed),
       .lane_clear             (write_lane_clear),
+      .completion_answer_valid(completion_answer_valid),
+      .completion_answer_error(completion_answer_error),
       .window_base            (window_base),
       .window_limit           (window_limit),
-      .m_axi_arvalid          (m_axi_arvalid),
-      .m_axi_arready          (m_axi_arready),
+      .m_axi_arvalid          (memory_arvalid),
+      .m_axi_arready          (memory_arready),
       .m_axi_arid             (m_axi_arid),
       .m_axi_araddr           (m_axi_araddr),
       .m_axi_arlen            (m_axi_arlen),
@@ -481,14 +566,14 @@ module jk_cabac #(
       .m_axi_arburst          (m_axi_arburst),
       .m_axi_arcache          (m_axi_arcache),
       .m_axi_arprot           (m_axi_arprot),
-      .m_axi_rvalid           (m_axi_rvalid),
-      .m_axi_rready           (m_axi_rready),
+      .m_axi_rvalid           (memory_rvalid),
+      .m_axi_rready           (memory_rready),
       .m_axi_rid              (m_axi_rid),
       .m_axi_rdata            (m_axi_rdata),
       .m_axi_rresp            (m_axi_rresp),
       .m_axi_rlast            (m_axi_rlast),
-      .m_axi_awvalid          (m_axi_awvalid),
-      .m_axi_awready          (m_axi_awready),
+      .m_axi_awvalid          (memory_awvalid),
+      .m_axi_awready          (memory_awready),
       .m_axi_awid             (m_axi_awid),
       .m_axi_awaddr           (m_axi_awaddr),
       .m_axi_awlen            (m_axi_awlen),
@@ -496,13 +581,13 @@ module jk_cabac #(
       .m_axi_awburst          (m_axi_awburst),
       .m_axi_awcache          (m_axi_awcache),
       .m_axi_awprot           (m_axi_awprot),
-      .m_axi_wvalid           (m_axi_wvalid),
-      .m_axi_wready           (m_axi_wready),
+      .m_axi_wvalid           (memory_wvalid),
+      .m_axi_wready           (memory_wready),
       .m_axi_wdata            (m_axi_wdata),
       .m_axi_wstrb            (m_axi_wstrb),
       .m_axi_wlast            (m_axi_wlast),
-      .m_axi_bvalid           (m_axi_bvalid),
-      .m_axi_bready           (m_axi_bready),
+      .m_axi_bvalid           (memory_bvalid),
+      .m_axi_bready           (memory_bready),
       .m_axi_bid              (m_axi_bid),
       .m_axi_bresp            (m_axi_bresp)
   );
@@ -512,7 +597,7 @@ module jk_cabac #(
       .NUM_CHANNELS(NC)
   ) rec (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_record_reg),
       .region_valid      (region_valid),
       .region_channel    (region_channel),
       .region_offset     (region_offset),
@@ -540,7 +625,9 @@ module jk_cabac #(
       .m_write_flush     (write_flush),
       .write_lane_idle   (write_lane_idle),
       .write_lane_failed (write_lane_failed),
-      .write_lane_clear  (write_lane_clear)
+      .write_lane_clear  (write_lane_clear),
+      .line_answer_valid (completion_answer_valid),
+      .line_answer_error (completion_answer_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -550,7 +637,7 @@ module jk_cabac #(
       .NUM_ENGINES(NE)
   ) ctx_stage (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_staging_reg),
       .load_request      (image_request),
       .load_grant        (image_grant),
       .return_valid      (return_valid),
@@ -575,7 +662,7 @@ module jk_cabac #(
           .MAX_WIDTH  (MAX_WIDTH)
       ) engine (
           .clk                      (clk),
-          .rst_n                    (rst_n),
+          .rst_n                    (rst_n_engine_reg[e]),
           .start_valid              (start_valid[e]),
           .start_channel            (start_channel[e*`JK_CHANNEL_W+:`JK_CHANNEL_W]),
           .start_frame_address      (start_frame_address[e*`JK_ADDR_W+:`JK_ADDR_W]),

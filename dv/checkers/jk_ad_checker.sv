@@ -7,7 +7,7 @@
 
 module jk_ad_checker (
     input wire       clk,
-    input wire       rst_n,
+    input wire       unit_rst_n,
     input wire       s_bin_valid,
     input wire       s_bin_ready,
     input wire [1:0] s_bin_kind,
@@ -38,6 +38,15 @@ module jk_ad_checker (
     input wire       decode_fire,
     input wire       decode_drop
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -173,7 +182,7 @@ endmodule
 
 bind jk_ad jk_ad_checker u_jk_ad_checker (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .unit_rst_n        (rst_n),
     .s_bin_valid       (s_bin_valid),
     .s_bin_ready       (s_bin_ready),
     .s_bin_kind        (s_bin_kind),

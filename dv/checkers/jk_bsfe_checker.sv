@@ -7,7 +7,7 @@
 
 module jk_bsfe_checker (
     input wire        clk,
-    input wire        rst_n,
+    input wire        unit_rst_n,
     input wire        start,
     input wire [39:0] frame_address,
     input wire        reads_idle,
@@ -22,6 +22,15 @@ module jk_bsfe_checker (
     input wire [ 2:0] header_in_flight,
     input wire [ 2:0] header_beats_taken
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -69,7 +78,7 @@ endmodule
 
 module jk_bsfe_stream_checker (
     input wire        clk,
-    input wire        rst_n,
+    input wire        unit_rst_n,
     input wire        m_read_valid,
     input wire        m_read_ready,
     input wire [39:0] m_read_address,
@@ -85,6 +94,15 @@ module jk_bsfe_stream_checker (
     input wire [ 1:0] words,
     input wire [ 4:0] offset
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -153,7 +171,7 @@ endmodule
 
 bind jk_bsfe jk_bsfe_checker u_jk_bsfe_checker (
     .clk                  (clk),
-    .rst_n                (rst_n),
+    .unit_rst_n           (rst_n),
     .start                (start),
     .frame_address        (frame_address),
     .reads_idle           (reads_idle),
@@ -171,7 +189,7 @@ bind jk_bsfe jk_bsfe_checker u_jk_bsfe_checker (
 
 bind jk_bsfe_stream jk_bsfe_stream_checker u_jk_bsfe_stream_checker (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .m_read_valid  (m_read_valid),
     .m_read_ready  (m_read_ready),
     .m_read_address(m_read_address),

@@ -10,7 +10,7 @@ module jk_cabac_axi_checker #(
     parameter NUM_CHANNELS = 16
 ) (
     input wire                        clk,
-    input wire                        rst_n,
+    input wire                        unit_rst_n,
     input wire                        s_axil_awvalid,
     input wire                        s_axil_awready,
     input wire [  `JK_REG_ADDR_W-1:0] s_axil_awaddr,
@@ -62,6 +62,25 @@ module jk_cabac_axi_checker #(
     input wire [                 1:0] m_axi_bresp,
     input wire                        irq
 );
+
+  // Checks run once the reset input has been seen low, as in every checker
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
+
+  // The ports are closed in the two cycles after each edge that samples
+  // rst_n low, while the units' reset copies follow
+  reg  low_at_last_edge = 1'b0;
+  reg  low_two_edges_ago = 1'b0;
+  always @(posedge clk) begin
+    low_at_last_edge  <= !unit_rst_n;
+    low_two_edges_ago <= low_at_last_edge;
+  end
+
+  wire ports_closing = low_at_last_edge || low_two_edges_ago;
 
   default clocking @(posedge clk);
   endclocking
@@ -163,7 +182,7 @@ module jk_cabac_axi_checker #(
   else $error("memory: read beat changed while waiting for RREADY");
 
   read_ready_high :
-  assert property (m_axi_rready)
+  assert property (ports_closing || m_axi_rready)
   else $error("jk_cabac: RREADY low outside reset");
 
   // ===========================================================================
@@ -277,23 +296,21 @@ module jk_cabac_axi_checker #(
   // ===========================================================================
   // Quiet ports in reset
   // ===========================================================================
-  // Checked from the second reset edge on, because outputs settle at the first
-  reg reset_edge_seen;
-
-  initial reset_edge_seen = 1'b0;
-
+  // Every handshake output is low while the ports are closed
   always @(posedge clk) begin
-    reset_edge_seen <= !rst_n;
-    if (!rst_n && reset_edge_seen) begin
+    if (ports_closing) begin
       reset_quiet :
-      assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !s_axil_awready &&
-              !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid)
+      assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready &&
+              !m_axi_bready && !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+              !s_axil_bvalid && !s_axil_rvalid)
       else
         $error(
-            "jk_cabac: in reset with ARVALID %b AWVALID %b WVALID %b AWREADY %b WREADY %b ARREADY %b BVALID %b RVALID %b",
+            "jk_cabac: port open in reset with ARVALID %b AWVALID %b WVALID %b RREADY %b BREADY %b AWREADY %b WREADY %b ARREADY %b BVALID %b RVALID %b",
             m_axi_arvalid,
             m_axi_awvalid,
             m_axi_wvalid,
+            m_axi_rready,
+            m_axi_bready,
             s_axil_awready,
             s_axil_wready,
             s_axil_arready,
@@ -538,7 +555,7 @@ bind jk_cabac jk_cabac_axi_checker #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_jk_cabac_axi_checker (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .s_axil_awvalid(s_axil_awvalid),
     .s_axil_awready(s_axil_awready),
     .s_axil_awaddr (s_axil_awaddr),

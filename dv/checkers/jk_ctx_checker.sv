@@ -9,7 +9,7 @@ module jk_ctx_checker #(
     parameter NUM_ENGINES = 8
 ) (
     input wire                   clk,
-    input wire                   rst_n,
+    input wire                   unit_rst_n,
     input wire                   load_start,
     input wire                   load_done,
     input wire                   load_error,
@@ -33,6 +33,15 @@ module jk_ctx_checker #(
     input wire [            4:0] issued,
     input wire [            5:0] received
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -107,7 +116,7 @@ bind jk_ctx jk_ctx_checker #(
     .NUM_ENGINES(NUM_ENGINES)
 ) u_jk_ctx_checker (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .unit_rst_n       (rst_n),
     .load_start       (load_start),
     .load_done        (load_done),
     .load_error       (load_error),

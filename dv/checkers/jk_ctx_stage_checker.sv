@@ -9,7 +9,7 @@ module jk_ctx_stage_checker #(
     parameter NUM_ENGINES = 8
 ) (
     input wire                       clk,
-    input wire                       rst_n,
+    input wire                       unit_rst_n,
     input wire [    NUM_ENGINES-1:0] load_request,
     input wire [    NUM_ENGINES-1:0] load_grant,
     input wire                       return_valid,
@@ -23,6 +23,15 @@ module jk_ctx_stage_checker #(
     input wire                       room,
     input wire [                1:0] pending
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -87,7 +96,7 @@ bind jk_ctx_stage jk_ctx_stage_checker #(
     .NUM_ENGINES(NUM_ENGINES)
 ) u_jk_ctx_stage_checker (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .unit_rst_n        (rst_n),
     .load_request      (load_request),
     .load_grant        (load_grant),
     .return_valid      (return_valid),

@@ -8,7 +8,7 @@ module jk_fifo_checker #(
     parameter DEPTH = 4
 ) (
     input wire                       clk,
-    input wire                       rst_n,
+    input wire                       unit_rst_n,
     input wire                       s_valid,
     input wire                       s_ready,
     input wire [          WIDTH-1:0] s_data,
@@ -17,6 +17,15 @@ module jk_fifo_checker #(
     input wire [          WIDTH-1:0] m_data,
     input wire [$clog2(DEPTH+1)-1:0] count
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -89,13 +98,13 @@ bind jk_fifo jk_fifo_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_jk_fifo_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .s_valid(s_valid),
-    .s_ready(s_ready),
-    .s_data (s_data),
-    .m_valid(m_valid),
-    .m_ready(m_ready),
-    .m_data (m_data),
-    .count  (count)
+    .clk       (clk),
+    .unit_rst_n(rst_n),
+    .s_valid   (s_valid),
+    .s_ready   (s_ready),
+    .s_data    (s_data),
+    .m_valid   (m_valid),
+    .m_ready   (m_ready),
+    .m_data    (m_data),
+    .count     (count)
 );

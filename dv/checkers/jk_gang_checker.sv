@@ -7,7 +7,7 @@ module jk_gang_checker #(
     parameter NUM_ENGINES = 8
 ) (
     input wire                      clk,
-    input wire                      rst_n,
+    input wire                      unit_rst_n,
     input wire [   NUM_ENGINES-1:0] engine_owned,
     input wire [ NUM_ENGINES*3-1:0] engine_gang_base,
     input wire [ NUM_ENGINES*2-1:0] engine_gang_size_log2,
@@ -21,6 +21,15 @@ module jk_gang_checker #(
     input wire [   NUM_ENGINES-1:0] m_neighbor_to_line_buffer,
     input wire [ NUM_ENGINES*3-1:0] queue_count
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   // The routes follow the owner table one cycle later
   `define JK_GANG_SETTLED(e) \
@@ -77,7 +86,7 @@ bind jk_gang jk_gang_checker #(
     .NUM_ENGINES(NUM_ENGINES)
 ) assertions (
     .clk                      (clk),
-    .rst_n                    (rst_n),
+    .unit_rst_n               (rst_n),
     .engine_owned             (engine_owned),
     .engine_gang_base         (engine_gang_base),
     .engine_gang_size_log2    (engine_gang_size_log2),

@@ -9,7 +9,7 @@ module jk_pe_front_checker #(
     parameter int TagDepth = 4
 ) (
     input logic                       clk,
-    input logic                       rst_n,
+    input logic                       unit_rst_n,
     input logic                       slice_start,
     // Requests and results
     input logic                       s_bin_valid,
@@ -40,6 +40,15 @@ module jk_pe_front_checker #(
     input logic [      `JK_ROW_W-1:0] row,
     input logic                       allowed
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -153,7 +162,7 @@ endmodule
 
 bind jk_pe_front jk_pe_front_checker checker_instance (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .unit_rst_n     (rst_n),
     .slice_start    (slice_start),
     .s_bin_valid    (s_bin_valid),
     .s_bin_ready    (s_bin_ready),

@@ -7,7 +7,7 @@
 
 module jk_pe_lvl_checker (
     input wire        clk,
-    input wire        rst_n,
+    input wire        unit_rst_n,
     input wire        slice_start,
     input wire        slice_done,
     input wire        s_token_valid,
@@ -67,6 +67,15 @@ module jk_pe_lvl_checker (
     input wire        run_classified,
     input wire        run_stopped
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -289,7 +298,7 @@ endmodule
 
 bind jk_pe_lvl jk_pe_lvl_checker u_jk_pe_lvl_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .unit_rst_n(rst_n),
     .slice_start(slice_start),
     .slice_done(slice_done),
     .s_token_valid(s_token_valid),

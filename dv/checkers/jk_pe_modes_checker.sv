@@ -9,7 +9,7 @@ module jk_pe_modes_checker #(
     parameter int UnitFifoDepth = 4
 ) (
     input logic                     clk,
-    input logic                     rst_n,
+    input logic                     unit_rst_n,
     input logic                     slice_start,
     // Data ports
     input logic                     s_above_valid,
@@ -42,6 +42,15 @@ module jk_pe_modes_checker #(
     input logic                     first_frame_row,
     input logic                     stopped
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -162,7 +171,7 @@ endmodule
 
 bind jk_pe_modes jk_pe_modes_checker checker_instance (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .unit_rst_n       (rst_n),
     .slice_start      (slice_start),
     .s_above_valid    (s_above_valid),
     .s_above_ready    (s_above_ready),

@@ -9,7 +9,7 @@ module jk_pe_prediction_checker #(
     parameter int RecordFifoDepth = 8
 ) (
     input logic                     clk,
-    input logic                     rst_n,
+    input logic                     unit_rst_n,
     input logic                     slice_start,
     // Data ports
     input logic                     s_cu_valid,
@@ -38,6 +38,15 @@ module jk_pe_prediction_checker #(
     input logic [              3:0] record_fifo_count,
     input logic                     stopped
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -115,7 +124,7 @@ endmodule
 
 bind jk_pe_prediction jk_pe_prediction_checker checker_instance (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .unit_rst_n        (rst_n),
     .slice_start       (slice_start),
     .s_cu_valid        (s_cu_valid),
     .s_cu_ready        (s_cu_ready),

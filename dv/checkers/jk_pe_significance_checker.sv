@@ -7,7 +7,7 @@
 
 module jk_pe_significance_checker (
     input wire                           clk,
-    input wire                           rst_n,
+    input wire                           unit_rst_n,
     input wire                           slice_start,
     input wire [                   13:0] slice_ctus,
     input wire [      `JK_BIN_CAP_W-1:0] bin_cap,
@@ -36,6 +36,15 @@ module jk_pe_significance_checker (
     input wire                           error_valid,
     input wire                           ctu_done_valid
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   localparam [2:0] SLOTS = 3'd4;
   localparam [6:0] CONTEXTS = `JK_CONTEXTS_3;
@@ -204,7 +213,7 @@ endmodule
 
 bind jk_pe_significance jk_pe_significance_checker checker_instance (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .unit_rst_n     (rst_n),
     .slice_start    (slice_start),
     .slice_ctus     (slice_ctus),
     .bin_cap        (bin_cap),

@@ -7,7 +7,7 @@ module jk_pe_slot_ring_checker #(
     parameter SLOT_W = 2
 ) (
     input wire                     clk,
-    input wire                     rst_n,
+    input wire                     unit_rst_n,
     input wire                     slice_start,
     input wire                     halted,
     input wire                     allocate,
@@ -19,6 +19,15 @@ module jk_pe_slot_ring_checker #(
     input wire [       SLOT_W-1:0] slot_tail_reg,
     input wire [         SLOT_W:0] slot_count_reg
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   localparam SLOT_COUNT = 1 << SLOT_W;
   localparam [SLOT_W:0] SLOTS = SLOT_COUNT;
@@ -71,7 +80,7 @@ bind jk_pe_slot_ring jk_pe_slot_ring_checker #(
     .SLOT_W(SLOT_W)
 ) checker_instance (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .slice_start   (slice_start),
     .halted        (halted),
     .allocate      (allocate),

@@ -5,7 +5,7 @@
 
 module jk_regs_checker (
     input wire        clk,
-    input wire        rst_n,
+    input wire        unit_rst_n,
     input wire        s_axil_awready,
     input wire        s_axil_wready,
     input wire        s_axil_arready,
@@ -21,12 +21,23 @@ module jk_regs_checker (
     input wire        irq
 );
 
-  // No transfer is accepted in reset
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
+
+  // No transfer is accepted in reset. These two take the unit's own reset,
+  // which is asserted at the edge they check from.
+  assert property (@(posedge clk) !unit_rst_n |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready)
   else $error("register port ready in reset");
   // Written from the reset cycle forward, because $past of the first clock
   // would read the start state before any reset edge
-  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid)
+  assert property (@(posedge clk) !unit_rst_n |=> !s_axil_bvalid && !s_axil_rvalid)
   else $error("register response valid after a reset cycle");
 
   // Responses are held, with stable payload, until taken
@@ -61,7 +72,7 @@ endmodule
 
 bind jk_regs jk_regs_checker assertions (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .s_axil_awready(s_axil_awready),
     .s_axil_wready (s_axil_wready),
     .s_axil_arready(s_axil_arready),

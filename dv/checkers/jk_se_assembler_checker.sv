@@ -7,7 +7,7 @@
 
 module jk_se_assembler_checker (
     input wire                        clk,
-    input wire                        rst_n,
+    input wire                        unit_rst_n,
     input wire                        slice_start,
     input wire                        slice_skip,
     input wire [                 2:0] state_reg,
@@ -29,6 +29,15 @@ module jk_se_assembler_checker (
     input wire                        m_lane_end,
     input wire                        lane_end_sent_reg
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -89,7 +98,7 @@ endmodule
 
 bind jk_se_assembler jk_se_assembler_checker jk_se_assembler_checker_instance (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .unit_rst_n        (rst_n),
     .slice_start       (slice_start),
     .slice_skip        (slice_skip),
     .state_reg         (state_reg),

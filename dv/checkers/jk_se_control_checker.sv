@@ -7,7 +7,7 @@
 
 module jk_se_control_checker (
     input wire                    clk,
-    input wire                    rst_n,
+    input wire                    unit_rst_n,
     input wire                    start_valid,
     input wire [             2:0] state_reg,
     input wire                    slice_start,
@@ -25,6 +25,15 @@ module jk_se_control_checker (
     input wire                    slice_done,
     input wire                    header_error
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -81,7 +90,7 @@ endmodule
 
 bind jk_se_control jk_se_control_checker jk_se_control_checker_instance (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .unit_rst_n        (rst_n),
     .start_valid       (start_valid),
     .state_reg         (state_reg),
     .slice_start       (slice_start),

@@ -7,7 +7,7 @@
 
 module jk_se_neighbor_checker (
     input wire       clk,
-    input wire       rst_n,
+    input wire       unit_rst_n,
     input wire       slice_start,
     input wire [3:0] release_reg,
     input wire       release_add,
@@ -23,6 +23,15 @@ module jk_se_neighbor_checker (
     input wire       s_neighbor_ready,
     input wire       input_valid
 );
+
+  // Checks run once the unit's own reset has been seen, because the unit's
+  // reset copy powers up unknown
+  reg reset_seen_reg = 1'b0;
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -58,7 +67,7 @@ endmodule
 
 bind jk_se_neighbor jk_se_neighbor_checker jk_se_neighbor_checker_instance (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .unit_rst_n       (rst_n),
     .slice_start      (slice_start),
     .release_reg      (release_reg),
     .release_add      (release_add),

@@ -13,4 +13,5 @@
 +incdir+dv/top
 dv/checkers/jk_cabac_axi_checker.sv
 dv/top/jk_tb_axi_memory.sv
+dv/top/jk_tb_reset_monitor.sv
 dv/top/tb_jk_cabac.sv

@@ -5,21 +5,9 @@
 
 `include "jk_defs.vh"
 
-`ifndef JK_TB_ENGINES
-`define JK_TB_ENGINES 8
-`endif
-`ifndef JK_TB_CHANNELS
-`define JK_TB_CHANNELS 16
-`endif
-`ifndef JK_TB_MAX_WIDTH
-`define JK_TB_MAX_WIDTH 8192
-`endif
-
 module tb_jk_cabac_reset;
 
-  localparam int NUM_ENGINES = `JK_TB_ENGINES;
-  localparam int NUM_CHANNELS = `JK_TB_CHANNELS;
-  localparam int MAX_WIDTH = `JK_TB_MAX_WIDTH;
+`include "jk_tb_build.svh"
 
   // Every register of the netlist starts unknown. The reset is held long
   // enough for the deepest reset chain, then the ports stay idle.
