@@ -46,25 +46,36 @@ check-lists: | $(BUILD)/checks
 # -----------------------------------------------------------------------------
 # CI targets
 # -----------------------------------------------------------------------------
-.PHONY: ci lint test coverage elab formal mutants
+.PHONY: ci lint test coverage elab formal mutants test-all
 
 # Lint, elaboration and the proofs run one after another beside the tests,
 # which keep the other cores busy. The coverage report and the mutants follow
-# the tests. The mutants do not run beside the tests, because at a lower
-# priority their runs starve past the per-run time limit, and at the same
-# priority they starve the build of the default top. Each target writes its
-# own log, shown when the target ends with its time, and every target runs
-# even when another fails.
+# the tests, and the mutants take their baselines from the tests' Verilator
+# runs. The mutants do not run beside the tests, because at a lower priority
+# their runs starve past the per-run time limit, and at the same priority
+# they starve the build of the default top. Each target writes its own log,
+# shown when the target ends with its wall and processor time, and every
+# target runs even when another fails.
 CI_LOGS := $(BUILD)/ci
+
+# Runs a command and writes the processor seconds of all its processes to
+# the file given first
+CPU_TIME := $(PYTHON) -c 'import resource, subprocess, sys; \
+  code = subprocess.call(sys.argv[2:]); \
+  usage = resource.getrusage(resource.RUSAGE_CHILDREN); \
+  open(sys.argv[1], "w").write("%.0f\n" % (usage.ru_utime + usage.ru_stime)); \
+  sys.exit(code)'
 
 ci:
 	@mkdir -p $(CI_LOGS)
 	@: > $(BUILD)/ci_times.txt
+	@rm -f $(CI_LOGS)/*.cpu
 	@step() { \
 	  local start=$$(date +%s) status=0 verdict=passed; \
-	  $(MAKE) $$1 > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
+	  $(CPU_TIME) $(CI_LOGS)/$$1.cpu $(MAKE) "$$@" > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
 	  [ $$status -eq 0 ] || verdict=FAILED; \
 	  local line="ci: $$1 $$verdict in $$(( $$(date +%s) - start )) s"; \
+	  line+=", $$(cat $(CI_LOGS)/$$1.cpu 2> /dev/null || echo unknown) s of processor time"; \
 	  echo "$$line" >> $(BUILD)/ci_times.txt; \
 	  cat $(CI_LOGS)/$$1.log; \
 	  echo "$$line"; \
@@ -75,9 +86,11 @@ ci:
 	  exit $$status; } & checks=$$!; \
 	step test || failed=1; \
 	step coverage || failed=1; \
-	step mutants || failed=1; \
+	step mutants MUTANT_BASELINES=$(BUILD)/test/results.csv || failed=1; \
 	wait $$checks || failed=1; \
-	echo "ci: $$([ $$failed -eq 0 ] && echo passed || echo FAILED) in $$SECONDS s"; \
+	cpu=$$(cat $(CI_LOGS)/*.cpu 2> /dev/null | awk '{ total += $$1 } END { print total + 0 }'); \
+	echo "ci: $$([ $$failed -eq 0 ] && echo passed || echo FAILED) in $$SECONDS s," \
+	  "$$cpu s of processor time" | tee -a $(BUILD)/ci_times.txt; \
 	exit $$failed
 
 # Each build is linted by both tools in a job of its own, up to JOBS at once,
@@ -116,10 +129,20 @@ lint: check-lists
 	echo "lint: $$clean clean, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# The Verilator models are built with coverage, so the same runs give the
-# verdict and the data of the coverage target
+# Every test runs in Verilator, and the tests marked "both" in dv/tests.list
+# in the team simulator as well. The Verilator models are built with
+# coverage, so the same runs give the verdict and the data of the coverage
+# target.
 test:
-	$(PYTHON) dv/run_tests.py --coverage --jobs $(JOBS) --simulator $(SIM_NAME)=$(SIM_RUNNER)
+	$(PYTHON) dv/run_tests.py --coverage --team-set --jobs $(JOBS) \
+	  --simulator $(SIM_NAME)=$(SIM_RUNNER)
+
+# Every test in both simulators, outside CI, with the coverage of its
+# Verilator runs
+test-all:
+	$(PYTHON) dv/run_tests.py --coverage --jobs $(JOBS) --out $(BUILD)/test-all \
+	  --simulator $(SIM_NAME)=$(SIM_RUNNER)
+	$(PYTHON) dv/coverage/report.py --run $(BUILD)/test-all | tee $(BUILD)/test-all/coverage.txt
 
 # Line and branch coverage of the RTL and the test plan's cover points over
 # the Verilator runs of the last make test. The report is kept beside the
@@ -130,8 +153,13 @@ coverage:
 elab: check-lists
 	$(ELAB) --checks $(BUILD)/checks/elab.txt --sources $(RTL_LIST) --out $(BUILD)/elab
 
+# MUTANT_BASELINES names the results of a test run of the same sources, whose
+# Verilator verdicts stand for the runs on the unchanged RTL
+MUTANT_BASELINES ?=
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --joined --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --joined --jobs $(JOBS) \
+	  $(if $(MUTANT_BASELINES),--baselines $(MUTANT_BASELINES))
 
 # -----------------------------------------------------------------------------
 # Formal proofs

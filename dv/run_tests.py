@@ -55,6 +55,22 @@ OPTIMIZE_SHARED = "-O1"
 OPTIMIZE_SINGLE = "-O0"
 SHARED_RUNS = 4
 
+# Verilator's run-time library is compiled again for every model with the
+# same options, so with ccache on the path every build of the run, the
+# mutants' included, shares one cache in the build folder
+CCACHE_DIR = Path(os.environ.get("JK_CCACHE_DIR", ROOT / "build" / "ccache"))
+
+
+def compiler_cache():
+    """Make options that put ccache before the compiler, if it is installed."""
+    if shutil.which("ccache") is None:
+        return []
+    CCACHE_DIR.mkdir(parents=True, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+    os.environ.setdefault("CCACHE_MAXSIZE", "2G")
+    return ["-MAKEFLAGS", "OBJCACHE=ccache"]
+
+
 # A model's build has its own limit, so that the run that builds a shared
 # model has the same time to simulate as the runs that reuse it
 BUILD_TIMEOUT = int(os.environ.get("JK_BUILD_TIMEOUT", "3600"))
@@ -71,12 +87,24 @@ class Test:
     generator: str = ""
     xfail: str = ""
     options: dict = dataclasses.field(default_factory=dict)
+    both: bool = False
 
 
-# Options a test line may carry as NAME=VALUE, handed to the team simulator's
-# runner: random_init=MODULE starts every instance of MODULE from a random
-# two-state value
-TEST_OPTIONS = ("random_init",)
+# A line may carry the word "both": make ci then runs the test in the team
+# simulator as well as in Verilator. Without it make ci runs the test in
+# Verilator alone, and make test-all still runs it in both. Every reset test
+# belongs to that set, so a reset test without the word is refused.
+BOTH_KEYWORD = "both"
+BOTH_PREFIXES = ("top_reset",)
+
+
+# Options a test line may carry as NAME=VALUE. random_init=MODULE, handed to
+# the team simulator's runner, starts every instance of MODULE from a random
+# two-state value. optimization=LEVEL builds the test's Verilator model, and
+# each mutant's model of the test, at that C++ level, for a test whose run
+# takes minutes at the level of its sharing.
+TEST_OPTIONS = ("random_init", "optimization")
+OPTIMIZATION_LEVELS = ("O0", "O1", "O2", "Os")
 
 
 def read_test_list(path):
@@ -92,23 +120,27 @@ def read_test_list(path):
             xfail = xfail.strip() or "no reason given"
         options = {}
         words = []
+        both = False
         for word in line.split():
             key, equals, value = word.partition("=")
-            if not equals:
+            if word == BOTH_KEYWORD and len(words) >= 3 and not both:
+                both = True
+            elif not equals:
                 words.append(word)
-            elif key in TEST_OPTIONS and value and key not in options:
+            elif (key in TEST_OPTIONS and value and key not in options
+                  and (key != "optimization" or value in OPTIMIZATION_LEVELS)):
                 options[key] = value
             else:
                 raise SystemExit(f"{path}:{number}: unknown or repeated option {word}")
         if len(words) not in (3, 4):
             raise SystemExit(f"{path}:{number}: expected 'name top filelist [gen] [NAME=VALUE..]"
-                             " [xfail:reason]'")
+                             " [both] [xfail:reason]'")
         if words[0] in names:
             raise SystemExit(f"{path}:{number}: test {words[0]} is listed twice")
         names.add(words[0])
         if len(words) == 3:
             words.append("")
-        tests.append(Test(*words, xfail=xfail, options=options))
+        tests.append(Test(*words, xfail=xfail, options=options, both=both))
     return tests
 
 
@@ -294,7 +326,7 @@ def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False
             folder = entry["folder"]
             shutil.rmtree(folder, ignore_errors=True)
             folder.mkdir(parents=True)
-            command = VERILATOR_BUILD + options + [
+            command = VERILATOR_BUILD + options + compiler_cache() + [
                 "-f", str(filelist), "--top-module", test.top,
                 "--Mdir", str(folder / "obj"), "-o", "simulation",
                 "--build-jobs", str(max(build_jobs, 4)),
@@ -330,6 +362,13 @@ def prune_work(work_dir):
             shutil.rmtree(item, ignore_errors=True)
         elif item.suffix != ".log" and item.name != "status.txt":
             item.unlink(missing_ok=True)
+
+
+def listed_level(test, default):
+    """The C++ level of a test's model: its line's optimization option, or the default."""
+    if "optimization" in test.options:
+        return "-" + test.options["optimization"]
+    return default
 
 
 def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=None,
@@ -489,6 +528,9 @@ def main():
     parser.add_argument("--simulator", action="append", default=[], metavar="NAME=RUNNER",
                         help="the team simulator and its runner script")
     parser.add_argument("--verilator-only", action="store_true")
+    parser.add_argument("--team-set", action="store_true",
+                        help=f"run in the team simulator only the tests marked {BOTH_KEYWORD};"
+                             " every test still runs in Verilator")
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds a run")
     parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT,
                         help="seconds a Verilator build")
@@ -504,6 +546,11 @@ def main():
     args = parser.parse_args()
 
     tests = read_test_list(ROOT / args.list)
+    unmarked = [test.name for test in tests
+                if test.name.startswith(BOTH_PREFIXES) and not test.both]
+    if args.team_set and unmarked:
+        raise SystemExit(f"{args.list}: mark {' '.join(unmarked)} with '{BOTH_KEYWORD}',"
+                         " as every reset test runs in both simulators")
     if args.only:
         unknown = set(args.only) - {test.name for test in tests}
         if unknown:
@@ -524,8 +571,17 @@ def main():
                 raise SystemExit(f"{name} cannot run")
             simulators.append((name, runner))
 
+    def simulators_of(test):
+        if args.team_set and not test.both:
+            return simulators[:1]
+        return simulators
+
     out_dir = ROOT / args.out
     out_dir.mkdir(parents=True, exist_ok=True)
+    # Results of an earlier run must not stand for this one, whose verdicts
+    # the mutants may take as their baselines
+    for stale in ("results.csv", "summary.txt"):
+        (out_dir / stale).unlink(missing_ok=True)
     coverage_dir = None
     if args.coverage:
         # Data of an earlier run would mix into this run's report
@@ -597,7 +653,7 @@ def main():
         elif len(model["tests"]) >= SHARED_RUNS:
             level = OPTIMIZE_SHARED
         else:
-            level = OPTIMIZE_SINGLE
+            level = listed_level(model["tests"][0], OPTIMIZE_SINGLE)
         for test in model["tests"]:
             levels[test.name] = level
 
@@ -625,7 +681,7 @@ def main():
         for test in tests:
             sources, build = builds.get(test.name, (0, None))
             generation = generated.get(test.name)
-            for simulator, runner in simulators:
+            for simulator, runner in simulators_of(test):
                 needs = [future for future in (generation, build if runner is None else None)
                          if future]
                 futures[(test.name, simulator)] = scheduler.submit(
@@ -637,7 +693,7 @@ def main():
     passed = failed = known = unexpected = 0
     rows = []
     for test in tests:
-        for simulator, _ in simulators:
+        for simulator, _ in simulators_of(test):
             key = (test.name, simulator)
             outcome = futures[key].result()
             label = f"{test.name}/{simulator}"
@@ -663,7 +719,7 @@ def main():
         kept_models = set()
         for test in tests:
             outcomes = [futures[(test.name, simulator)].result()
-                        for simulator, _ in simulators]
+                        for simulator, _ in simulators_of(test)]
             if all((o.status == "passed") != bool(test.xfail) for o in outcomes):
                 prune_work(out_dir / test.name / "vectors")
             else:

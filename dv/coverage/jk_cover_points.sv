@@ -66,7 +66,7 @@ bind jk_sched_fetch jk_sched_fetch_cover #(
     .clk           (clk),
     .rst_n         (rst_n),
     .channel_enable(channel_enable),
-    .pending       (pending_reg),
+    .pending       (fetch_outstanding),
     .head_valid    (head_valid_reg)
 );
 

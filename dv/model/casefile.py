@@ -109,6 +109,10 @@ class SystemCase:
     num_engines: int
     max_width: int
     notes: list
+    # Expected register reads that replace the ones derived from the outcomes
+    # (offset -> value), or leave one out (value None), for a case whose host
+    # steps in during the run
+    register_overrides: dict = field(default_factory=dict)
 
 
 def relocate(encoded, context_address):
@@ -382,6 +386,11 @@ def write_case(system, folder, memory_base=MEMORY_BASE):
             expected[address] = int.from_bytes(data, "little")
         register_reads.update(expected_registers(channel, outcomes))
     register_reads[0x010] = expected_interrupts(system.channels, system.outcomes)
+    for offset, value in system.register_overrides.items():
+        if value is None:
+            register_reads.pop(offset, None)
+        else:
+            register_reads[offset] = value
     expected_lines = [a << 64 | d for a, d in sorted(expected.items())]
     params = [memory_base, (system.memory_end - memory_base + 7) // 8, len(poison),
               len(system.register_writes), len(expected_lines), len(frames), len(records),

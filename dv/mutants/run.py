@@ -55,7 +55,9 @@ def run_test(test, work_dir, remap, timeout, build_jobs):
         if failure:
             return failure
         filelist = run_tests.write_filelist(test.filelist, work_dir / "files.f", remap)
-        return run_tests.run_verilator(test, work_dir, filelist, timeout, build_jobs)
+        return run_tests.run_verilator(test, work_dir, filelist, timeout, build_jobs,
+                                       optimization=run_tests.listed_level(
+                                           test, run_tests.OPTIMIZE_SINGLE))
     except OSError as error:
         return run_tests.Outcome("failed", f"could not run: {error}")
 
@@ -66,7 +68,8 @@ def run_mutant(row, test, out_dir, source_rtl, copy_rtl, timeout, build_jobs):
     A top-level model takes hundreds of megabytes, so only the logs and the
     recorded outcome stay once the run has ended.
     """
-    work_dir = out_dir / row["id"] / "test"
+    # The top-level generator takes its test name from the folder above the run
+    work_dir = out_dir / row["id"] / test.name / "run"
     outcome = run_test(test, work_dir, [(source_rtl, copy_rtl.resolve())], timeout, build_jobs)
     (out_dir / row["id"] / "outcome.txt").write_text(
         f"{outcome.status} {'checked' if outcome.checked else 'unchecked'}: {outcome.detail}\n")
@@ -75,6 +78,16 @@ def run_mutant(row, test, out_dir, source_rtl, copy_rtl, timeout, build_jobs):
     shutil.rmtree(copy_rtl, ignore_errors=True)
     run_tests.prune_work(work_dir)
     return outcome
+
+
+def read_baselines(path):
+    """Verilator verdicts of a run of the test list, by test name."""
+    with open(path, newline="") as handle:
+        rows = list(csv.DictReader(handle))
+    if rows and not {"test", "simulator", "status", "detail"} <= set(rows[0]):
+        raise SystemExit(f"{path}: not a results table of run_tests.py")
+    return {row["test"]: run_tests.Outcome(row["status"], row["detail"])
+            for row in rows if row["simulator"] == "verilator"}
 
 
 def verdict(outcome):
@@ -98,6 +111,9 @@ def main():
     parser.add_argument("--id", action="append", default=[], help="one row (repeatable)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=run_tests.DEFAULT_TIMEOUT)
+    parser.add_argument("--baselines", metavar="RESULTS_CSV",
+                        help="take each test's run on the unchanged RTL from this results table"
+                             " of run_tests.py, of the same sources; a test it lacks runs here")
     args = parser.parse_args()
 
     rows = read_table(ROOT / args.table)
@@ -134,8 +150,18 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         # Each test must pass on the unchanged RTL first, or a kill means nothing
         baselines = {}
+        recorded = {}
+        if args.baselines and Path(args.baselines).is_file():
+            recorded = read_baselines(args.baselines)
+        elif args.baselines:
+            print(f"mutants: no results at {args.baselines}, every baseline runs here")
         for name in sorted({row["test"] for row in rows}):
-            work_dir = out_dir / "baseline" / name
+            if name in recorded:
+                baselines[name] = concurrent.futures.Future()
+                baselines[name].set_result(recorded[name])
+                print(f"mutants: baseline of {name} from {args.baselines}: {recorded[name].status}")
+                continue
+            work_dir = out_dir / "baseline" / name / "run"
             baselines[name] = pool.submit(run_test, tests[name], work_dir, [], args.timeout, build_jobs)
 
         futures = {}

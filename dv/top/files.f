@@ -31,6 +31,7 @@ dv/checkers/jk_se_control_checker.sv
 dv/checkers/jk_se_neighbor_checker.sv
 dv/checkers/jk_cabac_axi_checker.sv
 dv/top/jk_tb_axi_memory.sv
+dv/top/jk_tb_reset_monitor.sv
 dv/top/jk_tb_load_monitor.sv
 dv/top/jk_tb_sched_monitor.sv
 dv/top/jk_tb_engine_monitor.sv

@@ -22,6 +22,7 @@ tb.cfg        testbench options, one "name value" pair a line (decimal)
 ============  ================================================================
 """
 
+import dataclasses
 import struct
 import sys
 import tempfile
@@ -36,7 +37,8 @@ from dv.model.errors import (BINCAP, BUDGET, DESC, HEADER, LOCATION_SLICE, OK,  
                              WINDOW, WRITE)
 from dv.model.frame import encode_frame  # noqa: E402
 from dv.model.generate import generate_picture  # noqa: E402
-from dv.model.ring import largest_gang, unpack_descriptor  # noqa: E402
+from dv.model.ring import (expected_registers, largest_gang, run_channel,  # noqa: E402
+                           unpack_descriptor)
 from dv.model.syntax import Picture, ctu_columns  # noqa: E402
 
 # Testbench options and their defaults; each can be overridden by a plusarg
@@ -76,6 +78,14 @@ OPTIONS = {
     "reset_busy_limit": 40000,      # cycles allowed to reach that cycle
     "reset_busy_write_errors": 3,   # completion writes failed on the way
     "reset_busy_reserve_engines": 0,  # engines the reservation holds at least
+    "reset_first_access": 0,        # nonzero: first access after resets of
+                                    # the shortest and the usual length, offered
+                                    # at each edge up to the first that takes it
+    "reset_pulses": 0,              # short resets while transfers wait on both
+                                    # ports, each once reset_after_frames frames
+                                    # were seen
+    "reset_pulse_cycles": 3,        # length of the odd pulses
+    "reset_pulse_limit": 20000,     # cycles allowed to reach a pulse's cycle
     "load_check": 0,                # each context load within 300 cycles
     "error_when_full": 0,           # an engine must report an error while a
                                     # neighbor FIFO is full
@@ -118,6 +128,19 @@ OPTIONS = {
                                     # channel is backlogged
     "fairness_whole_interval": 0,   # nonzero: a channel with fewer frames than
                                     # a window takes the backlog as one window
+    "wait_slices": 0,               # gang size whose wait is checked, 0 for
+                                    # the largest
+    "stall_reserve_engines": 0,     # nonzero: the stopped consumer stops while
+                                    # its channel holds a reservation of this
+                                    # many engines
+    "stall_search_cycles": 50000,   # cycles allowed to meet that reservation
+    "room_grace": 32,               # cycles a holder may keep the reservation
+                                    # with no ring room for its head
+    "rewind_channel": -1,           # channel rewound after its completion
+                                    # write fails for good
+    "rewind_attempts": 3,           # failed answers that stop the channel
+    "rewind_in_flight_least": 1,    # its fetches in flight at the stop
+    "rewind_idle_limit": 30000,     # cycles from the stop to IDLE
 }
 
 
@@ -349,6 +372,29 @@ def test_random_init():
     return system, {"reset_cycles": 1}
 
 
+def test_reset_first_access():
+    """The first register access after resets of one and eight cycles, offered
+    as rst_n rises, one edge before the first edge that can take it and at
+    that edge, on the layout build. Frames then run to the end."""
+    jobs = [ChannelJob([FrameJob(picture(128, 64, 1, 370 + c, "coarse")),
+                        FrameJob(picture(128, 128, 2, 374 + c))]) for c in range(2)]
+    system = build_system(jobs, num_engines=2, max_width=8192, seed=370, fast=True)
+    assert all(status == OK for c in range(2) for status in statuses(system, c))
+    return system, {"engines": 2, "reset_first_access": 1, "backpressure": 10}
+
+
+def test_reset_pulses():
+    """A one-cycle and a three-cycle reset while frames run on the layout
+    build, each falling while a memory transfer and a register response are
+    held, then the whole case again from the start."""
+    jobs = [ChannelJob([FrameJob(picture(128, 64 * (1 + k % 2), 1 + k % 2, 380 + 4 * c + k))
+                        for k in range(3)]) for c in range(4)]
+    system = build_system(jobs, num_engines=2, max_width=8192, seed=371, fast=True)
+    assert all(status == OK for c in range(4) for status in statuses(system, c))
+    return system, {"engines": 2, "reset_pulses": 2, "reset_after_frames": 2,
+                    "backpressure": 30, "lite_backpressure": 50, "poll_interval": 4}
+
+
 def test_ring_wrap():
     """A 4 KB output ring that fills: admission waits for the consumer."""
     frames = [FrameJob(picture(w, 64, s, 220 + k)) for k, (w, s) in
@@ -545,6 +591,12 @@ SHAPES = {
 # Frames a channel of each weight sends: the lightest reach 100 frames before
 # any channel runs dry, with a margin
 FRAMES = {1: 150, 2: 170, 4: 220}
+# In top_fairness a frame of the weight-2 and weight-4 channels costs about
+# 1.4 times a weight-1 frame per unit of weight. The sixteen-channel run sends
+# frames so that the weight-1 channels run dry first, and each weight-4
+# channel reaches 100 frames before that while its frames cost up to 1.65
+# times what they cost in top_fairness.
+FULL_FRAMES = {1: 240, 2: 180, 4: 170}
 
 
 def share_frames(weight, count, seed):
@@ -552,13 +604,14 @@ def share_frames(weight, count, seed):
     return [FrameJob(picture(*shapes[k % len(shapes)], seed + k, "coarse")) for k in range(count)]
 
 
-def fairness_system(per_group, seed):
+def fairness_system(per_group, seed, frames=None):
     """Weights 1, 1, 2 and 4 with per_group channels each, all backlogged."""
+    frames = frames or FRAMES
     jobs = []
     for group, weight in enumerate((1, 1, 2, 4)):
         for member in range(per_group):
             first = 100_000 * (group * per_group + member + 1) + seed
-            jobs.append(ChannelJob(share_frames(weight, FRAMES[weight], first), weight=weight))
+            jobs.append(ChannelJob(share_frames(weight, frames[weight], first), weight=weight))
     return build_system(jobs, seed=seed, fast=True)
 
 
@@ -574,7 +627,7 @@ def test_fairness():
 
 def test_fairness_full():
     """Weights 1, 1, 2 and 4, four channels each (sixteen channels)."""
-    return fairness_system(4, seed=22), dict(SHARE_OPTIONS)
+    return fairness_system(4, seed=22, frames=FULL_FRAMES), dict(SHARE_OPTIONS)
 
 
 def test_wait_wide():
@@ -672,8 +725,14 @@ def test_desc_flood():
     system = build_system(jobs, seed=32, fast=True)
     assert all(s == DESC for s in statuses(system, 0)), statuses(system, 0)
     assert all(s == OK for c in range(1, 4) for s in statuses(system, c))
+
+    # The control run sends the same three channels without the flood
+    reference = build_system([ChannelJob([])] + jobs[1:], seed=32, fast=True)
+    assert all(s == OK for c in range(1, 4) for s in statuses(reference, c))
     return system, {"fairness_window": 100, "desc_retire_bound": 2000,
-                    "backlog_busy_least_pct": FLOOD_BUSY_LEAST_PCT, "poll_interval": 200}
+                    "backlog_busy_least_pct": FLOOD_BUSY_LEAST_PCT, "poll_interval": 200,
+                    "reference_system": reference, "reference_run": 1, "faulty_channel": 0,
+                    "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 
 
 def test_disable_reserved():
@@ -829,6 +888,117 @@ def test_isolation_loaded():
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 
 
+# Consumer stalled under a reservation. The holder channel rings one frame of
+# its gang width each STALL_DELAY cycles into a 4 KB ring, and its consumer
+# stops while the channel holds the reservation, so its next heads find no
+# room. Paced channels of narrower gangs ring at the same times, each below
+# its share of the engines, and must keep the rate of the control run. The
+# 4-slice holder has 1- and 2-slice channels beside it, so that no wider head
+# can take its reservation over and its wait stays bounded.
+STALL_FRAMES = 16
+STALL_DELAY = 4000
+STALL_STOP_AT = 8000
+STALL_CYCLES = 16000
+STALL_PACED = {
+    8: [[(128, 128, 1), (192, 128, 1)], [(128, 128, 2)], [(64, 256, 4), (128, 64, 1), (128, 64, 1)]],
+    4: [[(128, 128, 1), (192, 128, 1)], [(128, 128, 2), (128, 64, 1)], [(256, 128, 1)],
+        [(128, 256, 2), (128, 64, 1), (128, 64, 1)]],
+}
+STALL_HOLDER = {8: (64, 512, 8), 4: (64, 512, 4)}
+
+
+def stall_holder(slices, seed):
+    """The holder channel's consumer stops while it holds a reservation of
+    its gang width, beside paced channels of narrower gangs; a control run
+    without the stop comes first."""
+    holder = [FrameJob(picture(*STALL_HOLDER[slices], seed * 100 + k, "coarse"))
+              for k in range(STALL_FRAMES)]
+    paced = [[FrameJob(picture(*shapes[k % len(shapes)], seed * 100 + 1000 * (c + 1) + k))
+              for k in range(STALL_FRAMES)]
+             for c, shapes in enumerate(STALL_PACED[slices])]
+    jobs = [ChannelJob(holder, out_log2=12)] + [ChannelJob(frames) for frames in paced]
+    system = build_system(jobs, seed=seed, fast=True)
+    assert all(s == OK for c in range(len(jobs)) for s in statuses(system, c))
+
+    # The frames rung during the stop, after the one that holds the
+    # reservation, must overfill the ring
+    rung = sum(o.size for o in system.outcomes[0][STALL_STOP_AT // STALL_DELAY + 1:
+                                                   (STALL_STOP_AT + STALL_CYCLES) // STALL_DELAY])
+    assert rung > 1 << 12, f"the stopped ring never fills ({rung} bytes)"
+    return system, {"reference_system": system, "reference_run": 1, "stop_consumer_channel": 0,
+                    "stop_consumer_at": STALL_STOP_AT, "stop_consumer_cycles": STALL_CYCLES,
+                    "stall_reserve_engines": slices, "doorbell_step": 1,
+                    "doorbell_delay": STALL_DELAY, "wait_bound": 1, "wait_slices": slices,
+                    "cycle_limit": 2 * cycle_limit(system)}
+
+
+def test_stall_holder_eight():
+    """The consumer of an 8-slice channel stops while the channel holds the
+    reservation of all eight engines."""
+    return stall_holder(8, 45)
+
+
+def test_stall_holder_four():
+    """The consumer of a 4-slice channel stops while the channel holds the
+    reservation of four engines."""
+    return stall_holder(4, 46)
+
+
+# Rewind after a failed completion write. The completion entry of frame
+# REWIND_FAILED of channel 0 fails for good. The frame after it is narrow and
+# starts at once, and the next one is 8-slice and waits at the head for the
+# engines, which two backlogged channels of long 2-slice frames keep busy.
+# The descriptors from there on take REWIND_HOLD cycles longer to read than
+# the memory's latency, so the fetch that follows the narrow frame's
+# admission is still in flight when the channel stops.
+REWIND_FRAMES = 12
+REWIND_FAILED = 3
+REWIND_WIDE = REWIND_FAILED + 2
+REWIND_HOLD = 5000
+
+
+def test_rewind_stopped():
+    """A channel stops on a completion write that fails for good while a
+    descriptor fetch is in flight. The host disables it, waits for IDLE,
+    rewinds DESC_CONSUMER to the frame after the failed one and enables it,
+    and the frames from there run once each, in ring order."""
+    def jobs():
+        stopped = [FrameJob(picture(*((64, 512, 8) if k == REWIND_WIDE else (128, 64, 1)),
+                                    9000 + k, "coarse")) for k in range(REWIND_FRAMES)]
+        busy = [[FrameJob(picture(256, 256, 2, 9100 + 100 * c + k, "coarse")) for k in range(6)]
+                for c in range(2)]
+        return [ChannelJob(stopped)] + [ChannelJob(frames) for frames in busy]
+
+    clean = build_system(jobs(), seed=47, fast=True)
+    channel = clean.channels[0]
+    entry_line = channel.ring_address(clean.outcomes[0][REWIND_FAILED].reservation) & ~63
+    system = build_system(jobs(), seed=47, failing_lines=[entry_line], fast=True)
+    first = system.outcomes[0]
+    assert len(first) == REWIND_FAILED + 1, statuses(system)
+    assert first[-1].status == WRITE and not first[-1].visible
+
+    # After the rewind the frames from REWIND_FAILED + 1 on are placed from
+    # the failed entry, which OUT_PRODUCER still points at
+    rewound = dataclasses.replace(channel, desc_consumer=REWIND_FAILED + 1,
+                                  out_producer=first[-1].reservation)
+    second = run_channel(system.memory, rewound, REWIND_FRAMES - REWIND_FAILED - 1,
+                         system.num_engines, system.max_width)
+    assert all(o.status == OK and o.visible for o in second)
+    system.outcomes[0] = first + second
+
+    # Counts of retired frames depend on how many were discarded, and the
+    # host clears WRITE_FAILED before the enable
+    base = 0x100 + 0x80 * channel.index
+    overrides = {offset: value for offset, value in expected_registers(rewound, second).items()
+                 if offset in (base + 0x28, base + 0x3C, base + 0x60, base + 0x64)}
+    overrides[base + 0x04] = 1
+    system.register_overrides = overrides
+    held = channel.descriptor_address(REWIND_WIDE + 1)
+    return system, {"rewind_channel": 0, "hold_address": held,
+                    "hold_bytes": channel.descriptor_address(REWIND_FRAMES - 1) + 32 - held,
+                    "hold_cycles": REWIND_HOLD}
+
+
 def uhd_picture(rows, seed):
     """3840-wide picture at about 255 bytes a CTU in four slices."""
     return picture(3840, 64 * rows, 4, seed, "uhd")
@@ -877,6 +1047,8 @@ TESTS = {
     "top_watchdog": test_watchdog,
     "top_reset": test_reset,
     "top_random_init": test_random_init,
+    "top_reset_first_access": test_reset_first_access,
+    "top_reset_pulses": test_reset_pulses,
     "top_ring_wrap": test_ring_wrap,
     "top_e1c1w1920": test_e1c1w1920,
     "top_e2c3w4100": test_e2c3w4100,
@@ -901,6 +1073,9 @@ TESTS = {
     "top_isolation": test_isolation,
     "top_isolation_paced": test_isolation_paced,
     "top_isolation_loaded": test_isolation_loaded,
+    "top_stall_holder_eight": test_stall_holder_eight,
+    "top_stall_holder_four": test_stall_holder_four,
+    "top_rewind_stopped": test_rewind_stopped,
     "top_throughput": test_throughput,
     "top_throughput_full": test_throughput_full,
 }

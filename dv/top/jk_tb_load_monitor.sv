@@ -11,7 +11,8 @@ module jk_tb_load_monitor #(
     parameter int LATENCY     = 200
 ) (
     input wire clk,
-    input wire rst_n
+    input wire rst_n,
+    input wire unit_rst_n
 );
 
   // ===========================================================================
@@ -309,11 +310,11 @@ module jk_tb_load_monitor #(
   // What a reset in mid-traffic meets
   // ===========================================================================
   // Completion entries are followed at the scheduler's port to the record
-  // writer, which holds one entry at a time and answers in order. An entry
-  // handed over again after a failed answer is a retry. It is in progress
-  // from the last of its eight words at the memory interface, so that its
-  // line is on its way to memory, to its own answer. The reservation is the
-  // one of the admission unit.
+  // writer, which writes their lines and answers them in the order it takes
+  // them, several at a time. An entry handed over again after a failed
+  // answer is a retry. It is in progress from the last of its eight words at
+  // the memory interface, so that its line is on its way to memory, to its
+  // own answer. The reservation is the one of the admission unit.
   wire                       completion_taken = tb_jk_cabac.u_dut.sched.completion_valid
       && tb_jk_cabac.u_dut.sched.completion_ready;
   wire                       completion_done = tb_jk_cabac.u_dut.sched.completion_done;
@@ -332,7 +333,8 @@ module jk_tb_load_monitor #(
   bit     handed_retry[$];
   longint failed_key[$];
   int     retries_handed = 0;
-  bit     retry_flushed = 1'b0;
+  int     lines_flushed = 0;
+  int     retries_flushed = 0;
   int     retries_answered = 0;
   bit     reserved_last = 1'b0;
   logic   [`JK_MAX_ENGINES-1:0] reserved_mask_last = '0;
@@ -354,7 +356,7 @@ module jk_tb_load_monitor #(
   endfunction
 
   function automatic bit retry_in_progress();
-    return retry_flushed;
+    return retries_flushed > 0;
   endfunction
 
   // A failed entry not yet answered again
@@ -404,7 +406,8 @@ module jk_tb_load_monitor #(
     handed_retry.delete();
     failed_key.delete();
     retries_handed = 0;
-    retry_flushed = 1'b0;
+    lines_flushed = 0;
+    retries_flushed = 0;
     retries_answered = 0;
     reserved_last = 1'b0;
     reserved_mask_last = '0;
@@ -416,10 +419,11 @@ module jk_tb_load_monitor #(
     bit [2:0] now;
     if (completion_done && handed_key.size() != 0) begin
       longint key = handed_key.pop_front();
+      if (lines_flushed > 0) lines_flushed--;
       if (handed_retry.pop_front()) begin
         retries_handed--;
         retries_answered++;
-        retry_flushed = 1'b0;
+        if (retries_flushed > 0) retries_flushed--;
       end
       if (completion_failed) begin
         failed_key.push_back(key);
@@ -445,9 +449,13 @@ module jk_tb_load_monitor #(
       handed_key.push_back(key);
       handed_retry.push_back(retry);
     end
-    if (line_flushed && handed_retry.size() != 0 && handed_retry[0] && !retry_flushed) begin
-      retry_flushed = 1'b1;
-      $display("cycle %0d: the retried completion line goes to memory", cycle);
+    // Lines go to memory in the order their entries were taken
+    if (line_flushed && lines_flushed < handed_retry.size()) begin
+      if (handed_retry[lines_flushed]) begin
+        retries_flushed++;
+        $display("cycle %0d: the retried completion line goes to memory", cycle);
+      end
+      lines_flushed++;
     end
 
     // Reservations as they are made and end
@@ -481,7 +489,6 @@ module jk_tb_load_monitor #(
         $error("the reset met no context load, completion retry and head-of-line reservation together");
       end
     end
-    if (!rst_n) clear_completions();
     was_running = rst_n;
   endfunction
 
@@ -559,11 +566,12 @@ module jk_tb_load_monitor #(
   always @(posedge clk) begin
     cycle++;
     watch_reset();
-    if (rst_n) follow_completions();
-    if (rst_n) watch_errors();
-    if (!rst_n) running = '0;
+    if (!unit_rst_n) clear_completions();
+    if (unit_rst_n) follow_completions();
+    if (unit_rst_n) watch_errors();
+    if (!unit_rst_n) running = '0;
     else watch_finishes();
-    if (!rst_n) open = '0;
+    if (!unit_rst_n) open = '0;
     else follow_loads();
   end
 

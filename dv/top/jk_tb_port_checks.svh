@@ -5,7 +5,7 @@
 
   // Options whose checks or stimulus need the internal monitors, with the
   // value that turns each off. A case that sets one cannot run here.
-  localparam int MONITOR_OPTION_COUNT = 20;
+  localparam int MONITOR_OPTION_COUNT = 22;
   localparam string MONITOR_OPTIONS[MONITOR_OPTION_COUNT] = '{
       "reset_busy",
       "load_check",
@@ -26,10 +26,12 @@
       "isolation_conditions",
       "busy_least_pct",
       "backlog_channel",
-      "queue_spread"
+      "queue_spread",
+      "stall_reserve_engines",
+      "rewind_channel"
   };
   localparam longint MONITOR_OFF[MONITOR_OPTION_COUNT] = '{
-      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0, -1, -1, 0, 0, -1, 0
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0, -1, -1, 0, 0, -1, 0, 0, -1
   };
 
   localparam int STATUS_OK = 0;
@@ -44,8 +46,8 @@
     end
   endfunction
 
-  // Each check of the full testbench that reads internal signals says that
-  // it did not run
+  // Each end-of-run check of the full testbench that reads internal signals
+  // says that it did not run
   task automatic system_checks();
     int bad_frames = 0;
     final_checks();
@@ -61,37 +63,3 @@
     $display("ports only: gang starts, completion hand-over and engine monitors left out");
     report_rates();
   endtask
-
-  // The stimulus of the isolation, disable and admission tests is refused by
-  // monitor_expectations, so these do nothing
-  function automatic void forget_doorbells();
-  endfunction
-
-  function automatic void note_doorbells(int channel, int count);
-  endfunction
-
-  task automatic reference_run();
-    $fatal(1, "the reference run needs the internal monitors");
-  endtask
-
-  task automatic reset_when_busy();
-    $fatal(1, "the reset at a busy point needs the internal monitors");
-  endtask
-
-  task automatic isolation_checks();
-  endtask
-
-  task automatic consumer_pause(int channel, int my_epoch);
-  endtask
-
-  task automatic disable_scenario(int my_epoch);
-    $fatal(1, "the disable scenario needs the internal monitors");
-  endtask
-
-  task automatic stop_admission(int my_epoch);
-    $fatal(1, "stopping admission needs the internal monitors");
-  endtask
-
-  function automatic bit admitted_frames_done();
-    return 1'b0;
-  endfunction

@@ -39,6 +39,11 @@ module jk_tb_sched_monitor #(
     input wire                     completion_done,
     input wire                     completion_failed,
 
+    // DESC frames taken from their heads with their entries reserved
+    input wire                     take_valid,
+    input wire [`JK_CHANNEL_W-1:0] take_channel,
+    input wire [             31:0] take_offset,
+
     // Retire and visibility events
     input wire                     retire_valid,
     input wire [`JK_CHANNEL_W-1:0] retire_channel,
@@ -61,6 +66,10 @@ module jk_tb_sched_monitor #(
     input wire                     reserve_valid,
     input wire [`JK_CHANNEL_W-1:0] reserve_channel,
     input wire [  NUM_ENGINES-1:0] reserve_engines,
+
+    // DESC frames taken from the head with their entry reserved
+    input wire                     desc_take_valid,
+    input wire [`JK_CHANNEL_W-1:0] desc_take_channel,
 
     // Steady-state interval, seen by the engine monitors one cycle later
     output reg steady
@@ -111,6 +120,12 @@ module jk_tb_sched_monitor #(
     bit     poison;
   } fetch_t;
 
+  typedef struct {
+    longint cycle;
+    int     channel;
+    longint offset;
+  } take_t;
+
   // ===========================================================================
   // Records
   // ===========================================================================
@@ -118,6 +133,7 @@ module jk_tb_sched_monitor #(
   gang_t gangs[$];
   answer_t answers[$];
   fetch_t fetches[$];
+  take_t takes[$];
   reserved_run_t reserved_runs[$];
   longint channel_reserved_idle[NUM_CHANNELS];
 
@@ -145,6 +161,8 @@ module jk_tb_sched_monitor #(
   longint channel_cycles[NUM_CHANNELS];
   int channel_starts[NUM_CHANNELS];
   int channel_reads[NUM_CHANNELS];
+  int channel_returns[NUM_CHANNELS];
+  longint desc_takes[NUM_CHANNELS][$];
   int channel_engine_starts[NUM_CHANNELS];
   int channel_released[NUM_CHANNELS];
   int channel_in_flight[NUM_CHANNELS];
@@ -157,8 +175,10 @@ module jk_tb_sched_monitor #(
   int channel_weight[NUM_CHANNELS] = '{default: 1};
 
   // First cycle the widest head of each channel was seen, until it starts.
-  // A started head is ignored until the scheduler stops showing it.
+  // A started head is ignored until the scheduler stops showing it. The
+  // testbench may follow the heads of a narrower gang instead.
   longint widest_head[NUM_CHANNELS];
+  int head_slices = 0;
   bit head_started[NUM_CHANNELS];
 
   longint all_busy_cycle;
@@ -176,10 +196,17 @@ module jk_tb_sched_monitor #(
     return gang;
   endfunction
 
+  // Gang size whose heads are followed, the largest unless the testbench
+  // names another
+  function automatic int followed_slices();
+    return head_slices > 0 ? head_slices : largest_gang();
+  endfunction
+
   function automatic void clear();
     gangs.delete();
     answers.delete();
     fetches.delete();
+    takes.delete();
     reserved_runs.delete();
     reserved_idle_total = 0;
     last_reserve_valid = 1'b0;
@@ -206,6 +233,8 @@ module jk_tb_sched_monitor #(
       channel_reserved_idle[c] = 0;
       channel_starts[c] = 0;
       channel_reads[c] = 0;
+      channel_returns[c] = 0;
+      desc_takes[c].delete();
       channel_engine_starts[c] = 0;
       channel_released[c] = 0;
       channel_in_flight[c] = 0;
@@ -339,8 +368,8 @@ module jk_tb_sched_monitor #(
             gang.stopped = 0;
             gang.lanes = 0;
             gang.engine_cycles = 0;
-            gang.head = size == largest_gang() ? widest_head[channel] : -1;
-            if (size == largest_gang()) begin
+            gang.head = size == followed_slices() ? widest_head[channel] : -1;
+            if (size == followed_slices()) begin
               widest_head[channel]  = -1;
               head_started[channel] = 1'b1;
             end
@@ -408,6 +437,13 @@ module jk_tb_sched_monitor #(
           answers.push_back(answer);
         end
       end
+      if (take_valid) begin
+        take_t take;
+        take.cycle = cycle;
+        take.channel = int'(take_channel);
+        take.offset = longint'(take_offset);
+        takes.push_back(take);
+      end
       if (completion_valid && completion_ready) begin
         pending_channel.push_back(int'(completion_channel));
         pending_offset.push_back(longint'(completion_offset));
@@ -428,11 +464,14 @@ module jk_tb_sched_monitor #(
         fetch.tag = return_data[32*5+:32];
         fetch.poison = return_poison;
         fetches.push_back(fetch);
+        if (fetch.channel >= 0) channel_returns[fetch.channel]++;
       end
       if (read_valid && read_ready) begin
         read_channels.push_back(int'(read_channel));
         channel_reads[read_channel]++;
       end
+
+      if (desc_take_valid) desc_takes[desc_take_channel].push_back(cycle);
 
       reservation();
 
@@ -464,7 +503,7 @@ module jk_tb_sched_monitor #(
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (!head_valid || int'(head_channel) != c) head_started[c] = 1'b0;
     end
-    if (head_valid && (1 << head_slices_log2) == largest_gang() && !head_started[head_channel] &&
+    if (head_valid && (1 << head_slices_log2) == followed_slices() && !head_started[head_channel] &&
         widest_head[head_channel] < 0) begin
       widest_head[head_channel] = cycle;
     end
@@ -535,12 +574,39 @@ module jk_tb_sched_monitor #(
     return last;
   endfunction
 
+  // Cycle of the last answer for an entry handed over before a cycle (no
+  // limit when it is negative); -1 if none
+  function automatic longint answer_before(int channel, longint entry_index, longint limit,
+                                           output bit failed);
+    longint last = -1;
+    failed = 1'b0;
+    foreach (answers[k]) begin
+      if (answers[k].channel == channel && (limit < 0 || answers[k].handed < limit) &&
+          (answers[k].offset & 64'hFFFF_FFFF) == (entry_index & 64'hFFFF_FFFF)) begin
+        last   = answers[k].cycle;
+        failed = answers[k].failed;
+      end
+    end
+    return last;
+  endfunction
+
   // Cycle the entry was first handed to the record writer; -1 if never
   function automatic longint handed_of(int channel, longint entry_index);
     foreach (answers[k]) begin
       if (answers[k].channel == channel &&
           (answers[k].offset & 64'hFFFF_FFFF) == (entry_index & 64'hFFFF_FFFF)) begin
         return answers[k].handed;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Take of a DESC frame by its channel and entry ring index; -1 if never
+  function automatic longint take_of(int channel, longint entry_index);
+    foreach (takes[k]) begin
+      if (takes[k].channel == channel &&
+          (takes[k].offset & 64'hFFFF_FFFF) == (entry_index & 64'hFFFF_FFFF)) begin
+        return takes[k].cycle;
       end
     end
     return -1;

@@ -52,11 +52,26 @@
       u_sched_monitor.expect_frames(c, count, channel_weight(c));
     end
     u_sched_monitor.starts_limit = int'(get("stop_admission"));
+    u_sched_monitor.head_slices = int'(get("wait_slices"));
   endfunction
 
   // ===========================================================================
   // Retire bound
   // ===========================================================================
+  // Start of the next gang of the same channel on the same first region, or
+  // -1. A channel rewound after a failed completion write places its next
+  // frame on the failed frame's ring index.
+  function automatic longint next_on_region(int g);
+    for (int h = g + 1; h < u_sched_monitor.gangs.size(); h++) begin
+      if (u_sched_monitor.gangs[h].channel == u_sched_monitor.gangs[g].channel &&
+          u_sched_monitor.gangs[h].offset_known && u_sched_monitor.gangs[g].offset_known &&
+          u_sched_monitor.gangs[h].offset == u_sched_monitor.gangs[g].offset) begin
+        return u_sched_monitor.gangs[h].start;
+      end
+    end
+    return -1;
+  endfunction
+
   // Every frame with a stream, header or write error retires within the bound
   // of the cycle its gang has stopped. A memory that holds a read for longer
   // than the specified latency lies outside the bound for the gang's release,
@@ -89,7 +104,7 @@
         report($sformatf("%s: no gang was seen to run it", where));
         continue;
       end
-      answer = u_sched_monitor.answer_of(channel, index, failed);
+      answer = u_sched_monitor.answer_before(channel, index, next_on_region(g), failed);
       stop = u_sched_monitor.gangs[g].final_stop;
       flag = u_sched_monitor.gangs[g].first_flag;
       release_cycle = u_sched_monitor.gangs[g].free;
@@ -97,6 +112,7 @@
         // A completion line that failed for good: its first failed answer is the flag
         foreach (u_sched_monitor.answers[k]) begin
           if (u_sched_monitor.answers[k].channel == channel && u_sched_monitor.answers[k].failed &&
+              u_sched_monitor.answers[k].handed >= u_sched_monitor.gangs[g].start &&
               (u_sched_monitor.answers[k].offset & INDEX_MASK) == (index & INDEX_MASK)) begin
             if (flag < 0 || u_sched_monitor.answers[k].cycle < flag) begin
               flag = u_sched_monitor.answers[k].cycle;
@@ -256,6 +272,63 @@
     return worst_deviation;
   endfunction
 
+  // Bound of the rule's error in a window: the channel's largest frame, with
+  // the idle engines that its reservation held, plus one quantum, over the
+  // window's engine-cycles. The other channels' lag moves the window's total,
+  // so the bound with every channel's largest frame and quantum, weighted by
+  // the channel's target, is printed too. Neither is checked.
+  localparam longint QUANTUM = 512;
+
+  // Largest fairness charge of one frame of a channel, and its number in
+  // start order
+  function automatic longint largest_charge(int channel, int gang_list[$], output int frame);
+    longint largest = -1;
+    longint previous = 0;
+    frame = -1;
+    foreach (gang_list[k]) begin
+      int g = gang_list[k];
+      longint start = u_sched_monitor.gangs[g].start;
+      longint charge = u_sched_monitor.gangs[g].engine_cycles +
+          u_sched_monitor.reserved_between(channel, previous, start + 1);
+      if (charge > largest) begin
+        largest = charge;
+        frame = k;
+      end
+      previous = start + 1;
+    end
+    return largest;
+  endfunction
+
+  function automatic void fairness_bound(int channel, int window, int first, bit whole_interval,
+                                         longint backlog_from, longint backlog_end,
+                                         bit capacity, real target, real deviation,
+                                         int gang_lists[int][$]);
+    int largest_frame;
+    longint largest = largest_charge(channel, gang_lists[channel], largest_frame);
+    longint others = 0;
+    longint from;
+    longint to;
+    longint all;
+    real bound;
+    real bound_all;
+    bit whole = whole_interval && channel_frames[channel].size() < window;
+    foreach (gang_lists[c]) begin
+      int frame;
+      if (channel_frames[c].size() == 0 || !runs_gangs(c)) continue;
+      others += largest_charge(c, gang_lists[c], frame) + QUANTUM;
+    end
+    from = whole ? backlog_from : u_sched_monitor.gangs[gang_lists[channel][first]].start;
+    to = whole ? backlog_end : u_sched_monitor.gangs[gang_lists[channel][first+window-1]].free;
+    all = capacity ? longint'(NUM_ENGINES) * (to - from) :
+        u_sched_monitor.charged_between(-1, from, to);
+    bound = all > 0 ? real'(largest + QUANTUM) / real'(all) / target : 0.0;
+    bound_all = all > 0 ? (real'(largest + QUANTUM) + target * real'(others)) / real'(all) / target :
+        0.0;
+    $display("FAIRNESS_BOUND channel=%0d largest_frame=%0d largest_charge=%0d quantum=%0d window_engine_cycles=%0d bound_pct=%0.2f bound_with_others_pct=%0.2f worst_deviation_pct=%0.2f within_bound=%0d",
+             channel, largest_frame, largest, QUANTUM, all, 100.0 * bound, 100.0 * bound_all,
+             100.0 * deviation, deviation <= bound);
+  endfunction
+
   task automatic fairness_checks();
     int window = int'(get("fairness_window"));
     int report_window = int'(get("fairness_report_window"));
@@ -294,6 +367,10 @@
           c, channel_weight(c), windows, worst_first, worst_share, target, 100.0 * worst_deviation,
           100.0 * tolerance, basis,
           whole_interval && channel_frames[c].size() < window ? " window=backlog" : "");
+      if (windows > 0) begin
+        fairness_bound(c, window, worst_first, whole_interval, backlog_from, backlog_end,
+                       capacity, target, worst_deviation, gang_list);
+      end
       if (windows == 0) begin
         report($sformatf("fairness: channel %0d has no whole window of %0d frames while backlogged",
                          c, window));
@@ -363,53 +440,94 @@
   // ===========================================================================
   // Retire of DESC frames
   // ===========================================================================
-  // From the return of the frame's descriptor, which the scheduler checks, to
-  // the last answer for its completion entry. The part up to the entry's
-  // first hand-over to the record writer is printed beside it.
+  // From the cycle in which the scheduler shows the take of the frame, when
+  // it leaves its head slot with its entry reserved (desc_take_valid), to the
+  // last answer for its completion entry. The takes of a channel come in ring
+  // order, so its k-th take is its k-th DESC frame. The intervals from the
+  // return of its descriptor, which the scheduler checks, and the parts up to
+  // the take and from the take to the entry's first hand-over to the record
+  // writer are printed beside it, with the largest distance between the
+  // shown take and the frame slot's allocation for the entry.
   task automatic desc_retire_checks();
     int bound = int'(get("desc_retire_bound"));
     longint worst = -1;
     longint total = 0;
+    longint worst_check = -1;
+    longint total_check = 0;
+    longint worst_taken = -1;
+    longint total_taken = 0;
     longint worst_handed = -1;
     longint total_handed = 0;
+    longint worst_slot = 0;
     int worst_frame = -1;
     int measured = 0;
+    int desc_frames = 0;
+    int taken[int];
     if (bound == 0) return;
+    for (int f = 0; f < frame_total; f++) if (frame_status(f) == STATUS_DESC) desc_frames++;
+    if (desc_frames == 0) begin
+      $display("DESC_RETIRE frames=0: the run has no DESC frame");
+      return;
+    end
     for (int f = 0; f < frame_total; f++) begin
       int channel = frame_channel(f);
       int fetched_channel;
+      int k;
       logic [31:0] tag = frame_word(f, 5);
       longint index = longint'(frame_word(f, 2));
+      longint take;
+      longint slot_take;
       longint check;
+      longint handed;
       longint answer;
       bit failed;
       if (frame_status(f) != STATUS_DESC) continue;
+      k = taken.exists(channel) ? taken[channel] : 0;
+      taken[channel] = k + 1;
+      take = k < u_sched_monitor.desc_takes[channel].size() ?
+          u_sched_monitor.desc_takes[channel][k] : -1;
+      slot_take = u_sched_monitor.take_of(channel, index);
       check = u_sched_monitor.fetch_of(tag, fetched_channel);
+      handed = u_sched_monitor.handed_of(channel, index);
       answer = u_sched_monitor.answer_of(channel, index, failed);
-      if (check < 0 || fetched_channel != channel || answer < check || failed) begin
-        report($sformatf("channel %0d frame %0d (tag %08h, DESC): retire not measurable (returned %0d, answered %0d%s)",
-                         channel, frame_word(f, 4), tag, check, answer, failed ? ", failed" : ""));
+      if (take < 0 || check < 0 || fetched_channel != channel || take < check ||
+          handed < take || answer < handed || failed) begin
+        report($sformatf("channel %0d frame %0d (tag %08h, DESC): retire not measurable (returned %0d, taken %0d, handed over %0d, answered %0d%s)",
+                         channel, frame_word(f, 4), tag, check, take, handed, answer,
+                         failed ? ", failed" : ""));
         continue;
       end
       measured++;
-      total += answer - check;
-      begin
-        longint handed = u_sched_monitor.handed_of(channel, index);
-        total_handed += handed - check;
-        if (handed - check > worst_handed) worst_handed = handed - check;
+      total += answer - take;
+      total_check += answer - check;
+      total_taken += take - check;
+      total_handed += handed - take;
+      if (answer - check > worst_check) worst_check = answer - check;
+      if (take - check > worst_taken) worst_taken = take - check;
+      if (handed - take > worst_handed) worst_handed = handed - take;
+      if (slot_take >= 0 && (take - slot_take > worst_slot || slot_take - take > worst_slot)) begin
+        worst_slot = take > slot_take ? take - slot_take : slot_take - take;
       end
-      if (answer - check > worst) begin
-        worst = answer - check;
+      if (answer - take > worst) begin
+        worst = answer - take;
         worst_frame = int'(frame_word(f, 4));
       end
-      if (answer - check > longint'(bound)) begin
-        report($sformatf("channel %0d frame %0d (tag %08h, DESC): retired %0d cycles after its descriptor returned, bound %0d",
-                         channel, frame_word(f, 4), tag, answer - check, bound));
+      if (answer - take > longint'(bound)) begin
+        report($sformatf("channel %0d frame %0d (tag %08h, DESC): retired %0d cycles after its take, bound %0d",
+                         channel, frame_word(f, 4), tag, answer - take, bound));
       end
     end
-    $display("DESC_RETIRE frames=%0d worst=%0d worst_frame=%0d mean=%0d to_handover_worst=%0d to_handover_mean=%0d bound=%0d",
-             measured, worst, worst_frame, measured == 0 ? 0 : total / measured, worst_handed,
-             measured == 0 ? 0 : total_handed / measured, bound);
+    foreach (taken[c]) begin
+      if (u_sched_monitor.desc_takes[c].size() != taken[c]) begin
+        report($sformatf("DESC retire: channel %0d has %0d DESC frames, the scheduler showed %0d takes",
+                         c, taken[c], u_sched_monitor.desc_takes[c].size()));
+      end
+    end
+    $display("DESC_RETIRE frames=%0d worst=%0d worst_frame=%0d mean=%0d from_check_worst=%0d from_check_mean=%0d to_take_worst=%0d to_take_mean=%0d to_handover_worst=%0d to_handover_mean=%0d take_to_slot_worst=%0d bound=%0d",
+             measured, worst, worst_frame, measured == 0 ? 0 : total / measured, worst_check,
+             measured == 0 ? 0 : total_check / measured, worst_taken,
+             measured == 0 ? 0 : total_taken / measured, worst_handed,
+             measured == 0 ? 0 : total_handed / measured, worst_slot, bound);
     if (measured == 0) report("DESC retire: no DESC frame was measured");
   endtask
 
@@ -422,7 +540,7 @@
   // bound, so a ratio above 1 fails.
   task automatic wait_checks();
     int slack = int'(get("wait_slack"));
-    int widest = u_sched_monitor.largest_gang();
+    int widest = u_sched_monitor.followed_slices();
     real worst_ratio = 0.0;
     longint worst_wait = 0;
     int frames_seen = 0;
@@ -555,6 +673,8 @@
     wait_checks();
     throughput_checks();
     disable_checks();
+    stall_checks();
+    rewind_checks();
     report_rates();
   endtask
 
@@ -757,7 +877,8 @@
   task automatic consumer_pause(int channel, int my_epoch);
     logic [31:0] producer;
     logic [31:0] admitted;
-    if (in_reference || consumer_paused || longint'(channel) != get("stop_consumer_channel")) return;
+    if (in_reference || consumer_paused || longint'(channel) != get("stop_consumer_channel") ||
+        get("stall_reserve_engines") != 0) return;
     if (first_doorbell_cycle == 0 || cycle - first_doorbell_cycle < get("stop_consumer_at")) return;
     consumer_paused = 1'b1;
     $display("consumer of channel %0d stops at cycle %0d for %0d cycles", channel, cycle,
@@ -929,3 +1050,332 @@
     end
     return frames_consumed >= u_sched_monitor.gangs.size();
   endfunction
+
+  // ===========================================================================
+  // Scenarios of one run
+  // ===========================================================================
+  task automatic start_scenarios(int my_epoch);
+    if (get("stall_reserve_engines") != 0 && !in_reference) begin
+      fork
+        stall_watch(my_epoch);
+        holder_room_watch(int'(get("stop_consumer_channel")), my_epoch);
+      join_none
+    end
+    if (get("rewind_channel") >= 0) begin
+      fork
+        rewind_scenario(my_epoch);
+      join_none
+    end
+  endtask
+
+  // ===========================================================================
+  // Consumer stalled under a reservation
+  // ===========================================================================
+  // The consumer of stop_consumer_channel stops advancing OUT_CONSUMER in the
+  // first cycle, stop_consumer_at cycles or more after the first doorbell, in
+  // which the channel holds a reservation of stall_reserve_engines engines,
+  // and resumes stop_consumer_cycles later. Every other channel must keep its
+  // rate of the reference run.
+  bit     stall_active = 1'b0;
+  bit     stall_seen = 1'b0;
+  bit     stall_held = 1'b0;
+  longint stall_start = -1;
+  longint stall_end = -1;
+  int     room_violations = 0;
+  longint room_worst = 0;
+
+  task automatic consumer_hold(int channel, int my_epoch);
+    while (stall_active && longint'(channel) == get("stop_consumer_channel")) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+  endtask
+
+  task automatic stall_watch(int my_epoch);
+    int channel = int'(get("stop_consumer_channel"));
+    int engines = int'(get("stall_reserve_engines"));
+    longint limit;
+    logic [31:0] producer;
+    logic [31:0] admitted;
+    stall_seen = 1'b0;
+    stall_held = 1'b0;
+    stall_start = -1;
+    stall_end = -1;
+    while (first_doorbell_cycle == 0 || cycle - first_doorbell_cycle < get("stop_consumer_at")) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+    limit = cycle + get("stall_search_cycles");
+    forever begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+      if (u_dut.sched.reserve_valid === 1'b1 && int'(u_dut.sched.reserve_channel) == channel &&
+          $countones(u_dut.sched.reserve_engines) == engines) begin
+        break;
+      end
+      if (cycle >= limit) begin
+        report($sformatf("stall: channel %0d held no reservation of %0d engines within %0d cycles",
+                         channel, engines, get("stall_search_cycles")));
+        return;
+      end
+    end
+    stall_active = 1'b1;
+    stall_seen = 1'b1;
+    stall_start = cycle;
+    $display("STALL channel=%0d start=%0d reserve_channel=%0d reserve_engines=%b out_consumer=%08h",
+             channel, cycle, u_dut.sched.reserve_channel, u_dut.sched.reserve_engines,
+             consumer_written[channel]);
+    repeat (int'(get("stop_consumer_cycles"))) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+
+    // Descriptors rung but not admitted show that the full ring held the channel
+    register_read(page(channel, CH_DESC_PRODUCER), producer);
+    register_read(page(channel, CH_DESC_CONSUMER), admitted);
+    if (epoch != my_epoch) return;
+    stall_held = producer[15:0] != admitted[15:0];
+    stall_active = 1'b0;
+    stall_end = cycle;
+    begin
+      longint offset = cycle - u_sched_monitor.cycle;
+      $display("STALL_END channel=%0d end=%0d desc_producer=%0d desc_consumer=%0d reserved_idle_in_stop=%0d",
+               channel, cycle, producer[15:0], admitted[15:0],
+               u_sched_monitor.reserved_between(channel, stall_start - offset, cycle - offset));
+    end
+  endtask
+
+  // A holder whose output ring has no room for its head frame must drop the
+  // reservation. The head is the channel's next frame to start, and the room
+  // is taken from the latest OUT_CONSUMER the consumer has written, so it is
+  // never less than the block sees. room_grace cycles are allowed for the
+  // drop.
+  task automatic holder_room_watch(int channel, int my_epoch);
+    longint ring = longint'(1) << out_log2[channel];
+    longint run = 0;
+    room_violations = 0;
+    room_worst = 0;
+    forever begin
+      bit blocked = 1'b0;
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+      if (u_dut.sched.reserve_valid === 1'b1 && int'(u_dut.sched.reserve_channel) == channel) begin
+        int k = u_sched_monitor.channel_starts[channel];
+        if (k < channel_frames[channel].size()) begin
+          int f = channel_frames[channel][k];
+          longint need = (longint'(frame_word(f, 2)) + longint'(frame_word(f, 3)) -
+                          consumer_written[channel]) & INDEX_MASK;
+          blocked = need > ring;
+        end
+      end
+      run = blocked ? run + 1 : 0;
+      if (run > room_worst) room_worst = run;
+      if (run == get("room_grace") + 1) begin
+        room_violations++;
+        report($sformatf("stall: channel %0d holds the reservation at cycle %0d while its ring has no room for its head",
+                         channel, cycle - run + 1));
+      end
+    end
+  endtask
+
+  task automatic stall_checks();
+    int channel = int'(get("stop_consumer_channel"));
+    if (get("stall_reserve_engines") == 0 || in_reference) return;
+    $display("STALL_ROOM channel=%0d violations=%0d longest_blocked_hold=%0d grace=%0d", channel,
+             room_violations, room_worst, get("room_grace"));
+    if (!stall_seen) return;
+    if (!stall_held) begin
+      report($sformatf("stall: the stopped consumer never held channel %0d back", channel));
+    end
+    if (stall_end < 0 || u_sched_monitor.channel_last_start[channel] + (cycle - u_sched_monitor.cycle) <= stall_end) begin
+      report($sformatf("stall: channel %0d started no frame after its consumer resumed", channel));
+    end
+    for (int c = 0; c < channel_count; c++) begin
+      if (c != channel) below_share(c);
+    end
+  endtask
+
+  // ===========================================================================
+  // Rewind after a failed completion write
+  // ===========================================================================
+  // The completion entry of the channel's one invisible frame fails for good.
+  // In the cycle of its last failed answer the channel stops, and a
+  // descriptor fetch must be in flight. The host disables the channel, waits
+  // for IDLE, clears the failing line and WRITE_FAILED, rewinds DESC_CONSUMER
+  // to the frame after the failed one and enables the channel. The frames
+  // from there must run once each, in ring order, and the scoreboard holds
+  // them to the model.
+  int     rewind_failed_frame = -1;
+  int     rewind_index = -1;
+  longint rewind_stop = -1;
+  longint rewind_enable = -1;
+  int     rewind_in_flight = -1;
+  int     rewind_starts_at_stop = -1;
+  int     rewind_starts_at_enable = -1;
+  int     rewind_fetches_at_enable = -1;
+
+  task automatic rewind_scenario(int my_epoch);
+    int channel = int'(get("rewind_channel"));
+    int attempts = int'(get("rewind_attempts"));
+    int seen = 0;
+    int scanned = 0;
+    int late = 0;
+    int reads;
+    int returns;
+    longint entry;
+    longint waited_from;
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] consumer_at_idle;
+    logic [31:0] producer_at_idle;
+    rewind_stop = -1;
+    rewind_enable = -1;
+    foreach (channel_frames[channel][k]) begin
+      if (rewind_failed_frame < 0 && !frame_visible(channel_frames[channel][k])) begin
+        rewind_failed_frame = channel_frames[channel][k];
+      end
+    end
+    if (rewind_failed_frame < 0) begin
+      report($sformatf("rewind: channel %0d has no frame whose completion write fails", channel));
+      return;
+    end
+    entry = longint'(frame_word(rewind_failed_frame, 2));
+    rewind_index = (int'(frame_word(rewind_failed_frame, 4)) + 1) & 'hFFFF;
+
+    // The stop, at the last failed answer for the entry
+    while (seen < attempts) begin
+      @(posedge clk);
+      if (epoch != my_epoch) return;
+      while (scanned < u_sched_monitor.answers.size()) begin
+        if (u_sched_monitor.answers[scanned].channel == channel &&
+            u_sched_monitor.answers[scanned].failed &&
+            (u_sched_monitor.answers[scanned].offset & INDEX_MASK) == (entry & INDEX_MASK)) begin
+          seen++;
+        end
+        scanned++;
+      end
+    end
+    rewind_stop = cycle;
+    reads = u_sched_monitor.channel_reads[channel];
+    returns = u_sched_monitor.channel_returns[channel];
+    rewind_starts_at_stop = u_sched_monitor.channel_starts[channel];
+    rewind_in_flight = reads - returns;
+    $display("REWIND_STOP channel=%0d cycle=%0d entry=%08h fetches_issued=%0d fetches_returned=%0d in_flight=%0d fetched_not_started=%0d started=%0d last_start=%0d",
+             channel, cycle, entry, reads, returns, rewind_in_flight,
+             returns - rewind_starts_at_stop, rewind_starts_at_stop,
+             u_sched_monitor.channel_last_start[channel] + (cycle - u_sched_monitor.cycle));
+    register_write(page(channel, CH_CONTROL), 32'd0);
+    if (epoch != my_epoch) return;
+
+    // IDLE only once no fetch of the channel is outstanding
+    waited_from = cycle;
+    forever begin
+      int outstanding_before = u_sched_monitor.channel_reads[channel] - u_sched_monitor.channel_returns[channel];
+      int outstanding_after;
+      register_read(page(channel, CH_STATUS), status);
+      if (epoch != my_epoch) return;
+      outstanding_after = u_sched_monitor.channel_reads[channel] - u_sched_monitor.channel_returns[channel];
+      if (status[2] === 1'b1 && status[3] === 1'b0) begin
+        $display("REWIND_IDLE channel=%0d cycle=%0d status=%08h outstanding_before_read=%0d outstanding_after_read=%0d",
+                 channel, cycle, status, outstanding_before, outstanding_after);
+        if (outstanding_after > 0) begin
+          report($sformatf("rewind: channel %0d reported IDLE with %0d of its fetches outstanding",
+                           channel, outstanding_after));
+        end
+        break;
+      end
+      if (cycle - waited_from > get("rewind_idle_limit")) begin
+        report($sformatf("rewind: channel %0d did not report IDLE within %0d cycles of its stop (STATUS %08h)",
+                         channel, get("rewind_idle_limit"), status));
+        return;
+      end
+      repeat (50) @(posedge clk);
+      if (epoch != my_epoch) return;
+    end
+
+    // Every admitted frame counts in DESC_CONSUMER, and OUT_PRODUCER stays at
+    // the failed entry
+    register_read(page(channel, CH_DESC_CONSUMER), consumer_at_idle);
+    register_read(page(channel, CH_OUT_PRODUCER), producer_at_idle);
+    if (epoch != my_epoch) return;
+    if (consumer_at_idle[15:0] != 16'((desc_start[channel] + u_sched_monitor.channel_starts[channel]) & 'hFFFF)) begin
+      report($sformatf("rewind: DESC_CONSUMER of channel %0d reads %0d at IDLE, %0d frames were admitted from %0d",
+                       channel, consumer_at_idle[15:0], u_sched_monitor.channel_starts[channel],
+                       desc_start[channel]));
+    end
+    if (longint'(producer_at_idle) != (entry & INDEX_MASK)) begin
+      report($sformatf("rewind: OUT_PRODUCER of channel %0d reads %08h at IDLE, the failed entry is at %08h",
+                       channel, producer_at_idle, entry));
+    end
+    foreach (u_sched_monitor.fetches[k]) begin
+      if (u_sched_monitor.fetches[k].channel == channel && u_sched_monitor.fetches[k].cycle > rewind_stop) begin
+        late++;
+        $display("REWIND_LATE channel=%0d tag=%08h returned=%0d after_stop=%0d", channel,
+                 u_sched_monitor.fetches[k].tag, u_sched_monitor.fetches[k].cycle,
+                 u_sched_monitor.fetches[k].cycle - rewind_stop);
+      end
+    end
+
+    // Rewind and enable
+    u_memory.failing_lines.delete();
+    register_write(page(channel, CH_STATUS), 32'h400);
+    register_write(page(channel, CH_DESC_CONSUMER), 32'(rewind_index));
+    register_read(page(channel, CH_DESC_CONSUMER), value);
+    if (epoch != my_epoch) return;
+    if (value[15:0] != 16'(rewind_index)) begin
+      report($sformatf("rewind: DESC_CONSUMER of channel %0d reads %0d after the write of %0d",
+                       channel, value[15:0], rewind_index));
+    end
+    rewind_starts_at_enable = u_sched_monitor.channel_starts[channel];
+    rewind_fetches_at_enable = u_sched_monitor.fetches.size();
+    register_write(page(channel, CH_CONTROL), 32'd1);
+    rewind_enable = cycle;
+    register_read(page(channel, CH_STATUS), status);
+    if (epoch != my_epoch) return;
+    if (status[0] !== 1'b1) report($sformatf("rewind: channel %0d not enabled again (STATUS %08h)", channel, status));
+    $display("REWIND channel=%0d stop=%0d idle_wait=%0d enable=%0d desc_consumer_at_idle=%0d discarded=%0d rewound_to=%0d out_producer=%08h late_fetches=%0d",
+             channel, rewind_stop, rewind_enable - rewind_stop, rewind_enable, consumer_at_idle[15:0],
+             rewind_starts_at_enable - (int'(frame_word(rewind_failed_frame, 4)) + 1 - desc_start[channel]),
+             rewind_index, producer_at_idle, late);
+  endtask
+
+  task automatic rewind_checks();
+    int channel = int'(get("rewind_channel"));
+    int after = 0;
+    int first_fetch = -1;
+    if (channel < 0) return;
+    if (rewind_enable < 0) begin
+      report($sformatf("rewind: the scenario of channel %0d did not reach the enable", channel));
+      return;
+    end
+    if (rewind_in_flight < int'(get("rewind_in_flight_least"))) begin
+      report($sformatf("rewind: %0d fetches of channel %0d were in flight at its stop, at least %0d needed",
+                       rewind_in_flight, channel, get("rewind_in_flight_least")));
+    end
+    if (rewind_starts_at_enable != rewind_starts_at_stop) begin
+      report($sformatf("rewind: channel %0d started %0d frames while stopped and disabled", channel,
+                       rewind_starts_at_enable - rewind_starts_at_stop));
+    end
+    foreach (channel_frames[channel][k]) begin
+      if (int'(frame_word(channel_frames[channel][k], 4)) >= rewind_index) after++;
+    end
+    $display("REWIND_RUN channel=%0d frames_after_rewind=%0d started_after_enable=%0d", channel,
+             after, u_sched_monitor.channel_starts[channel] - rewind_starts_at_enable);
+    if (u_sched_monitor.channel_starts[channel] - rewind_starts_at_enable != after) begin
+      report($sformatf("rewind: channel %0d started %0d frames after the enable, the ring holds %0d from the rewound index",
+                       channel, u_sched_monitor.channel_starts[channel] - rewind_starts_at_enable, after));
+    end
+    for (int k = rewind_fetches_at_enable; k < u_sched_monitor.fetches.size(); k++) begin
+      if (u_sched_monitor.fetches[k].channel == channel) begin
+        first_fetch = k;
+        break;
+      end
+    end
+    if (first_fetch < 0) begin
+      report($sformatf("rewind: channel %0d fetched nothing after the enable", channel));
+    end else if (u_sched_monitor.fetches[first_fetch].tag !== descriptor_tag(channel, rewind_index)) begin
+      report($sformatf("rewind: the first fetch of channel %0d after the enable returned tag %08h, the rewound descriptor has %08h",
+                       channel, u_sched_monitor.fetches[first_fetch].tag,
+                       descriptor_tag(channel, rewind_index)));
+    end
+  endtask

@@ -5,21 +5,9 @@
 
 `include "jk_defs.vh"
 
-`ifndef JK_TB_ENGINES
-`define JK_TB_ENGINES 8
-`endif
-`ifndef JK_TB_CHANNELS
-`define JK_TB_CHANNELS 16
-`endif
-`ifndef JK_TB_MAX_WIDTH
-`define JK_TB_MAX_WIDTH 8192
-`endif
-
 module tb_jk_cabac;
 
-  localparam int NUM_ENGINES = `JK_TB_ENGINES;
-  localparam int NUM_CHANNELS = `JK_TB_CHANNELS;
-  localparam int MAX_WIDTH = `JK_TB_MAX_WIDTH;
+`include "jk_tb_build.svh"
 
   localparam [1:0] OKAY = 2'b00;
   localparam int PAGE_BASE = 'h100;
@@ -53,6 +41,15 @@ module tb_jk_cabac;
   // ===========================================================================
   // Clock, reset and cycle watchdog
   // ===========================================================================
+  // The ports close at the edge after the first one that samples rst_n low,
+  // the first handshake completes RESET_OPEN_EDGES edges after the first one
+  // that samples it high, and irq is low RESET_IRQ_EDGES edges after every
+  // low sample (interface specification, Reset Timing).
+  localparam int RESET_CLOSE_EDGES = 1;
+  localparam int RESET_OPEN_EDGES = 2;
+  localparam int RESET_IRQ_EDGES = 3;
+  localparam int RESET_SHORTEST_CYCLES = 1;
+
   reg     clk;
   reg     rst_n = 1'b0;
   longint cycle;
@@ -115,13 +112,54 @@ module tb_jk_cabac;
       .s_axi_bresp  (m_axi_bresp)
   );
 
+  jk_tb_reset_monitor #(
+      .CLOSE_EDGES(RESET_CLOSE_EDGES),
+      .OPEN_EDGES (RESET_OPEN_EDGES),
+      .IRQ_EDGES  (RESET_IRQ_EDGES)
+  ) u_reset_monitor (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .irq           (irq)
+  );
+
   // Left out where only the ports are seen, as on a flat netlist
 `ifndef JK_TB_PORTS_ONLY
+  // The units see rst_n two edges late, through the block's input register
+  // and their own copy, so the monitors at unit ports follow this delay
+  reg unit_rst_n_sample = 1'b0;
+  reg unit_rst_n = 1'b0;
+
+  always @(posedge clk) begin
+    unit_rst_n_sample <= rst_n;
+    unit_rst_n        <= unit_rst_n_sample;
+  end
+
   jk_tb_load_monitor #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_load_monitor (
-      .clk  (clk),
-      .rst_n(rst_n)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(unit_rst_n)
   );
 
   // ===========================================================================
@@ -138,7 +176,7 @@ module tb_jk_cabac;
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_sched_monitor (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .start_valid       (u_dut.sched.start_valid),
       .start_channel     (u_dut.sched.start_channel),
       .start_slices_log2 (u_dut.sched.start_slices_log2),
@@ -158,6 +196,9 @@ module tb_jk_cabac;
       .completion_offset (u_dut.sched.completion_offset),
       .completion_done   (u_dut.sched.completion_done),
       .completion_failed (u_dut.sched.completion_failed),
+      .take_valid        (u_dut.sched.slot_allocate && u_dut.sched.slot_allocate_desc),
+      .take_channel      (u_dut.sched.slot_allocate_channel),
+      .take_offset       (u_dut.sched.slot_allocate_start),
       .retire_valid      (u_dut.sched.retire_valid),
       .retire_channel    (u_dut.sched.retire_channel),
       .visible_valid     (u_dut.sched.visible_valid),
@@ -175,13 +216,15 @@ module tb_jk_cabac;
       .reserve_valid     (u_dut.sched.reserve_valid),
       .reserve_channel   (u_dut.sched.reserve_channel),
       .reserve_engines   (u_dut.sched.reserve_engines),
+      .desc_take_valid   (u_dut.sched.desc_take_valid),
+      .desc_take_channel (u_dut.sched.desc_take_channel),
       .steady            (steady)
   );
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_monitor
     jk_tb_engine_monitor u_engine_monitor (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_n             (unit_rst_n),
         .steady            (steady),
         .start_valid       (u_dut.gen_engine[e].engine.start_valid),
         .bins_decoded      (u_dut.gen_engine[e].engine.bins_decoded),
@@ -594,7 +637,8 @@ module tb_jk_cabac;
   // rst_n and the first transfers change on the falling edge, so that sampled
   // and current values agree at every rising edge. A caller already at a
   // falling edge passes at_this_edge, so that the reset meets this cycle.
-  task automatic reset_block(int cycles, bit at_this_edge = 1'b0);
+  // The first access is offered offer_edge edges after rst_n rises.
+  task automatic reset_block(int cycles, bit at_this_edge = 1'b0, int offer_edge = 0);
     epoch++;
     if (!at_this_edge) @(negedge clk);
     rst_n <= 1'b0;
@@ -606,13 +650,14 @@ module tb_jk_cabac;
     repeat (cycles) @(posedge clk);
     write_busy = 1'b1;
     read_busy  = 1'b1;
-    first_access();
+    first_access(offer_edge);
     write_busy = 1'b0;
     read_busy  = 1'b0;
   endtask
 
-  // Control outputs in the first cycle after reset, by the reset values of
-  // the interface specification; data outputs are free while not valid
+  // Control outputs in the first cycle in which the ports are open again, by
+  // the reset values of the interface specification; data outputs are free
+  // while not valid
   function automatic void first_cycle_outputs();
     if (s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0) begin
       $error("first cycle after reset: bvalid %b rvalid %b, expected 0", s_axil_bvalid,
@@ -635,15 +680,26 @@ module tb_jk_cabac;
     end
   endfunction
 
-  // Both transfers are offered as rst_n rises and must be taken at once
-  task automatic first_access();
+  // A read of ID and a write of IRQ_ENABLE, offered together offer_edge edges
+  // after rst_n rises (0: as it rises). Each of AR, AW and W must wait while
+  // the ports are closed and be taken at the first edge that it can.
+  task automatic first_access(int offer_edge = 0);
     bit address_taken = 1'b0;
     bit data_taken = 1'b0;
     bit read_done = 1'b0;
     bit write_done = 1'b0;
+    int high_edge = offer_edge;
+    int taken_edge = offer_edge > RESET_OPEN_EDGES ? offer_edge : RESET_OPEN_EDGES;
     int waited = 0;
+    if (offer_edge > RESET_OPEN_EDGES) $fatal(1, "first access offered after the ports open");
+
+    // Edge 0 is the first that samples rst_n high
     @(negedge clk);
     rst_n <= 1'b1;
+    repeat (offer_edge) begin
+      @(posedge clk);
+      @(negedge clk);
+    end
     s_axil_arvalid <= 1'b1;
     s_axil_araddr <= `JK_REG_ID;
     s_axil_awvalid <= 1'b1;
@@ -651,13 +707,18 @@ module tb_jk_cabac;
     s_axil_wvalid <= 1'b1;
     s_axil_wdata <= 32'd0;
     @(posedge clk);
-    if (!(s_axil_arready && s_axil_awready && s_axil_wready)) begin
-      $error("first cycle after reset: ready arready %b awready %b wready %b, expected all 1",
-             s_axil_arready, s_axil_awready, s_axil_wready);
-      errors++;
-    end
-    first_cycle_outputs();
-    while (!(read_done && write_done)) begin
+    forever begin
+      if (high_edge == RESET_OPEN_EDGES) first_cycle_outputs();
+      if (high_edge < taken_edge && (s_axil_arready || s_axil_awready || s_axil_wready)) begin
+        $error("edge %0d after rst_n rose, offered at edge %0d: arready %b awready %b wready %b, expected 0 until edge %0d",
+               high_edge, offer_edge, s_axil_arready, s_axil_awready, s_axil_wready, taken_edge);
+        errors++;
+      end
+      if (high_edge == taken_edge && !(s_axil_arready && s_axil_awready && s_axil_wready)) begin
+        $error("edge %0d after rst_n rose, offered at edge %0d: arready %b awready %b wready %b, expected all 1",
+               high_edge, offer_edge, s_axil_arready, s_axil_awready, s_axil_wready);
+        errors++;
+      end
       if (s_axil_arvalid && s_axil_arready) begin
         s_axil_arvalid <= 1'b0;
         s_axil_rready  <= 1'b1;
@@ -688,9 +749,10 @@ module tb_jk_cabac;
           errors++;
         end
       end
-      if (read_done && write_done) break;
+      if (read_done && write_done && high_edge >= RESET_OPEN_EDGES) break;
       if (++waited > 1000) $fatal(1, "first register accesses after reset never completed");
       @(posedge clk);
+      high_edge++;
     end
   endtask
 
@@ -726,6 +788,7 @@ module tb_jk_cabac;
   // ===========================================================================
   int frames_consumed = 0;
   int consumers_done = 0;
+  longint consumer_written[int];
   longint channel_last_visible[int];
   longint first_doorbell_cycle = 0;
   longint last_visible_cycle = 0;
@@ -745,7 +808,7 @@ module tb_jk_cabac;
     if ((index & INDEX_MASK) == (position & INDEX_MASK)) return 1'b1;
     for (int k = 0; k < channel_frames[channel].size(); k++) begin
       int f = channel_frames[channel][k];
-      if (!frame_visible(f)) break;
+      if (!frame_visible(f)) continue;
       position = (position + longint'(frame_word(f, 3))) & INDEX_MASK;
       if ((index & INDEX_MASK) == position) return 1'b1;
     end
@@ -834,6 +897,7 @@ module tb_jk_cabac;
   task automatic consumer(int channel, int my_epoch);
     longint index = out_start[channel];
     logic [31:0] producer;
+    consumer_written[channel] = index;
     while (cycle < get(
         "consumer_start"
     )) begin
@@ -842,8 +906,8 @@ module tb_jk_cabac;
     end
     for (int k = 0; k < channel_frames[channel].size(); k++) begin
       int f = channel_frames[channel][k];
-      if (!frame_visible(f)) break;
-      consumer_pause(channel, my_epoch);
+      if (!frame_visible(f)) continue;
+      `JK_TB_MONITORED(consumer_pause(channel, my_epoch);)
       if (epoch != my_epoch) return;
       forever begin
         register_read(page(channel, CH_OUT_PRODUCER), producer);
@@ -868,6 +932,9 @@ module tb_jk_cabac;
       repeat (int'(get("consumer_delay"))) @(posedge clk);
       if (epoch != my_epoch) return;
       index = (index + longint'(frame_word(f, 3))) & INDEX_MASK;
+      `JK_TB_MONITORED(consumer_hold(channel, my_epoch);)
+      if (epoch != my_epoch) return;
+      consumer_written[channel] = index;
       register_write(page(channel, CH_OUT_CONSUMER), index[31:0]);
       if (epoch != my_epoch) return;
     end
@@ -895,7 +962,7 @@ module tb_jk_cabac;
       if (first_doorbell_cycle == 0) first_doorbell_cycle = cycle;
       register_write(page(channel, CH_DESC_PRODUCER), (desc_start[channel] + next) & 32'hFFFF);
       if (epoch != my_epoch) return;
-      note_doorbells(channel, next - submitted);
+      `JK_TB_MONITORED(note_doorbells(channel, next - submitted);)
       submitted = next;
       if (submitted < count) begin
         repeat (int'(get("doorbell_delay"))) @(posedge clk);
@@ -929,21 +996,22 @@ module tb_jk_cabac;
     consumers_done = 0;
     frames_checked = 0;
     first_doorbell_cycle = 0;
-    forget_doorbells();
+    `JK_TB_MONITORED(forget_doorbells();)
     fork
       host(my_epoch);
       interrupt_handler(my_epoch);
     join_none
     if (get("disable_channel") >= 0) begin
       fork
-        disable_scenario(my_epoch);
+        `JK_TB_MONITORED(disable_scenario(my_epoch);)
       join_none
     end
     if (get("stop_admission") != 0) begin
       fork
-        stop_admission(my_epoch);
+        `JK_TB_MONITORED(stop_admission(my_epoch);)
       join_none
     end
+    `JK_TB_MONITORED(start_scenarios(my_epoch);)
     for (int c = 0; c < channel_count; c++) begin
       fork
         automatic int channel = c;
@@ -1134,6 +1202,88 @@ module tb_jk_cabac;
   endtask
 
   // ===========================================================================
+  // First access after resets of the shortest and the usual length
+  // ===========================================================================
+  // Each length is taken once for each edge at which the access can be
+  // offered, from the rise of rst_n to the first edge that can take it. Two
+  // shortest pulses one edge apart follow, and the ports must stay closed
+  // from the first to the opening after the second.
+  task automatic reset_first_access();
+    int lengths[2] = '{RESET_SHORTEST_CYCLES, int'(get("reset_cycles"))};
+    foreach (lengths[k]) begin
+      for (int offer = 0; offer <= RESET_OPEN_EDGES; offer++) begin
+        $display("cycle %0d: reset of %0d cycles, first access offered at edge %0d after the rise",
+                 cycle, lengths[k], offer);
+        reset_block(lengths[k], 1'b0, offer);
+      end
+    end
+
+    $display("cycle %0d: two resets of %0d cycles, one edge apart", cycle, RESET_SHORTEST_CYCLES);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (RESET_SHORTEST_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    reset_block(RESET_SHORTEST_CYCLES);
+    identity_checks();
+  endtask
+
+  // ===========================================================================
+  // Short resets while transfers wait on both ports
+  // ===========================================================================
+  // Even pulses are the shortest and fall while a memory read address and a
+  // register read response are held, odd ones last reset_pulse_cycles and
+  // fall while a memory write and a register response are held. The register
+  // manager and the memory are reset with the block, and the case is laid out
+  // in memory again, so that nothing written before the reset is read after.
+  task automatic reset_pulses();
+    for (int k = 0; k < int'(get("reset_pulses")); k++) begin
+      int length = k % 2 == 0 ? RESET_SHORTEST_CYCLES : int'(get("reset_pulse_cycles"));
+      longint limit;
+      longint memory_seen = 0;
+      longint register_seen = 0;
+      bit memory_held;
+      bit register_held;
+      string held;
+      start_traffic();
+      while (longint'(frames_consumed) < get("reset_after_frames")) @(posedge clk);
+      limit = cycle + get("reset_pulse_limit");
+      forever begin
+        @(negedge clk);
+        if (k % 2 == 0) begin
+          memory_held   = m_axi_arvalid && !m_axi_arready;
+          register_held = s_axil_rvalid && !s_axil_rready;
+        end else begin
+          memory_held   = (m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready);
+          register_held = (s_axil_rvalid && !s_axil_rready) || (s_axil_bvalid && !s_axil_bready);
+        end
+        if (memory_held) memory_seen++;
+        if (register_held) register_seen++;
+        if (memory_held && register_held) break;
+        if (cycle >= limit || frames_consumed >= visible_total) begin
+          $fatal(1, "pulse %0d: no cycle held a transfer on both ports (memory in %0d cycles, registers in %0d, %0d frames seen)",
+                 k, memory_seen, register_seen, frames_consumed);
+        end
+      end
+      if (k % 2 == 0) held = "a memory read address and a register read response";
+      else held = "a memory write and a register response";
+      $display("cycle %0d: reset pulse of %0d cycles after %0d frames, with %s held", cycle,
+               length, frames_consumed, held);
+      reset_block(length, 1'b1);
+      identity_checks();
+      relay_case();
+    end
+  endtask
+
+  // The host lays the case out in memory again after a reset in mid-traffic,
+  // so that nothing written before the reset can pass a check after it
+  task automatic relay_case();
+    load_case();
+    configure_memory();
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -1149,7 +1299,7 @@ module tb_jk_cabac;
 
     read_options();
     seed = int'(get("seed"));
-    if (get("reference_run") != 0) reference_run();
+    `JK_TB_MONITORED(if (get("reference_run") != 0) reference_run();)
     void'($urandom(seed));
     if (get("engines") != longint'(NUM_ENGINES)) begin
       $fatal(1, "tb.cfg is for NUM_ENGINES %0d, the build has %0d", get("engines"), NUM_ENGINES);
@@ -1164,12 +1314,16 @@ module tb_jk_cabac;
 
     reset_block(int'(get("reset_cycles")));
     identity_checks();
+    if (get("reset_first_access") != 0) reset_first_access();
 
     // Reset in mid-traffic, then everything again from a fresh start
-    if (get("reset_busy") != 0) begin
+    if (get("reset_pulses") > 0) begin
+      reset_pulses();
+    end else if (get("reset_busy") != 0) begin
       start_traffic();
-      reset_when_busy();
+      `JK_TB_MONITORED(reset_when_busy();)
       identity_checks();
+      relay_case();
     end else if (get("reset_after_frames") > 0) begin
       start_traffic();
       while (longint'(frames_consumed) < get("reset_after_frames")) @(posedge clk);
@@ -1177,14 +1331,16 @@ module tb_jk_cabac;
       $display("reset at cycle %0d after %0d frames", cycle, frames_consumed);
       reset_block(int'(get("reset_cycles")));
       identity_checks();
+      relay_case();
     end
 
     start_traffic();
-    while (consumers_done < channel_count && !admitted_frames_done()) @(posedge clk);
+    while (consumers_done < channel_count `JK_TB_MONITORED(&& !admitted_frames_done())) @(posedge clk);
     epoch++;
     system_checks();
-    isolation_checks();
+    `JK_TB_MONITORED(isolation_checks();)
     if (u_memory.errors != 0) errors += u_memory.errors;
+    errors += u_reset_monitor.errors;
     $display("%0d frames checked, %0d errors, %0d cycles", frames_checked, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
     $finish;
