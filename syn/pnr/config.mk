@@ -41,11 +41,6 @@ export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.55
 
-# The reset is timed from the placement step on, once its net is buffered
-export PRE_RESIZE_TCL       = $(LAYOUT_SETTINGS)/reset_delays.tcl
-export PRE_DETAIL_PLACE_TCL = $(LAYOUT_SETTINGS)/reset_delays.tcl
-export PRE_CTS_TCL          = $(LAYOUT_SETTINGS)/reset_delays.tcl
-
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
@@ -54,3 +49,8 @@ export HOLD_SLACK_MARGIN = 10
 
 # Figures read by the check of the layout
 export POST_FINAL_REPORT_TCL = $(LAYOUT_SETTINGS)/summary.tcl
+
+# No static IR-drop analysis of the supply nets in the final report, because
+# no figure of the layout check depends on it
+export PWR_NETS_VOLTAGES =
+export GND_NETS_VOLTAGES =
