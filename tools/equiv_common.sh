@@ -95,19 +95,102 @@ print(f"planted an inverter on {port}")
 PYTHON
 }
 
-# prove FOLDER NETLIST TOP BUDGET THREADS
+# write_pair_job FOLDER GOLDEN CANDIDATE TOP BUDGET THREADS
+# Two netlists of library cells below FOLDER/in, compared register by
+# register (paired, strict): each register of the candidate must have the
+# name of one in the golden, the same clock and an input cone of the same
+# function, and every output and macro pin must match. Buffers, sizing,
+# cloned gates and rebuilt cones of a layout pass, a changed register does
+# not.
+write_pair_job() {
+  local folder=$1
+  local golden=$2
+  local candidate=$3
+  local top=$4
+  local budget=$5
+  local threads=$6
+  local libraries=""
+  local library
+
+  for library in "$folder"/in/lib/*.lib "$folder"/in/macros/*.lib; do
+    [ -f "$library" ] || continue
+    libraries="$libraries${libraries:+, }'in/${library#"$folder"/in/}'"
+  done
+
+  cat > "$folder/job.yaml" <<JOB
+input_paths:
+  - ['in/$golden']
+  - ['in/$candidate']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$libraries]
+registers: paired
+clock: ['clk']
+budget_wall_s: $budget
+threads: $threads
+report_json: report.json
+log_file: eqcheck.log
+JOB
+}
+
+# plant_register_difference NETLIST
+# Routes the data input of the first flip-flop of the netlist through an
+# added inverter, so that a register's next state changes deep inside the
+# design. A register-by-register check must find it.
+plant_register_difference() {
+  python3 - "$1" <<'PYTHON'
+import re
+import sys
+
+path = sys.argv[1]
+text = open(path).read()
+instance = re.compile(r"^\s*(DFF\w*ASAP7_75t_R)\s+(\\\S+\s|\w+)\s*\(", re.M)
+for match in instance.finditer(text):
+    end = text.index(");", match.end())
+    pin = re.compile(r"\.D\((\s*[^()]*?\s*)\)")
+    data = pin.search(text, match.end(), end)
+    if data and data.group(1).strip():
+        break
+else:
+    print(f"no flip-flop with a data input in {path}", file=sys.stderr)
+    sys.exit(1)
+source = data.group(1).strip()
+if source.startswith("\\"):
+    source += " "
+text = text[:data.start()] + ".D(planted_net)" + text[data.end():]
+first_wire = re.search(r"^\s*wire\s", text, re.M).start()
+body_end = text.index("endmodule", first_wire)
+text = (text[:first_wire] + "  wire planted_net;\n" + text[first_wire:body_end]
+        + f"  INVx1_ASAP7_75t_R planted_inverter (.A({source}), .Y(planted_net));\n"
+        + text[body_end:])
+open(path, "w").write(text)
+print(f"planted an inverter on the data input of {match.group(2).strip()}")
+PYTHON
+}
+
+# prove FOLDER NETLIST TOP BUDGET THREADS [GOLDEN]
 # Runs the job of FOLDER and, when it proves, the copy with the planted
-# difference in FOLDER/control. Sets proof, proof_seconds, control,
-# control_seconds and verdict (proved, failed or undecided, with a reason).
+# difference in FOLDER/control. Without GOLDEN the netlist is held against
+# the reference of in/equiv, with an inverter planted on an output; with
+# GOLDEN (a netlist below FOLDER/in) the two netlists are paired register by
+# register, with an inverter planted before a register. Sets proof,
+# proof_seconds, control, control_seconds and verdict (proved, failed or
+# undecided, with a reason).
 prove() {
   local folder=$1
   local netlist=$2
   local top=$3
   local budget=$4
   local threads=$5
+  local golden=${6:-}
   local start
+  local planted=0
 
-  write_job "$folder" "$netlist" "$top" "$budget" "$threads"
+  if [ -n "$golden" ]; then
+    write_pair_job "$folder" "$golden" "$netlist" "$top" "$budget" "$threads"
+  else
+    write_job "$folder" "$netlist" "$top" "$budget" "$threads"
+  fi
   start=$(date +%s)
   proof=$(run_job "$folder" "$budget")
   proof_seconds=$(($(date +%s) - start))
@@ -119,7 +202,13 @@ prove() {
     mkdir -p "$folder/control"
     cp -r "$folder/in" "$folder/control/in"
     cp "$folder/job.yaml" "$folder/control/job.yaml"
-    if plant_difference "$folder/control/in/$netlist" > "$folder/control/planted.txt"; then
+    if [ -n "$golden" ]; then
+      plant_register_difference "$folder/control/in/$netlist" > "$folder/control/planted.txt" &&
+        planted=1
+    else
+      plant_difference "$folder/control/in/$netlist" > "$folder/control/planted.txt" && planted=1
+    fi
+    if [ "$planted" = 1 ]; then
       start=$(date +%s)
       control=$(run_job "$folder/control" "$budget")
       control_seconds=$(($(date +%s) - start))

@@ -11,8 +11,11 @@
 # on laypnr in OUTDIR/flow with the settings of syn/pnr. The routed netlist
 # goes to OUTDIR/routed.v, and without fill and tap cells to
 # OUTDIR/routed_logic.v. syn/pnr/check_layout.py then judges the figures and
-# tools/pnr_equiv.sh proves the routed netlist equal to the RTL.
-# PNR_STEPS=layout or PNR_STEPS=proof runs one half alone.
+# tools/pnr_equiv.sh proves the routed netlist equal to the RTL: the
+# synthesized netlist against the RTL, and the routed netlist against the
+# synthesized one. PNR_STEPS picks among layout, proof (both proofs),
+# synthesis-proof and layout-proof; the synthesis proof needs no layout and
+# can run beside it.
 
 set -uo pipefail
 
@@ -38,13 +41,35 @@ reports=$out/flow/reports/asap7/$name/base
 results=$out/flow/results/asap7/$name/base
 verdict=0
 
+# The layout may run in parts, so that a part can hold only the cores it
+# uses: PNR_FLOW_STOP names the flow's target to stop after (finish unless
+# set), and PNR_FLOW_RESUME=1 goes on from the stages already in
+# OUTDIR/flow. make would redo every stage after the copy of the netlist,
+# whose time is kept, so the copy is marked old.
+stop=${PNR_FLOW_STOP:-finish}
+resume=()
+if [ "${PNR_FLOW_RESUME:-0}" = 1 ]; then
+  if [ ! -s "$results/1_2_yosys.v" ]; then
+    echo "pnr.sh: $name: nothing to resume in $out/flow" >&2
+    exit 1
+  fi
+  if ! cmp -s "$results/1_2_yosys.v" "$out/netlist.v"; then
+    echo "pnr.sh: $name: the layout in $out/flow is of another netlist" >&2
+    exit 1
+  fi
+  resume=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
+fi
+
 if [[ " $steps " == *" layout "* ]]; then
   # OPENROAD_EXE runs every step in laypnr, and the flow's own synthesis only
   # copies the netlist
-  rm -rf "$out/flow" "$out/routed.v" "$out/routed_logic.v"
+  if [ ${#resume[@]} -eq 0 ]; then
+    rm -rf "$out/flow" "$out/flow.txt"
+  fi
+  rm -f "$out/routed.v" "$out/routed_logic.v"
   begin=$(date +%s)
   status=0
-  make -f "$FLOW_HOME/Makefile" \
+  make -f "$FLOW_HOME/Makefile" "${resume[@]}" \
     DESIGN_CONFIG="$settings/config.mk" \
     WORK_HOME="$out/flow" \
     LAYOUT_TOP="$top" \
@@ -53,12 +78,16 @@ if [[ " $steps " == *" layout "* ]]; then
     LAYOUT_SETTINGS="$settings" \
     OPENROAD_EXE="$(command -v laypnr)" \
     NUM_CORES="$cores" \
-    finish > "$out/flow.txt" 2>&1 || status=$?
-  echo "layout $name: $(($(date +%s) - begin)) s"
+    "$stop" >> "$out/flow.txt" 2>&1 || status=$?
+  echo "layout $name: $stop, $(($(date +%s) - begin)) s"
   if [ "$status" -ne 0 ]; then
     tail -n 30 "$out/flow.txt" >&2
     echo "pnr.sh: $name: layout flow failed (exit $status, log in $out/flow.txt)" >&2
     exit 1
+  fi
+  if [ "$stop" != finish ]; then
+    echo "pnr.sh: $name: layout stopped after $stop"
+    exit 0
   fi
 
   for file in 6_final_all.v 6_final.v; do
@@ -74,7 +103,21 @@ if [[ " $steps " == *" layout "* ]]; then
     verdict=1
 fi
 
-if [[ " $steps " == *" proof "* ]]; then
-  "$root/tools/pnr_equiv.sh" "$top" "$out" || verdict=1
+proofs=""
+for step in $steps; do
+  case $step in
+    layout) ;;
+    proof) proofs="$proofs synthesis layout" ;;
+    synthesis-proof) proofs="$proofs synthesis" ;;
+    layout-proof) proofs="$proofs layout" ;;
+    *)
+      echo "pnr.sh: unknown step $step" >&2
+      exit 2
+      ;;
+  esac
+done
+if [ -n "$proofs" ]; then
+  # shellcheck disable=SC2086
+  "$root/tools/pnr_equiv.sh" "$top" "$out" $proofs || verdict=1
 fi
 exit $verdict

@@ -110,12 +110,21 @@ if [ -n "$untimed" ]; then
   exit 1
 fi
 
-# Worst slack by the estimate of the layout that the tool builds for
-estimate=$(awk '$1 == "Path" && $2 == "from" {
-  for (i = 3; i < NF; i++) if ($i == "slack") { gsub(/,/, "", $(i + 1)); print $(i + 1) }
-}' "$out/estimate.txt" 2>/dev/null | sort -g | head -n 1)
+# Worst slack by the estimate of the layout that the tool builds for, from
+# its note on the result (FLOW-040), which times the whole design. The paths
+# of estimate.txt are listed by module, and those of a module built apart
+# start at the times budgeted for its ports, so their lowest slack is not
+# that of the design.
+estimate=$(sed -n \
+  -e 's/.*\[FLOW-040\].* the clock of [0-9.]* ps is met with \([0-9.]*\) ps to spare.*/\1/p' \
+  -e 's/.*\[FLOW-040\].* the clock of [0-9.]* ps is missed by \([0-9.]*\) ps.*/-\1/p' \
+  "$out/synth.log" | tail -n 1)
 if ! [[ $estimate =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
-  echo "synth.sh: no path slack in $out/estimate.txt" >&2
+  echo "synth.sh: no estimate of the layout (FLOW-040) in $out/synth.log" >&2
+  exit 1
+fi
+if ! grep -q '^Path from' "$out/estimate.txt" 2>/dev/null; then
+  echo "synth.sh: no path in $out/estimate.txt" >&2
   exit 1
 fi
 
@@ -141,6 +150,13 @@ if [ -z "$paths" ]; then
 fi
 
 grep -E '^(cells|registers|area) ' "$out/results.txt" || true
+# Peak resident memory of the run, which must fit the machine that runs it
+memory=$(awk '$1 == "peak" && $2 == "memory" { print $3 }' "$out/results.txt")
+if ! [[ $memory =~ ^[0-9]+$ ]]; then
+  echo "synth.sh: no peak memory in $out/results.txt" >&2
+  exit 1
+fi
+echo "memory $memory MB"
 awk '$1 == "macro" { print "macros", $2, $3 }' "$out/macros.txt"
 echo "$paths"
 echo "estimate $estimate"
