@@ -64,13 +64,99 @@ contents.
 RAM arrays sit behind jk_ram_1r1w and FIFOs behind jk_fifo. Shared widths and
 encodings are in rtl/include/jk_defs.vh.
 
+1.1 Descriptor Fetch
+--------------------
+
+Each channel keeps two descriptor slots in jk_sched_fetch, its head and the
+next descriptor. Each slot is fetched and checked as soon as the ring holds
+its descriptor and the slot is empty, so a channel holds at most two
+descriptors, fetched or in flight, and the head is always the descriptor at
+the consumer index. When the head is taken at admission, the consumer index
+advances by one and the next descriptor becomes the head in the following
+cycle. A backlogged channel therefore waits for a descriptor read only after
+its ring was empty, and the fetch latency is hidden from the selection
+instead of making other channels wait for it. A descriptor that fails its
+check fills its slot and becomes the head like any other, as a DESC frame.
+A fetched descriptor in the next slot does not move the consumer index.
+
+A new head, fetched or moved up, is offered to the selection three cycles
+after it enters the head slot, so a head moved up at a take is ready four
+cycles after the take. The output-ring check of the admission takes three
+cycles, and the wait keeps a verdict made on the old head from being taken
+for the new one.
+
+The fetcher picks a channel with an empty slot and a descriptor past its
+claims in round robin, claims the slot in the next cycle from registered
+selects, and issues a one-beat read to jk_memif. At most eight descriptor
+reads are in flight. They return in issue order, so an order FIFO gives each
+returning beat its channel, its slot entry, its generation and its ring
+index. The raw fields are written to the slot memory as the beat returns,
+and jk_sched_check makes the descriptor checks and sizes the reservation in
+nine stages before the slot is marked full. Each channel owns two entries of
+the slot memories, and moving the next descriptor up flips the entry that
+holds the head. The per-channel state is given below.
+
+.. table:: Fetch state of a channel
+
+   ================  =====  ==================================================
+   Register          Bits   Content
+   ================  =====  ==================================================
+   consumer_reg      16     DESC_CONSUMER, advanced at each take
+   fetch_index_reg   16     ring index of the next fetch, the consumer index
+                            plus the claims
+   claimed_reg       2      slots full or being fetched
+   outstanding_reg   2      fetches between their claim and the end of their
+                            check, dropped ones included
+   generation_reg    1      fetch generation
+   stale_reg         1      every fetch in flight is of an older generation
+   head_entry_reg    1      slot-memory entry of the head
+   ================  =====  ==================================================
+
+Both slots are emptied while the channel is disabled or stopped on a failed
+completion write, and on a write of DESC_CONSUMER. The ring registers
+(DESC_BASE, DESC_SIZE and the window) are CFG registers, which accept a
+write only while the channel is disabled and idle, so the disable has
+emptied the slots before any of them changes and they need no write event
+of their own. Each fetch carries the channel's fetch generation. Such an
+event advances the generation when fetches of the current generation are in
+flight, and a descriptor whose generation is no longer current, or whose
+check ends in the cycle of the event, is dropped. A channel claims no new
+fetch while a dropped one is still in flight, so the fetches in flight of a
+channel always share one generation and one bit holds it. A channel enabled
+again at that point makes its first fetch when the dropped one has returned.
+The channel reports idle only when no fetch of its own is outstanding,
+dropped ones included, and both slots are empty.
+
 2. Clock and Reset
 ==================
 
-The block has one clock, 533 MHz at the ASAP7 slow corner, and one
-synchronous active-low reset. Reset disables every channel, frees every
+The block has one clock, 533 MHz at the ASAP7 slow corner (1.876 ns), and
+one synchronous active-low reset. Reset disables every channel, frees every
 engine and clears all control state. RAM contents are not cleared, so every
-RAM word is qualified by reset state before it is read.
+RAM word is qualified by reset state before it is read. While reset is
+asserted the AXI4-Lite ready outputs and every AXI4 valid output are low.
+The AXI subordinate and the interconnect are reset together with the block.
+
+rst_n is sampled by one register in jk_cabac and reaches each unit through a
+register of its own. There is one such copy for each of jk_regs, jk_sched,
+jk_gang, jk_memif, jk_rec, the context staging and each engine, so no single
+reset net spans the block and the reset paths are timed like any other. All
+copies load the sampled value on the same edge, so the units enter and leave
+reset together, two edges after rst_n. The copies are equal by design and
+carry an attribute that keeps synthesis from joining them.
+
+Every valid and ready output of the two ports is also gated by the first
+register and by the copy of the unit behind the port. A port therefore
+closes one cycle after rst_n is sampled low, whatever the pulse width, and
+stays closed until that unit has left reset. The matching valid and ready
+inputs are gated in the same way, so a unit sees exactly the handshakes that
+the bus sees. The first transfer is accepted a fixed number of cycles after
+rst_n rises. The interface specification gives that number and the shortest
+reset pulse, which covers the depth of the distribution.
+
+The bound checkers of a unit are enabled only once they have seen that
+unit's own reset asserted, because the copy registers start from unknown
+values.
 
 Control state covers states, valid and pending flags, counters, pointers,
 indices, kinds, masks and the slice settings. Data registers have no reset
@@ -337,7 +423,59 @@ of running engines do not spread a load's beats. Every request is checked agains
 window. A refused read returns poisoned data and a refused write fails.
 Record writes of one lane are combined into 64-byte bursts.
 
-6. Interfaces Between Units
+6. Admission and Completion
+===========================
+
+A channel's head frame is admitted only when its output ring has free space
+for the frame's whole reservation, as the interface specification lays it
+out. A frame whose descriptor check failed (a DESC frame) still needs the 64
+bytes of its completion entry, and it is retired without engines, in order
+with the other frames of its channel. Its error is detected when it is taken
+from the head with those 64 bytes reserved, because until then a disable of
+the channel or a write of its ring registers can still remove it. The frame
+retires within 2,000 cycles of the take.
+
+The completion path keeps that bound when one channel sends nothing but bad
+descriptors while every other channel completes frames, so it takes a new
+completion entry while earlier ones are still being written. jk_sched_retire
+hands the entry of a ready frame slot to jk_rec without waiting for the
+answers to earlier entries, and its answer FIFO matches the answers to the
+slots in hand-over order. Each frame retires and frees its slot on its own
+answer. Frames of a channel still become visible in admission order, so
+OUT_PRODUCER and IRQ_STATUS.COMPLETE advance only over contiguous retired
+frames.
+
+jk_rec forms the line address of the entry on offer while the entry before
+it is still being sent, and it takes a new entry when its send stage is free
+and fewer than JK_COMPLETION_OUTSTANDING (8) entries are unanswered. The
+eight words of an entry leave on the completion lane as one 64-byte line.
+jk_memif answers every completion line in the order the line left its line
+queue. A line refused by the window check is answered when it reaches the
+front of the order queue, and a written line with the next write responses
+on ID NUM_ENGINES, since AXI4 returns the responses of one ID in order. The
+completion lane pushes no line while 8 of its lines are unanswered, so the
+order and response queues never overflow. A failed completion write is
+retried and, after its third attempt, stops the channel as the interface
+specification describes.
+
+The stages of an entry are given below.
+
+.. table:: Completion path stages
+
+   ==============================  ===============  ===================================
+   Stage                           Unit             Cycles
+   ==============================  ===============  ===================================
+   Pick of a ready slot, entry     jk_sched_retire  3
+   build and offer
+   Line address in two halves      jk_rec           3, beside the previous entry's send
+   Send of the eight words         jk_rec           8 or more, one entry every 9 at best
+   Line queue and write issue      jk_memif         2 or more, shared with record lines
+   Write response                  memory           50 to 400 in the testbench
+   Answer to jk_sched              jk_memif,        4 from the response
+                                   jk_rec
+   ==============================  ===============  ===================================
+
+7. Interfaces Between Units
 ===========================
 
 The main internal interfaces are given below. Valid and ready pairs follow
@@ -359,6 +497,12 @@ the AXI stream rules.
    Write lane (jk_rec to       write_valid, write_ready, write_address,
    jk_memif)                   write_data, write_channel, write_flush,
                                lane_idle, lane_failed, lane_clear
+   Completion entry (jk_sched  completion_valid, completion_ready,
+   to jk_rec)                  completion_channel, completion_offset,
+                               completion_data, completion_done,
+                               completion_failed
+   Completion answer           completion_answer_valid,
+   (jk_memif to jk_rec)        completion_answer_error
    Engine start (jk_sched to   start_valid with channel, frame address and
    jk_se)                      length, slices, slice index, rows, bin cap,
                                region size, gang mask and first flag
@@ -376,7 +520,7 @@ the AXI stream rules.
                                bits_length_zero, bits_at_end, bits_consume
    ==========================  ==============================================
 
-7. Layout
+8. Layout
 =========
 
 The layout build is ``e2c4`` of ``rtl/builds.list``: two engines, four
@@ -391,7 +535,7 @@ repaired after the clock tree and again after global routing. The routed
 netlist is written to ``build/pnr/e2c4/routed.v``, and without fill and tap
 cells to ``build/pnr/e2c4/routed_logic.v``.
 
-7.1 Constraints
+8.1 Constraints
 ---------------
 
 The clock period is 1.876 ns (533 MHz). Every input but the clock and every
@@ -401,7 +545,7 @@ until placement, so the steps before placement time the data inputs only,
 and a hook adds the reset's two delays from the placement step on. The
 final check reads the port delays back from the routed design's SDC.
 
-7.2 Macros
+8.2 Macros
 ----------
 
 jk_ram_1r1w maps an array of more than 4,096 bits with at most 128 words to
@@ -436,7 +580,7 @@ halfway between two M5 tracks, and blocks M5 over a strip along that column.
 The router then reaches every pin along M4 from the channel. In the e2c4
 layout the 18 macros fill one row along the bottom edge of the core.
 
-7.3 Results
+8.3 Results
 -----------
 
 The e2c4 build, synthesized under the layout's SDC by ``make pnr-synth``,
@@ -516,7 +660,7 @@ and ``make pnr`` as a whole has not passed. The timing repair of the layout
 rebuilt 573 cones of logic and swapped pins on 303 instances, which is the
 likely reason that the proof takes longer than the synthesized netlist's.
 
-7.4 Gate-level simulation
+8.4 Gate-level simulation
 -------------------------
 
 ``make gates`` runs two testbenches on the netlist of the e2c4 build in the
@@ -556,7 +700,7 @@ The results are listed below. Before the routed netlist existed, the runs
 took the synthesized netlist of ``make pnr-synth`` and two netlists written
 from the layout flow's design, once placed and once after clock tree
 synthesis, each named by GATE_NETLIST. The routed netlist is the one
-without fill and tap cells, from the layout of section 7.3. On a copy of it
+without fill and tap cells, from the layout of section 8.3. On a copy of it
 with an inverter placed on m_axi_araddr[7], top_e2c4_frames failed with 40
 errors, as it should. The reset check looks only for unknown outputs, so it
 cannot catch an output that is known but wrong. The placed netlist holds the buffers

@@ -629,11 +629,11 @@ and the watchdog (DESC 1, WRITE 10, WATCHDOG 11).
                       refused by the channel window              partition
    READ         4     a consumed bit, or the context image,      CTU,
                       returned SLVERR or DECERR                  partition
-   SYNTAX       5     initial offset of 510 or 511, an EG prefix CTU,
-                      of more than 15 ones, an absolute motion   partition
-                      vector difference or a level above 32767,
-                      or a coded group with no significant
-                      coefficient
+   SYNTAX       5     initial offset of 510 or 511, an EG        CTU,
+                      prefix of more than 15 ones, an absolute   partition
+                      motion vector difference or a level above
+                      32767, or a coded group with no
+                      significant coefficient
    OVERRUN      6     section 3.7                                CTU,
                                                                  partition
    TERMINATE    7     section 3.5                                last CTU of

@@ -12,8 +12,10 @@ Design Review Results
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. A second review of the plan and the
-requirements followed, and the held-credit rule of fair selection was
-reviewed again when it entered the design. Each fault below was shown with a concrete failing
+requirements followed, the held-credit rule of fair selection was
+reviewed again when it entered the design, and the descriptor slots, the
+release of the reservation and the registered reset were reviewed before
+they were built. Each fault below was shown with a concrete failing
 case. The table gives the case, its severity, the fix taken into the design
 and the test or run that covers it. Where the covering test does not exist
 yet or fails, the last column says so, and the fault is listed in the known
@@ -252,13 +254,14 @@ interface specification and the known issues. The faults are given below.
        channel stopped by a failed completion write holds credit the same
        way.
      - high
-     - A DESC frame is charged one quantum when it retires. A channel holds
-       credit only while RUN and its ENABLE are 1 and it has not stopped on
-       a failed completion write.
+     - A DESC frame is charged one quantum, first when it retired and now
+       when it is taken from the head (row 4.5). A channel holds credit only
+       while RUN and its ENABLE are 1 and it has not stopped on a failed
+       completion write.
      - ``top_desc_flood``: one channel sends only failing descriptors beside
        three backlogged channels, and the engines' use, the DESC retire
-       bound and the others' shares are checked. It fails on the
-       scheduler (item 2 of the known issues).
+       bound and the others' shares are checked. It passes since the
+       completion path writes several entries at a time.
    * - 3.2
      - A head that reserved one block of its size waits while another block
        of that size frees first, because no other channel is refilled while
@@ -300,3 +303,89 @@ interface specification and the known issues. The faults are given below.
        holder to the new one.
      - Scheduler unit test (``jk_sched``), a takeover with both channels'
        charges checked against the testbench's own count.
+
+5. Review of Descriptor Slots, Reservation Release and Reset
+============================================================
+
+Two descriptor slots per channel, the DESC charge at the take, holds that
+never stop another channel's start, the release of a reservation whose holder
+can't start and the registered reset were reviewed before they were built.
+The faults found are given below.
+
+.. list-table:: Review of descriptor slots, reservation release and reset
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 4.1
+     - A DESC frame fetched into the next slot waits behind its channel's
+       good head, which may wait a long time for credit and a block, and at
+       the head it can wait without bound for 64 bytes of ring room. Counted
+       from its check, it misses the 2,000-cycle retire bound by far.
+     - high
+     - A DESC error is detected when the frame is taken from the head with
+       its 64 bytes reserved, because until then a disable or a ring write
+       can still remove it, and it retires within 2,000 cycles of that.
+     - ``top_desc_flood`` measures each DESC frame from its take and prints
+       the time from its check too. A scheduler unit case with a DESC frame
+       behind a good head that waits for a block has not been written
+       (item 2 of the known issues).
+   * - 4.2
+     - A channel stops on a failed completion write with frames in both
+       slots and a fetch in flight. The host disables it, rewinds
+       DESC_CONSUMER and enables it. The slotted frames run ahead of the
+       rewound one and again after it, and the late fetch fills a slot from
+       the old ring position.
+     - high
+     - Both slots are emptied at a disable, a stop and a DESC_CONSUMER
+       write. Each fetch carries the channel's fetch generation, which those
+       events advance, so a late return is dropped. A channel reports idle
+       only with no fetch outstanding.
+     - Scheduler unit test (``jk_sched``), slot cases of a disable with both
+       slots full and a fetch in flight followed by a rewind, and of a stop
+       with both slots full. ``top_rewind_stopped`` at the top level, with
+       the records checked against the model for order and duplicates.
+   * - 4.3
+     - A 2-slice head reserves first, narrow frames keep filling the other
+       engines, and the 8-slice head reserves only after the 2-slice frame
+       starts, so it waits nearly twice the longest frame running when it
+       reached the head.
+     - high
+     - A wider head with credit and no free block takes over a narrower
+       reservation as a rule.
+     - ``top_wait_wide``, the takeover case of the scheduler unit test, and
+       the proofs: ``sched_progress`` with heads of two widths and the
+       bounded cover ``sched_takeover``, which reaches a 4-engine head
+       taking over a 2-engine reservation.
+   * - 4.4
+     - A registered reset also delays its assertion. With a pulse of one or
+       two cycles the memory port still drives a read that the interconnect,
+       already out of reset, accepts, and a later read of the same ID takes
+       the orphaned data. The register unit accepts a write just before its own
+       reset copy falls and never answers it.
+     - medium
+     - Every port's valid and ready outputs are gated by the first reset
+       register as well, so each port closes one cycle after the reset
+       input is sampled low. The interface specification gives the shortest
+       pulse and the first cycle in which each port takes a transfer.
+     - ``top_reset_first_access`` (an access on each port in the first
+       cycle allowed and one cycle before) and ``top_reset_pulses`` (pulses
+       of one and three cycles in mid-traffic on both ports), in both
+       simulators, with the reset monitor checking every reset of every
+       top-level test.
+   * - 4.5
+     - A channel that sends only bad descriptors is charged a quantum per
+       DESC frame while refills give back a fraction of that, so its deficit
+       falls without bound and, once its stream is fixed, it gets no engines
+       for several times as long as the flood lasted.
+     - medium
+     - A DESC charge never takes the deficit below minus the weight times
+       the quantum, and the checker asserts that no deficit reaches the end
+       of its range.
+     - Scheduler unit test (``jk_sched``), a run of 40 DESC frames followed
+       by good frames: the deficit stops at -1,024 for weight 2, and the
+       first good frame starts within the bound that the testbench computes.

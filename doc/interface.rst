@@ -93,7 +93,8 @@ Directions are seen from the block.
    m_axi_arcache        out    4      4'b0011 (normal, non-cacheable, bufferable)
    m_axi_arprot         out    3      3'b000
    m_axi_rvalid         in     1      read data valid
-   m_axi_rready         out    1      read data ready, high outside reset
+   m_axi_rready         out    1      read data ready, high while the port is
+                                      open (section 3.1)
    m_axi_rid            in     4      read data ID
    m_axi_rdata          in     256    read data, byte i at bits 8i+7:8i
    m_axi_rresp          in     2      SLVERR and DECERR poison the beat
@@ -128,22 +129,77 @@ driven by the block. The integrator ties them to their defaults.
 The block has one clock domain. Every flip-flop is clocked by clk, and rst_n
 is sampled on the rising edge of clk.
 
-While rst_n is low, every channel is disabled, every engine is free, and all
-control state returns to the reset values of section 5. RAM contents are not
-cleared. Every RAM word is written before it is read, and the valid bits and
-pointers that qualify it are control state, so a RAM never gives stale data
-after reset.
+While the block is in reset, every channel is disabled, every engine is free,
+and all control state returns to the reset values of section 5. RAM contents
+are not cleared. Every RAM word is written before it is read, and the valid
+bits and pointers that qualify it are control state, so a RAM never gives
+stale data after reset.
 
-No port accepts a transfer while rst_n is low: s_axil_awready, s_axil_wready
-and s_axil_arready are low, and so are s_axil_bvalid, s_axil_rvalid and every
-valid output of the AXI4 manager port. The register port can accept a
-transfer in the first cycle after rst_n returns high.
+3.1 Reset Timing
+----------------
+
+rst_n is sampled by one register, and every unit takes its reset from a copy
+of that register, so the units enter and leave reset two edges after rst_n.
+The handshake outputs of both ports are gated by the first register and by
+the copy of the unit behind the port. The gated outputs are s_axil_awready,
+s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, m_axi_arvalid,
+m_axi_awvalid, m_axi_wvalid, m_axi_rready and m_axi_bready. A port is closed
+when all of its gated outputs are low.
+
+The table below gives the reset timing. Edge E is the first rising edge of
+clk that samples rst_n low, and edge R is the first later edge that samples
+it high. For the shortest pulse, R is E + 1. Edges are counted on clk.
+
+.. table:: Reset timing
+
+   ==================================  ========================================
+   Event                               Edge or cycle
+   ==================================  ========================================
+   shortest reset pulse                rst_n low at one rising edge
+   last handshake before reset         can complete at E
+   ports closed                        from the cycle after E to the cycle
+                                       after R, both included
+   control state of every unit reset   at each edge from E + 2 to R + 1
+   irq low                             from the cycle after E + 2
+   first handshake after reset         can complete at R + 2
+   ==================================  ========================================
+
+A port closes in the cycle after E whatever the pulse width, so no handshake
+completes at any edge from E + 1 to R + 1. In the cycle after R + 1,
+s_axil_awready, s_axil_wready, s_axil_arready and m_axi_rready are high, so a
+register read and a register write offered while rst_n rises are both taken
+at R + 2. m_axi_rready is high whenever the memory port is open.
+
+3.2 Transfers Across a Reset
+----------------------------
 
 A transfer that is in flight across a reset can be neither completed nor
 retried. The integrator must therefore reset the AXI4-Lite manager that drives
-the register port, the interconnect and the memory subordinates together with
-the block. A write response or read beat that arrives after reset for a
-transfer issued before it is outside this specification.
+the register port, the interconnect and the memory subordinates from the same
+rst_n as the block, so that they sample it low at the same edge E. A
+handshake at E is seen by both sides and discarded by both resets. A write
+response or read beat that arrives after reset for a transfer issued before
+it is outside this specification.
+
+A transfer that a reset finds half done is dropped as follows.
+
+.. table:: Transfers cut by a reset
+
+   ==============================  ============================================
+   Transfer                        Outcome
+   ==============================  ============================================
+   AXI4 read, address taken        beats not taken by E are not taken, and the
+                                   block discards the read at E + 2
+   AXI4 write burst, part sent     the remaining beats are not sent, and the
+                                   bytes of the whole burst hold either old or
+                                   new data in memory
+   AXI4 write, response pending    the response is not taken, and the block
+                                   discards the write at E + 2
+   register write, address or      the missing half is not taken and the
+   data taken                      write is not performed
+   register write or read,         the response is withdrawn in the cycle
+   response offered                after E and is not offered again
+   ==============================  ============================================
 
 4. Memory Interface
 ===================
@@ -155,7 +211,8 @@ Reads are either one beat of 32 bytes at a 32-byte aligned address, or two
 beats of 32 bytes at a 64-byte aligned address. At most 32 reads are
 outstanding, and at most two of them share an ID. Read data of different IDs
 can return in any order and interleaved. Beats of one ID must return in
-request order, as AXI4 requires. m_axi_rready is high whenever rst_n is high.
+request order, as AXI4 requires. m_axi_rready is high whenever the port is
+open (section 3.1).
 
 A beat returned with SLVERR or DECERR is poisoned. Every read is checked
 against the window of its channel before it is issued (section 5.4). A read
@@ -299,8 +356,8 @@ The STATUS bits mean the following.
    ===  ============  ==========================================================
    0    ENABLED       CONTROL.ENABLE is 1
    1    BUSY          the channel has a descriptor fetch in flight, a fetched
-                      descriptor in its head slot, or a frame not yet visible
-                      or discarded
+                      descriptor in its slots, or a frame not yet visible or
+                      discarded
    2    IDLE          neither ENABLED nor BUSY
    3    STOPPED       a completion write failed (section 10.7), until the
                       channel is idle again
@@ -394,12 +451,12 @@ free-running 16-bit counts that wrap at 2^16. Entry i lies at DESC_BASE +
 not including, the producer index. Software must keep the producer index no
 more than 2^n ahead of the consumer index and must never move it back.
 
-The block holds at most one fetched descriptor per channel, in the channel's
-head slot, and that descriptor is always the one at the consumer index. It
-fetches the descriptor when the channel is enabled, its head slot is empty and
-the producer index differs from the consumer index. The consumer index
-advances by one when the head frame is admitted (section 10.1), DESC frames
-included.
+The block holds at most two fetched descriptors per channel, in the channel's
+head slot and next slot. The head slot always holds the descriptor at the
+consumer index and the next slot the one after it. A descriptor is fetched
+for an empty slot as soon as the channel is enabled and the ring holds it.
+When the head frame is admitted (section 10.1), DESC frames included, the
+consumer index advances by one and the next descriptor becomes the head.
 
 6.2 Descriptor Layout
 ---------------------
@@ -630,9 +687,12 @@ stream error.
 --------------
 
 A channel is ready when all of the following hold: CONTROL.RUN and the
-channel's ENABLE are 1, its head slot holds a checked descriptor, its output
+channel's ENABLE are 1, it has not stopped on a failed completion write
+(section 10.7), its head slot holds a checked descriptor, its output
 ring has room for the reservation (section 7.2), the channel has fewer than
-NUM_ENGINES frames in flight, and a frame slot is available to it. A frame is
+NUM_ENGINES frames in flight (two in a build of one engine, so that a
+channel's next frame can wait for the engine while its last one retires),
+and a frame slot is available to it. A frame is
 in flight from its admission until it becomes visible or is discarded. One
 frame is admitted at a time. Admission takes the reservation, advances
 DESC_CONSUMER, assigns the gang and starts its engines together.
@@ -665,43 +725,63 @@ engine-cycles over it, which is less than 2^71. With the watchdog disabled a
 frame has no bound. Charges and grants saturate at the ends of the range.
 
 A channel may start a frame that uses engines only while its deficit is
-positive. A DESC frame uses no engine and is admitted whatever the deficit,
-and its channel is charged one quantum when the frame retires, so that a
-channel that sends only bad descriptors loses its credit like any other.
-The quantum is 512 engine-cycles. That is less than the engine time of a
-one-slice frame at the 200-cycle read latency of the throughput target,
-because the frame's header read, context image load and completion write
-alone take longer. It is a power of two, so that WEIGHT times the quantum is
-a shift.
+positive. A DESC frame uses no engine and is taken from the head whatever the
+deficit. Its channel is charged one quantum when the frame is taken, with its
+64-byte completion entry reserved, so that a channel that sends only bad
+descriptors loses its credit like any other, at once and not only when the
+entry is written. A DESC charge never takes the deficit below
+-(WEIGHT x 512). A channel whose deficit is less than one quantum above that
+floor is charged only down to it, and a channel at or below the floor is not
+charged for the frame. After a long run of bad descriptors a channel
+therefore needs at most two grants to start again once its stream is fixed.
+The floor does not apply to engine-cycles. The quantum is 512 engine-cycles.
+That is less than the engine time of a one-slice frame at the 200-cycle read
+latency of the throughput target, because the frame's header read, context
+image load and completion write alone take longer. It is a power of two, so
+that WEIGHT times the quantum is a shift.
 
 A channel is backlogged while CONTROL.RUN and its ENABLE are 1, it has not
 stopped on a failed completion write (section 10.7) and a descriptor is
-queued in its ring, being fetched or in its head slot, unless its head
-frame's reservation does not fit its output ring. A channel is
-selectable when it is ready and, while a head-of-line reservation exists, is
-not the holder and has a free aligned block of its head frame's size outside
-the reserved engines. A channel holds credit while CONTROL.RUN and its
-ENABLE are 1, it has not stopped on a failed completion write, its deficit
-is positive and one of the following holds: its next descriptor is queued or
-being fetched while no checked head is in its slot, its head is not DESC and
-is ready (also when it waits for a free block or out another channel's
-reservation) or waits for its output-ring check, or it holds the
-reservation. A head held back only by its own channel's frames in flight, by
-the frame slots or by a full output ring does not hold credit, because it
-can wait for as long as those frames run or the consumer stalls. Every hold
-ends in bounded time: a fetch returns, a ring check ends within 20 cycles, a
-DESC head is taken whatever its deficit and a wide head reserves its block.
-When some channel with a head frame that is not DESC is selectable and no
-channel holds credit, every backlogged channel gains
-WEIGHT x 512. A channel that is briefly without a ready head therefore keeps
-its turn. The next grant is made no sooner than three cycles later. A
-channel that is not backlogged keeps at most one quantum: a larger deficit is
-cut to 512, and charges still apply. A channel whose WEIGHT is 0 gains
-nothing, so it starts no frame that uses engines.
+queued in its ring, being fetched or in its slots, unless its output ring has
+no room for its head frame's reservation. A channel is selectable when it
+is ready and, while a head-of-line reservation exists, is not the holder and
+has a free aligned block of its head frame's size outside the reserved
+engines.
 
-Charges reach the deficits four cycles after the engine-cycles that they
-count, and grants three cycles after their decision. Every channel's deficit
-is updated in every cycle, so these fixed delays add no error to the shares.
+A channel holds credit while CONTROL.RUN and its ENABLE are 1, it has not
+stopped on a failed completion write, its output ring has room for its head
+frame, its deficit is positive and it has one of the following:
+
+* a descriptor queued or being fetched, with no checked head in its slot,
+* a head frame that is not DESC and is ready, also while it waits for a free
+  block or out another channel's reservation, or while its output-ring check
+  has not yet ended (at most NUM_CHANNELS + 4 cycles),
+* the head-of-line reservation.
+
+A head held back only by its own channel's frames in flight or by the frame
+slots does not hold credit, because it can wait for as long as those frames
+run. A channel whose output ring has no room for its head holds no credit and
+is not backlogged, because the consumer can stall for any time. Holding credit
+only delays grants. It never keeps a channel that still has credit from
+starting a frame on free engines, so engines are left idle only by the
+head-of-line reservation. Every hold ends in bounded time: a fetch returns, a
+ring check ends, a DESC head is taken and charged, and a wide head reserves
+its block.
+
+When some channel with a head frame that is not DESC is selectable and no
+channel holds credit, every backlogged channel gains WEIGHT x 512. A channel
+that is briefly without a ready head therefore keeps its turn. The next grant
+is made no sooner than three cycles later. A channel that is not backlogged
+keeps at most one quantum: a larger deficit is cut to 512, and charges still
+apply. A channel whose WEIGHT is 0 gains nothing, so it starts no frame that
+uses engines.
+
+Charges of engine-cycles reach the deficits four cycles after the
+engine-cycles that they count, and grants three cycles after their decision.
+A DESC charge reaches the deficit three cycles after the frame is taken, and
+its floor is applied to the deficit of the cycle of the take. Every channel's
+deficit is updated in every cycle, so these fixed delays add no error to the
+shares.
 
 A channel is eligible when it is selectable and has a positive deficit or a
 DESC head, or when it takes over the reservation (see below). The widest
@@ -713,11 +793,8 @@ candidate and otherwise moves to the next candidate in increasing index
 order, wrapping at NUM_CHANNELS. The pointer is always left on the channel
 that it selected last, so a wide head picked ahead of narrower ones also
 moves the pointer, and the round robin continues from the wide head's
-channel. While the channel under the pointer has a positive deficit and
-backlog but is not ready, it keeps its turn: other channels may start frames
-that fit the free engines, but none of them makes a reservation, and when the
-pointer's channel has no frame running on an engine, no other channel is
-admitted until it is ready.
+channel. A channel that is not a candidate, for example one whose next
+descriptor is still being fetched, never keeps the others from being picked.
 
 The fairness target is that, for each backlogged channel and over every
 window of 100 consecutive frames of that channel, its share of the
@@ -728,10 +805,42 @@ The frame selected next is the head. When no aligned block of its size is
 free, the block reserves the aligned block of that size with the fewest busy
 engines (the lowest on a tie), among the blocks that lie wholly below
 NUM_ENGINES. At most one reservation exists at a time. The channel that holds
-it stays the head until its frame starts, the reservation is cancelled or a
+it stays the head until its frame starts, the reservation is dropped or a
 wider head takes it over, and its frame starts whatever its deficit. No
 other frame is placed on a reserved engine, and other frames can still be
 placed outside the block.
+
+The reservation is dropped as soon as its holder can't start for a reason
+other than engines. The causes are given below. Each takes effect at the
+first clock edge at which jk_sched sees it, so reserve_valid falls in the
+next cycle.
+
+.. table:: Causes that drop the reservation
+
+   ==========  ==========================================  ============================
+   Cause       Condition                                   Seen by jk_sched
+   ==========  ==========================================  ============================
+   run         CONTROL.RUN is 0                            in the same cycle
+   disable     the holder's ENABLE is 0                    in the same cycle
+   stop        the holder's channel has stopped on a       in the cycle STOPPED is set
+               failed completion write (section 10.7)
+   head        the head frame has left the head slot       in the cycle the slot is
+               without starting                            empty
+   ring        the holder's output ring has no room for    at the end of the next
+               the head frame's reservation                output-ring check, at most
+                                                           NUM_CHANNELS + 4 cycles
+                                                           later
+   ==========  ==========================================  ============================
+
+A holder that waits for engines, for its own channel's frames in flight or
+for a frame slot keeps the reservation, because those frames end in bounded
+time. The frame slots count here as a wait on the channel's own frames,
+because the last free pool slot is kept for the holder (section 10.1). The
+next head that finds no free block makes a new reservation. A stalled
+consumer therefore never holds engines idle, and a holder whose output ring
+is full holds no credit. The room of a holder's output ring can only shrink
+when the host moves OUT_CONSUMER back, so in normal operation only the other
+causes occur.
 
 A takeover is made by a ready channel other than the holder that has a
 positive deficit and a head wider than the reserved block, when no aligned
@@ -762,26 +871,30 @@ the reservation was made. The engine-cycles that a reservation holds idle are
 charged to the waiting frame's channel in the same deficit as its running
 cycles, so a frame that reserves a wide block and then fails early still pays
 for the idle engines. A head is chosen only after its descriptor check, so a
-DESC frame never holds a reservation. Disabling the holder's channel cancels
-the reservation (section 10.6).
+DESC frame never holds a reservation.
 
-jk_sched shows the head and the reservation on the outputs below, which the
-block leaves unconnected and the testbench reads. All are registered.
+jk_sched shows the head, the reservation and the take of each DESC frame on
+the outputs below, which the block leaves unconnected and the testbench
+reads. All are registered.
 
-.. table:: Head and reservation outputs of jk_sched
+.. table:: Head, reservation and DESC take outputs of jk_sched
 
-   ================  ===============  ==================================================
-   Output            Width            Meaning
-   ================  ===============  ==================================================
-   head_valid        1                a frame that uses engines is the head and has not
-                                      started
-   head_channel      4                channel of the head, held while head_valid is 0
-   head_slices_log2  2                gang size of the head as log2 of its slices
-   reserve_valid     1                the head-of-line reservation exists
-   reserve_channel   4                holder of the reservation
-   reserve_engines   NUM_ENGINES      the aligned block of engines it reserves, 0 while
-                                      reserve_valid is 0
-   ================  ===============  ==================================================
+   =================  ===============  ==================================================
+   Output             Width            Meaning
+   =================  ===============  ==================================================
+   head_valid         1                a frame that uses engines is the head and has not
+                                       started
+   head_channel       4                channel of the head, held while head_valid is 0
+   head_slices_log2   2                gang size of the head as log2 of its slices
+   reserve_valid      1                the head-of-line reservation exists
+   reserve_channel    4                holder of the reservation
+   reserve_engines    NUM_ENGINES      the aligned block of engines it reserves, 0 while
+                                       reserve_valid is 0
+   desc_take_valid    1                a DESC frame has been taken from its head slot
+                                       with its 64-byte completion entry reserved
+   desc_take_channel  4                channel of that frame, held while desc_take_valid
+                                       is 0
+   =================  ===============  ==================================================
 
 A frame first shows as the head in the cycle after the cycle in which the
 scheduler selects it, which is also the cycle in which a frame that finds no
@@ -789,14 +902,20 @@ free block claims its reservation. reserve_valid rises one cycle later, with
 reserve_channel and reserve_engines. head_valid stays 1, with the same channel
 and size, until the frame's admission commits, and falls in the cycle in which
 engine_busy shows its gang, together with reserve_valid when the frame holds
-the reservation. It also falls when the reservation is cancelled, or in the
+the reservation. It also falls when the reservation is dropped, or in the
 cycle after an admission that does not commit for a frame without a
 reservation. A frame selected while another channel holds the reservation is
 not shown, because the holder remains the head, unless it takes the
 reservation over. A taker shows as the head in the cycle after its
 selection, and reserve_channel and reserve_engines change to the taker and
 its block one cycle later, while reserve_valid stays 1. DESC frames are never
-shown.
+shown as the head.
+
+desc_take_valid is 1 for one cycle, the cycle after the admission that takes
+the DESC frame. It is the first cycle in which the frame has left its head
+slot, DESC_CONSUMER has advanced past it and its completion entry is
+reserved. The retire bound of a DESC frame (section 10.4) is counted from
+that cycle.
 
 10.3 Gangs
 ----------
@@ -822,6 +941,13 @@ freed takes at most 2,000 cycles, with a memory whose read and write latency
 is at most 400 cycles. The time from the first error flag to the cycle the
 error becomes final is not bounded, because older CTUs of the frame are still
 decoded in it. The testbench reports both intervals for every bad frame.
+
+A frame whose descriptor check failed still needs the 64 bytes of its
+completion entry and is retired without engines, in order with the other
+frames of its channel. Its error is detected when it is taken from the head
+with those 64 bytes reserved (desc_take_valid, section 10.2), because until
+then a disable can still discard it. It retires within 2,000 cycles of that
+cycle, with the same memory.
 
 10.5 Context Load
 -----------------
@@ -893,13 +1019,13 @@ start to the request includes the header read and is reported separately.
 10.6 Disable
 ------------
 
-A write of 0 to CONTROL.ENABLE stops admission on the channel at once. A
-descriptor in the head slot is discarded, and a descriptor read in flight is
-discarded when its data returns. The consumer index is not changed, so the
+A write of 0 to CONTROL.ENABLE stops admission on the channel at once. Both
+descriptor slots are emptied, and a descriptor read in flight is discarded
+when its data returns. The consumer index is not changed, so the
 same descriptor is fetched again when the channel is enabled. A head-of-line
-reservation held for the channel is cancelled. Frames already admitted run to
+reservation held for the channel is dropped. Frames already admitted run to
 completion and become visible as usual. The channel reports IDLE once no frame
-is in flight, no fetch is in flight and the head slot is empty.
+is in flight, no fetch is in flight and both slots are empty.
 
 10.7 Completion Write Failure
 -----------------------------
@@ -911,10 +1037,12 @@ the channel's ENABLE is cleared, STATUS.STOPPED and STATUS.WRITE_FAILED are
 set, LAST_TAG and LAST_STATUS report the frame with status WRITE, and
 IRQ_STATUS.ERROR of the channel is set. Older frames of the channel still
 become visible. Frames of the channel in flight run to completion, and those
-younger than the failed one are discarded without becoming visible. When none
-is left, the allocation point returns to OUT_PRODUCER, STOPPED is cleared and
-the channel reports IDLE. DESC_CONSUMER counts the discarded frames, so
-software rewrites it to submit them again.
+younger than the failed one are discarded without becoming visible, and both
+descriptor slots are emptied as at a disable. When none is left, the
+allocation point returns to OUT_PRODUCER, STOPPED is cleared and the channel
+reports IDLE. DESC_CONSUMER counts the discarded frames, so software rewrites
+it to submit them again. A head-of-line reservation held for the channel is
+dropped in the cycle after STOPPED is set (section 10.2).
 
 11. Concurrent Requests
 =======================
@@ -947,11 +1075,11 @@ resource is given below.
    two completion entries ready in the same    written in turn, the lower frame
    cycle                                       slot first, each frame's
                                                visibility still in order
-   channel disabled with a fetched descriptor  head slot discarded, consumer
+   channel disabled with a fetched descriptor  both slots emptied, consumer
                                                index unchanged
    channel disabled with a descriptor read in  the data is discarded on return,
    flight                                      and BUSY stays set until then
-   channel disabled with a head-of-line        the reservation is cancelled
+   channel disabled with a head-of-line        the reservation is dropped
    reservation
    reserved head and another channel's frame   the reserved head is admitted
    both able to start                          first

@@ -27,49 +27,44 @@ target, not built or weakness.
 ====  ==============  ==============================================================
 Item  Kind            Reason
 ====  ==============  ==============================================================
-1     failing test    top_fairness fails: the weight-1 channels take more than their
-                      share. The held-credit rule of section 10.2 of the interface
-                      specification is built and kept, with DESC frames charged one
-                      quantum, the 72-bit deficit, widest heads first and the
-                      takeover of a narrower reservation, whose idle charge on the
-                      engines of the new block moves to the taker. In the team
-                      simulator the weight-1 channels' worst windows of 100 frames
-                      were 5.9 % and 4.5 % over their share and those of the
-                      weight-2 and weight-4 channels 0.1 % and 1.8 %. Before the
-                      charge moved they were 5.4 %, 6.1 %, 2.3 % and 1.4 %. A share
-                      monitor (dv/debug) counted each channel's grants, charges,
-                      cuts to one quantum and cycles of held credit and found no cut
-                      and no missed grant while the four channels were backlogged
-                      (138 of 139 grants reached all four). The excess comes from
-                      the deficit swing of the wide channels. At each grant the
-                      weight-4 channel stood between -11,919 and 0 engine-cycles and
-                      the weight-2 channel between -5,394 and 0, because an 8-slice
-                      frame with the idle engines of its reservation costs up to
-                      about 12,000 engine-cycles, against about 48,700 for a
-                      weight-1 channel's share of a window. Without the takeover the
-                      weight-1 channels reached 4.6 % and 5.5 %, but the weight-2
-                      channel had no whole window, which fails the test. Picking the
-                      most-owed channel gave 5.3 % and 3.0 %, with no whole window
-                      for the weight-2 and weight-4 channels. Neither was kept.
-                      Reservations held about 20 % of the engine capacity idle in
-                      this test. These were the two attempts at the figure. In
-                      Verilator (``make test``) the weight-1 channels reached 6.6 %
-                      and 4.4 % and the weight-4 channel 1.2 %, and the weight-2
-                      channel had no whole window of 100 frames while backlogged,
-                      which fails the test on its own.
-2     failing test    top_desc_flood fails on the held-credit rule. Channel 0 rings
-                      900 descriptors, each failing one descriptor check, beside
-                      three backlogged channels of weights 1, 1 and 2. The engines
-                      were owned or reserved 0.7263 (team simulator) and 0.7125
-                      (Verilator) of the backlogged interval against the 0.85 that
-                      the test asks, and DESC frames retired up to 6,236 cycles
-                      (mean 1,259) and 5,603 cycles (mean 1,294) after their
-                      descriptors returned, against 2,000, most of it before the
-                      completion entry was handed to the record writer. The three
-                      other channels held their shares within 4.42 % and 3.89 %. The
-                      85 % threshold is the test's own, and a control run of the
-                      three channels without the flood, which would show whether the
-                      flood causes the idle time, has not ended.
+1     failing test    top_fairness fails in Verilator. The weight-1 channels' worst
+                      windows of 100 frames were 5.84 % and 4.86 % over their share
+                      and those of the weight-2 and weight-4 channels 0.45 % and
+                      1.32 % (``make test``). In the team simulator the same test
+                      passed on the merged scheduler (3.35, 4.79, 1.04 and 1.32 % in
+                      one run, and again in ``make test-all``), where before the
+                      release of a stalled holder's reservation the weight-2 and
+                      weight-4 channels had no whole window. The held-credit rule of
+                      section 10.2 of the interface specification is built as
+                      written. The test prints the bound of that rule computed from
+                      its own frames, one largest frame of the channel with the idle
+                      engines of its reservation plus one quantum over the window's
+                      engine-cycles: 2.77, 2.89, 4.24 and 4.74 % for the four
+                      channels. The weight-1 channels exceed it, because the other
+                      channels' lag in a window also moves the window's total.
+                      Adding every channel's largest frame, each weighted by its
+                      share, gives 8.18, 8.53, 8.06 and 8.73 %, and every measured
+                      figure stays under that. In this test one 8-slice frame with
+                      its reservation costs about a quarter of a weight-1 channel's
+                      window, so the miss comes from the size of the frames, which
+                      preemption at row boundaries, a later feature, would shrink.
+                      An earlier share monitor run (dv/debug) found no missed grant
+                      and no wrong cut. Moving the takeover's idle charge and
+                      picking the most-owed channel were the two attempts at the
+                      figure, and the second was not kept.
+2     failing test    top_desc_flood fails in Verilator on its rate check against a
+                      control run: channel 2 ran 5.42 % faster than in a run of the
+                      same three channels without the flood, against 5 %. In the
+                      team simulator the rates held within +0.55, -2.06 and +0.27 %,
+                      the engines were in use 0.957 of the backlogged interval
+                      against the test's 0.85, and DESC frames retired at most 423
+                      cycles after being taken from the head (467 after their
+                      check), against 2,000. The three channels are backlogged, so
+                      each one's rate depends on the order in which they run dry,
+                      and pacing them below their share as top_isolation_paced does
+                      would make the measure stable, but that is not built. No
+                      scheduler unit case places a DESC frame behind a good head
+                      that waits for a block (design review row 4.1).
 3     weakness        Context loads end within 300 cycles of their first memory read
                       with little margin: the worst is 293 cycles in
                       top_ctx_eight_gangs in Verilator, against 278 in the team
@@ -79,37 +74,25 @@ Item  Kind            Reason
                       the due reads, so that beat can wait behind up to 32 stream
                       beats.
 4     failing test    top_isolation misses the 5 % limit on the other channels'
-                      rates, and top_isolation_loaded fails its premise in
-                      Verilator. In top_isolation the healthy channels are
-                      backlogged, so they receive the engine time that the faulty
-                      and the stopped channel leave, as section 10.2 of the
-                      interface specification requires, and ran 25 % (Verilator) and
-                      42 to 46 % (team simulator) faster than in the clean run.
-                      top_isolation_loaded paces four healthy channels of mixed gang
-                      widths so that the engines are busy 0.876 of the clean run. In
-                      the team simulator every healthy channel kept its rate within
-                      -0.20 to +2.01 % and the worst bad frame retired 1,153 cycles
-                      after its final error, and the test passes. In Verilator the
-                      rates stayed within -0.71 to +4.27 % (worst retire 1,374
-                      cycles), but channel 5 needed 1.669 engines against its 1.600
-                      share in the faulty run, which breaks the test's premise that
-                      the healthy channels stay within their share, so the test
-                      fails there. Healthy frames wait up to about 9,000 cycles
-                      behind 8-slice reservations, so the channels' engine needs
-                      move by several percent between runs. top_isolation_paced,
-                      whose other channels stay well below their share, passes
-                      within 0.85 %. The healthy channels of top_isolation_loaded
-                      now ring every 4,400 cycles instead of 3,500, and each must
-                      need at most 90 % of its share in the clean run. On the
-                      held-credit rule in the team simulator that pacing still
-                      fails: channels 2 to 5 needed 0.682, 0.914, 1.234 and 1.518
-                      engines against the limit of 1.440, and the engines were owned
-                      0.832 of the clean run against 0.85. The rates stayed within
-                      +1.65 to +3.33 % and the worst bad frame retired 1,289 cycles
-                      after its final error. In Verilator with the same pacing the
-                      engines were owned 0.8026 of the clean run, every healthy
-                      channel stayed under its limit and the rates within 3.33 %,
-                      and the test stays marked.
+                      rates, and top_isolation_loaded fails its premise. In
+                      top_isolation the healthy channels are backlogged, so they
+                      receive the engine time that the faulty and the stopped
+                      channel leave, as section 10.2 of the interface specification
+                      requires, and channel 2 ran 20.41 % faster than in the clean
+                      run in Verilator (``make test``) and -5.99 % in the team
+                      simulator (``make test-all``). top_isolation_loaded paces four
+                      healthy channels of mixed gang widths at one frame every 4,400
+                      cycles. In Verilator on the current design their rates stayed
+                      within -1.43 to +1.70 % and the worst bad frame retired 813
+                      cycles after its final error, but the engines were owned only
+                      83.6 % of the clean run (82.8 % in the team simulator, ``make
+                      test-all``) against the test's own 85 %, so the test fails its
+                      premise that the engines are loaded. Healthy frames wait up to
+                      about 9,000 cycles behind 8-slice reservations, so the
+                      channels' engine needs move by several percent between runs.
+                      top_isolation_paced, whose other channels stay well below
+                      their share, passes within -0.96 to +0.41 % (Verilator) and
+                      -0.40 to +0.44 % (team simulator).
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
@@ -119,68 +102,46 @@ Item  Kind            Reason
                       to NUM_CHANNELS - 1, shown with Yosys equiv_induct at
                       NUM_CHANNELS 16, 4 and 3. An eqy run of it stopped at its time
                       limit.
-6     not built       ``make pnr`` lays out the e2c4 build whole and flat. Its one
-                      run, on the design before partition 2's context bank was built
-                      in halves and before the held-credit rule (18 register-file
-                      macros then, 20 now), routed all 323,439 signal nets with no
-                      design rule violation, met setup (+114.7 ps at WC, +689.3 ps
-                      at BC) and hold (+45.1 ps at WC, +10.9 ps at BC) and passed
-                      the final check. It skipped the repair after global routing to
-                      save time, and after global routing 51 end points missed hold
-                      at BC by up to 13.6 ps, which detailed routing cleared. The
-                      committed settings keep that repair and have not run on the
-                      flat build. The proof of the routed netlist against its RTL
-                      did not decide within its budget of 2,400 s on four threads of
-                      a loaded machine, so it counts as failed and ``make pnr`` has
-                      not passed as a whole. The layout's timing repair rebuilt 573
-                      cones of logic and swapped pins on 303 instances, the likely
-                      reason, and the default budget of 1,800 s in the proof script
-                      is too small for this build. A second attempt with 6,000 s had
-                      not decided when this list was written. ``make gates`` passed
-                      on the routed netlist in the team simulator: the reset check
-                      from unknown values and top_e2c4_frames (8 frames, 14,015
-                      cycles), which failed as it should on a copy with an inverter
-                      on an address output. The reset check only looks for unknown
-                      outputs, so it cannot catch a known but wrong one. The
-                      gate-level runs leave out the testbench's unit monitors and
-                      use no cell delays. The layout has not been run on the current
-                      design, and the unit-by-unit list went with the change to the
-                      whole layout. The register-file macros are placed in one row
-                      by the layout's own script rather than by the macro placer,
-                      whose placement of the units left several hundred shorts and
-                      which was not tried on the whole layout, and the platform
-                      times them with a typical model at both corners. The layout
-                      took 6,710 s on a heavily loaded machine.
-7     missed target   The default build misses 533 MHz at the slow corner by 218.9
+6     weakness        ``make pnr`` lays out the e2c4 build whole and flat and passed
+                      on the current RTL: 331,876 of 331,876 nets routed with no
+                      design rule violation, setup +199.4 ps at WC and +957.6 ps at
+                      BC, hold +46.8 ps at WC and +18.2 ps at BC, and both delays on
+                      all 811 ports. Its routed netlist is proved equal to the RTL
+                      in two steps, the synthesized netlist against the RTL as a
+                      whole (660 s) and the routed netlist against the synthesized
+                      one register by register (22 s), and each step's planted
+                      difference was caught. The margins are thin: the synthesized
+                      e2c4 build meets by only +5 ps in the layout estimate, and
+                      -186.2 ps in the ideal-clock report. The planted difference of
+                      the synthesis step took 2,198 s of its 3,600 s budget, and
+                      that step peaked at 6.7 GB, so the default build, which has
+                      about three times the cells, has not been proved. The layout's
+                      removal of dead logic deletes 4,480 instances, 158 of them
+                      registers that synthesis kept but nothing reads. The
+                      register-file macros are placed in one row by the layout's own
+                      script and timed with a typical model at both corners. The
+                      gate-level runs (``make gates``) use no cell delays, and the
+                      reset check from unknown values only looks for unknown
+                      outputs, so it cannot catch a known but wrong one.
+7     missed target   The default build misses 533 MHz at the slow corner by 185.5
                       ps in the synthesis timer's ideal-clock report, while its
-                      layout estimate meets by 3.6 ps (``make synth``). That run was
-                      ended by the machine's memory limit after it had written every
-                      report, so it counts as failed and its figures are read from
-                      those reports. The worst paths run from the significance
-                      partition's request registers (tag_read_reg and state_reg of
-                      jk_pe_tu) through the context index it forms in the request
-                      cycle into the forwarding select of bank 3 of jk_ctx, in
-                      engines 6, 4, 5, 2 and 1, followed by the transform node's
-                      size to its z-order position and partition 0's decoder. The
-                      layout does not see them as failing, because the ideal-clock
-                      report takes wire loads by fan-out and leaves the nets of high
-                      fan-out on these paths unbuffered and unsized. In the whole
-                      e2c4 layout the same paths met the clock after placement
-                      (worst register-to-register slack +157.2 ps at WC), and no end
-                      point failed after the clock tree. Registering the bank
-                      address a cycle ahead in every partition is not built. A
-                      request stage in jk_pe_front, enabled for partition 3 only,
-                      with the significance map taking each returning flag directly
-                      and a coded group marked one cycle late, was built and
-                      measured (the default build at -241.1 ps against -246.2 ps in
-                      one pair of runs, within the run-to-run spread) and left out,
-                      because it cost a cycle after each coded-group flag: jk_se
-                      fell from 1.732 to 1.698 bins per cycle on the typical stream,
-                      1.499 to 1.400 on the coarse one and 1.932 to 1.919 at 2160p
-                      density, and top_e1_frames from 1.26 to 1.23 bins per
-                      engine-cycle. Enabled for partition 2 it cut the typical
-                      stream to 1.241. Results move by up to about 180 ps between
-                      runs after unrelated edits.
+                      layout estimate meets by +37 ps (``make synth``, which now
+                      runs to its end at a peak of 2.9 GB; the estimate is now the
+                      tool's own whole-design result, so earlier estimates are not
+                      comparable). The worst paths run from the scheduler's
+                      idle-charge move (move_to_reg of jk_sched_share) into the
+                      deficit addends (-185.5 ps) and move_left_reg (-133.0 ps),
+                      followed by each engine's significance partition (state_reg
+                      and tag_read_reg of jk_pe_tu) into the forwarding select of
+                      bank 3 of jk_ctx (-158.2 ps in engine 1). No reset path is
+                      among the 200 worst end points. The ideal-clock report takes
+                      wire loads by fan-out and leaves the nets of high fan-out
+                      unbuffered, and in the whole e2c4 layout every path met the
+                      clock. Registering the bank address a cycle ahead in every
+                      partition is not built. A request stage in jk_pe_front for
+                      partition 3 was built, measured (no gain beyond the run-to-run
+                      spread) and left out, because it cost a cycle after each
+                      coded-group flag.
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
@@ -207,30 +168,31 @@ Item  Kind            Reason
                       write-out. The staging holds 6,948 registers once per block
                       (``make synth-unit UNIT=jk_ctx_stage``), down from 8,441 now
                       that partition 2's FIFO holds one image.
-12    weakness        While the channel under the scheduler's pointer has credit but
-                      no free engine, other channels may start only frames that fit
-                      the free engines, and none is admitted while its next
-                      descriptor is fetched, for up to one descriptor read.
+12    weakness        Descriptor fetches start at most once every three cycles
+                      across all channels, against two with one slot. A channel
+                      enabled again while a dropped descriptor read is still in
+                      flight makes no fetch until that read returns, at most one
+                      read latency. The two slots doubled the slot memories to 32
+                      entries of flip-flops and added about 35 bits of registers per
+                      channel. A head at its channel's limit of frames in flight
+                      (NUM_ENGINES, or two with one engine) holds no credit even
+                      while no block of its size is free, although it then waits for
+                      engines as well.
 13    weakness        top_throughput covers four gangs of 3840x512 frames in four
                       slices, each running a whole frame and the gap to the next
-                      inside the interval, while twelve channels wait. Several
-                      frames of every channel would take about 3.2 million cycles,
-                      past the per-run limit of make test. Its figure is 12.353 bins
-                      per cycle in Verilator with the held-credit rule in place
-                      (``make test``), and 12.355 in the team simulator before the
-                      rule. ``make throughput-full`` ran once in Verilator only,
-                      with one whole 3840x2160 frame per channel (13.54 bins per
-                      cycle), on an earlier design. A team-simulator run on the
-                      held-credit rule restarted from its first cycle twice after
-                      internal faults of the simulator and had checked 6 of 16
-                      frames when this list was written. ``make fairness-full`` ran
-                      once in the team simulator, on the held-credit rule before the
-                      takeover moved its idle charge (1,571 s, 507,444 cycles, 2,760
-                      frames), and failed, because the two weight-4 channels had no
-                      whole window of 100 frames before the first channel ran dry.
-                      Every other channel stayed within 5 % (weight 1 within 3.37 to
-                      4.05 %, weight 2 within 2.35 to 3.96 %). It has not been run
-                      in Verilator.
+                      inside the interval, while twelve channels wait. Its figure is
+                      12.346 bins per cycle in Verilator on the current design
+                      (``make test``). ``make throughput-full`` ran once in
+                      Verilator only, with one whole 3840x2160 frame per channel
+                      (13.54 bins per cycle), on an earlier design, and has not been
+                      run on the current one. ``make fairness-full`` now gives every
+                      channel at least one whole window of 100 frames while all
+                      sixteen are backlogged, and fails in both simulators on the
+                      merged scheduler: the worst weight-1 windows were 5.82 %
+                      (Verilator, three channels over 5 %) and 5.47 % (team
+                      simulator) over their share, the weight-2 channels 4.78 % and
+                      4.85 % and the weight-4 channels 4.36 % and 4.61 %, over
+                      490,307 and 486,751 cycles.
 14    weakness        The read-ID bookkeeping of jk_memif is proved by k-induction
                       at 2 IDs and 4 slots (``make formal``, memif_read_ids), not at
                       the shipped 16 IDs and 32 slots, where the checker assertion
@@ -240,42 +202,41 @@ Item  Kind            Reason
                       (memif_returns_bmc12), because their induction did not end
                       within 400 s. The scheduler proofs run only at 4 engines and 2
                       channels, by k-induction at depth 6 (sched_exclusive) and 18
-                      (sched_progress), on the held-credit rule with the
-                      widest-first head and the takeover of a narrower reservation.
-                      sched_progress bounds the reserved head's wait only while its
-                      holder stays admissible (credit, in-flight limit, pool slot),
-                      which depends on the host's consumer index. A reservation
-                      taken over is held to the same bound under its new holder, but
-                      the head that lost it has no bound. On a heavily loaded
-                      machine sched_progress took 83 s and, on an earlier state of
-                      the rule, 294 s of its 400 s limit (58 s before the rule and
-                      the 72-bit deficit). That the harness reaches a takeover at
-                      all is not shown: the takeover cover run, made by hand to
-                      depth 60 on an earlier state of the rule, reached neither of
-                      its covers up to depth 44 before it was stopped.
-15    weakness        ``make ci`` has not been shown to end within 100 minutes on
-                      two cores. It runs lint, elaboration and the proofs beside the
-                      tests and the mutants after them, shares one compiled design
-                      between the runs of one top and file list in both simulators,
-                      and builds the default top's Verilator model at -O1 and every
-                      other model at -O0 (Top-Level Test Plan, section 9). Two runs
-                      with two jobs on two cores of a loaded machine did not end
-                      (Top-Level Test Plan, section 9.3). In the first the mutants
-                      still shared the cores equally with the tests, and the default
-                      top's Verilator build passed its 3,600 s limit. No run on
-                      eight cores of an idle machine has been made with the current
-                      design. The team simulator's top-level runs take about four
-                      times the processor time of the same runs in Verilator, and
-                      the whole target is estimated at over 12,000 s of processor
-                      time. The build limit of 3,600 s is wall time, so a starved
-                      build on a busy two-core machine can pass it, as it did in a
-                      measured run while the mutants still shared the cores equally.
-                      Running the mutants beside the tests was built and taken back:
-                      at a lower priority a vector generator of their baseline
-                      passed its 900 s run limit while the tests ran. The coverage
-                      figures of the README (99.4 % of lines, 98.6 % of branches, 15
-                      of 15 cover points) come from the last whole run of ``make
-                      ci`` before the current design.
+                      (sched_progress). sched_progress shows that a reserved head
+                      that stays admissible starts within 16 cycles of a free block
+                      of its size, and that a holder that can't start for a reason
+                      other than engines (RUN, ENABLE, a stop, its head gone or no
+                      room in its output ring) loses the reservation within
+                      NUM_CHANNELS + 4 cycles. A holder that waits only on its own
+                      frames in flight or a frame slot keeps the reservation as long
+                      as those frames take, and the head that lost a reservation to
+                      a takeover has no bound, neither proved. Directed builds of
+                      the harness reach a takeover of a narrower reservation (cycle
+                      40), a wait after one (cycle 58) and releases for RUN, ENABLE
+                      and the output ring (cycle 35), in bounded cover runs that
+                      check only from cycles 36, 58 and 33. No cover reaches a
+                      release on a stop after a failed completion write. The
+                      descriptor slots and the fetch generation are checked in
+                      simulation by their checker and not proved.
+15    weakness        ``make ci`` ran in 4,725 s (79 minutes) with 9,170 s of
+                      processor time on two cores of a shared machine whose other
+                      cores were loaded (Top-Level Test Plan, section 9.3), on a
+                      commit before the descriptor slots, the reset tests and the
+                      stall tests joined it, and in 1,700 s with 10,258 s of
+                      processor time on eight cores of the same loaded machine on
+                      the current tests, whose mutant step failed on two faults of
+                      the test setup that are mended, and then in 1,563 s with
+                      10,761 s of processor time on eight cores of a machine loaded
+                      only by two short runs at its start, passing whole. No run on
+                      an idle two-core machine has been made, so the margin to 100
+                      minutes there is not known. The team simulator runs every unit
+                      test but only the top-level set of section 9.4, so a
+                      difference between the simulators in the other top-level tests
+                      is found only by ``make test-all``, which runs outside CI. It
+                      ran once on the current design (268 passed, the known failures
+                      as listed, in 1,284 s on eight cores). The mutants take their
+                      baselines from the coverage builds of the test run. The build
+                      limit of 3,600 s is wall time.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
@@ -283,18 +244,17 @@ Item  Kind            Reason
                       its own valid flag. A reset needs a new port on every instance
                       of the wrapper.
 17    weakness        Partition 2's context bank is built as two halves, so jk_ctx
-                      has 7 register-file macros instead of 6, and a context read
-                      drains ahead of the stream reads in jk_memif. The layout of
-                      both units, the whole-build synthesis figures and the e2c4
-                      macro count predate these changes. ``make equiv-unit
-                      UNIT=jk_ctx`` proved the new jk_ctx. ``make equiv-unit
-                      UNIT=jk_memif`` proved the new jk_memif equal to its netlist
-                      in 147 s, but its check of the planted difference ran out of
-                      its budget after 1,922 s on the loaded machine, so it counts
-                      as failed. The slice engine's slack moved from -101.0 to
-                      -121.6 ps (``make synth-unit UNIT=jk_se``), and none of its
-                      twelve worst paths enters bank 2. The context store grew by
-                      one macro per engine, to 68 in the default build.
+                      has 7 register-file macros instead of 6 (68 in the default
+                      build and 20 in the e2c4 build, both synthesized and the
+                      latter laid out on the current design), and a context read
+                      drains ahead of the stream reads in jk_memif. ``make
+                      equiv-unit UNIT=jk_ctx`` proved the new jk_ctx. ``make
+                      equiv-unit UNIT=jk_memif`` proved the new jk_memif equal to
+                      its netlist in 147 s, but its check of the planted difference
+                      ran out of its budget after 1,922 s on the loaded machine, so
+                      it counts as failed. The slice engine's slack moved from
+                      -101.0 to -121.6 ps (``make synth-unit UNIT=jk_se``), and none
+                      of its twelve worst paths enters bank 2.
 18    weakness        The 72-bit deficit covers eight engines held idle through the
                       longest frame at the largest WATCHDOG_LIMIT. With the watchdog
                       disabled a frame has no bound, and a holder's deficit
@@ -311,45 +271,83 @@ Item  Kind            Reason
                       270,000 cycles on a heavily loaded machine (top_desc_flood and
                       top_isolation_loaded on the earlier scheduler), which doubles
                       their time. Neither ended with an error line.
-21    weakness        The reset input reaches every control register in one cycle.
-                      In the e2c4 layout its paths failed by 672.3 ps after
-                      placement and met only after the repair at the clock tree
-                      (+69.9 ps from rst_n to m_axi_bready), and the default build
-                      has over three times as many registers. A registered reset
-                      distribution was built and measured but not merged. It sampled
-                      rst_n in one register and gave each unit (jk_regs, jk_sched,
-                      jk_gang, jk_memif, jk_rec, jk_ctx_stage and each engine) its
-                      own copy register, marked keep and also cleared directly by
-                      rst_n, with a second chain that gated both sides of every port
-                      handshake, so that the register port first accepted a transfer
-                      two edges after rst_n was sampled high and the units left
-                      reset together. Synthesis of the e2c4 build kept the 11
-                      registers of the tree apart, and the team simulator passed the
-                      reset and frame tests, but in Verilator the bound checkers,
-                      disabled by their unit's own reset copy, ran on its random
-                      power-up value at the first edge and failed. Each checker must
-                      be disabled until its unit has seen a reset before such a tree
-                      can be merged.
-22    weakness        top_e2c4_frames and the gate-level runs use the testbench's
-                      ports-only mode, which does not check the CYCLES counters, the
-                      retire bound, gang starts or the completion hand-over.
-                      jk_tb_port_checks.svh repeats the names of the system-check
-                      tasks that tb_jk_cabac.sv calls, so a new one needs a matching
-                      stub there.
+21    weakness        The reset input is sampled by one register and reaches each
+                      unit through a copy of its own, and both ports are gated by
+                      the first register and by the copy of the unit behind each
+                      port. The copies are kept apart only by a dont_touch
+                      attribute. The bound checkers start once they have seen their
+                      unit's reset and stay off at the first edge after each unit
+                      reset, where a disable condition read at that edge would
+                      already see the reset released. The cover points are not gated
+                      in that way, so a random start state can count a cover before
+                      the first reset. irq is not gated by the first register and
+                      falls two edges after rst_n is sampled low. The port gates'
+                      term of the unit's own copy is redundant today, because
+                      jk_regs and jk_memif already hold their ports closed in reset,
+                      so no test can catch its removal.
+22    weakness        top_e2c4_frames, top_reset_first_access, top_reset_pulses and
+                      the gate-level runs use the testbench's ports-only mode, which
+                      does not check the CYCLES counters, the retire bound, gang
+                      starts or the completion hand-over. A statement that needs the
+                      monitors must be wrapped in JK_TB_MONITORED, or the ports-only
+                      build fails to compile, and an option that leads to such a
+                      statement must also be on the ports-only option list, or a
+                      ports-only case silently skips that statement.
 23    weakness        The scheduler unit test's case of a long frame under an
-                      8-engine reservation runs 5 million cycles, so jk_sched takes
-                      about 4 minutes in Verilator and 2 minutes or more in the team
-                      simulator, and its watchdog grew to 8 million cycles, so a
-                      planted fault that hangs it runs that long before it is
-                      caught.
-24    weakness        A channel that holds the reservation keeps it while its output
-                      ring has no room, because the reservation is dropped only when
-                      the channel is disabled or its head is no longer ready. A
-                      channel whose ready head fits nowhere beside the reserved
-                      block then keeps holding credit, and no channel is refilled
-                      until the host frees that ring. This was found by reading the
-                      RTL and has not been simulated.
+                      8-engine reservation runs 5 million cycles, so its watchdog is
+                      8 million cycles and a planted fault that hangs it runs that
+                      long before it is caught. The three jk_sched builds are
+                      compiled at -O1 for that reason, and jk_sched takes about 100
+                      s in Verilator and 70 s in the team simulator.
+24    weakness        A holder's output ring loses room for its head only if the
+                      host moves OUT_CONSUMER backwards, so the release of the
+                      reservation for that reason cannot happen in normal use. The
+                      scheduler unit case and the proof reach it that way, and the
+                      STALL_ROOM check of top_stall_holder_eight and
+                      top_stall_holder_four has never fired. Both stall tests also
+                      passed on the scheduler before the release was built, so they
+                      guard the isolation of the other channels rather than tell the
+                      two rules apart. The unit case of a head gone while its
+                      channel stays enabled forces head_ready low inside jk_sched,
+                      and after such a release the old holder holds credit as if it
+                      were fetching.
 25    weakness        The scheduler checker's own count of the wait on a busy block
                       still restarts at a DESC frame of the holder's channel, where
                       the shared reference count does not.
+26    weakness        The completion writer keeps at most 8 completion lines
+                      unanswered, which caps completion writes at about one per 50
+                      cycles at a 400-cycle write latency. jk_sched_retire hands
+                      over the lowest-numbered ready frame slot rather than the
+                      oldest, and a completion line refused by the window check
+                      waits for the answers of the lines ahead of it. Younger frames
+                      of a channel that stops may already have their completion
+                      entries in memory beyond OUT_PRODUCER, where they never become
+                      visible.
+27    weakness        The reset tests never complete a handshake at the edge that
+                      first samples rst_n low, because the testbench drops its valid
+                      signals before it, and they do not check the outcomes of
+                      transfers cut by a reset (the rest of a write burst, a cut
+                      register write). A one-cycle reset in mid-traffic runs only on
+                      the e2c4 build, and its reset points depend on random
+                      backpressure, so a change of timing can move them, and a
+                      missed point fails the test rather than passing it.
+28    weakness        A channel holds at most two descriptors, fetched or in flight,
+                      so both slots full with a third fetch in flight cannot occur.
+                      top_rewind_stopped checks the reachable case of a full head
+                      slot and the next descriptor's fetch in flight at the stop,
+                      whose margin was 1,400 to 2,600 cycles in the runs made and
+                      depends on timing.
+29    failing test    top_reset_pulses fails in the team simulator. After a
+                      one-cycle reset in mid-traffic, eight assertions of the unit
+                      checkers (jk_regs, a jk_fifo of the read address queue,
+                      jk_memif, jk_ctx_stage and jk_ctx) fire at the edge after the
+                      units' reset, while every port check and all 12 frames pass,
+                      and Verilator passes the same stimulus. The team simulator
+                      reads a disable condition at the edge itself, where a unit's
+                      reset copy is already high again while the unit's outputs
+                      still hold their values from before the reset. Keeping the
+                      checkers off for one more edge after each reset cleared it,
+                      but let the planted fault M012, which is caught at the first
+                      edge after a reset, survive, so it was taken back. A checker
+                      enable that follows both simulators' timing is not built.
 ====  ==============  ==============================================================
