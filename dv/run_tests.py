@@ -103,8 +103,24 @@ BOTH_PREFIXES = ("top_reset",)
 # two-state value. optimization=LEVEL builds the test's Verilator model, and
 # each mutant's model of the test, at that C++ level, for a test whose run
 # takes minutes at the level of its sharing.
-TEST_OPTIONS = ("random_init", "optimization")
+TEST_OPTIONS = ("random_init", "optimization", "xfail_in", "xfail_checks")
 OPTIMIZATION_LEVELS = ("O0", "O1", "O2", "Os")
+
+# A known failure names the simulators it fails in (xfail_in=verilator,team,
+# every simulator when left out) and the checks that fail (xfail_checks=
+# fairness,jk_regs_checker). A check is the word before the first colon of an
+# error message, spaces written as underscores, or the file stem of a checker
+# that reports an assertion. The run counts as the known failure only if it
+# reached the testbench's closing line and every error line belongs to a
+# listed check, so a watchdog, a crash or a record mismatch still fails. In a
+# simulator it is not listed for, the test must pass, and a listed run that
+# passes fails make test until its item and its xfail are taken out.
+XFAIL_SIMULATORS = ("verilator", "team")
+CLOSING_LINE = re.compile(r"^\s*\d+ frames checked, \d+ errors, \d+ cycles\s*$")
+COUNT_LINE = re.compile(r"\bcounted \d+ errors\b")
+LOCATION = re.compile(r"^(?P<path>[^\s:]+):\d+:\s*")
+ASSERTION = re.compile(r"^Assertion failed in \S+?(:\s*|$)")
+CHECK_NAME = re.compile(r"^(?P<name>[A-Za-z][A-Za-z0-9_ ]*?):\s")
 
 
 def read_test_list(path):
@@ -137,6 +153,12 @@ def read_test_list(path):
                              " [both] [xfail:reason]'")
         if words[0] in names:
             raise SystemExit(f"{path}:{number}: test {words[0]} is listed twice")
+        if xfail and "xfail_checks" not in options:
+            raise SystemExit(f"{path}:{number}: a known failure must name its checks (xfail_checks=)")
+        if not xfail and ("xfail_in" in options or "xfail_checks" in options):
+            raise SystemExit(f"{path}:{number}: xfail_in and xfail_checks need xfail:reason")
+        if any(name not in XFAIL_SIMULATORS for name in options.get("xfail_in", "").split(",") if name):
+            raise SystemExit(f"{path}:{number}: xfail_in takes {', '.join(XFAIL_SIMULATORS)}")
         names.add(words[0])
         if len(words) == 3:
             words.append("")
@@ -264,6 +286,48 @@ def run_command(command, cwd, log_path, timeout, usage=None):
     return code
 
 
+def error_checks(line):
+    """The check name and the reporting file's stem of one error line."""
+    text = ERROR_LINE.sub("", line, count=1).lstrip(": ").strip()
+    stem = ""
+    location = LOCATION.match(text)
+    if location:
+        stem = Path(location.group("path")).stem
+        text = text[location.end():]
+    text = ASSERTION.sub("", text, count=1)
+    name = CHECK_NAME.match(text)
+    return {name.group("name").replace(" ", "_") if name else "", stem} - {""}
+
+
+def listed_failing(test, simulator):
+    """Whether the test's line lists it as failing in this simulator."""
+    if not test.xfail:
+        return False
+    simulators = test.options.get("xfail_in", ",".join(XFAIL_SIMULATORS)).split(",")
+    return ("verilator" if simulator == "verilator" else "team") in simulators
+
+
+def known_failure(test, simulator, outcome):
+    """Whether a listed known failure failed as its line says, and why not."""
+    if not listed_failing(test, simulator):
+        return False, "not listed as failing in this simulator"
+    if outcome.status != "passed" and outcome.status != "failed":
+        return False, f"{outcome.status}, not the listed check"
+    if outcome.status == "passed":
+        return False, "passed"
+    lines = Path(outcome.log).read_text(errors="replace").splitlines() if outcome.log else []
+    if not any(CLOSING_LINE.match(line) for line in lines):
+        return False, "ended before the testbench's closing line"
+    expected = set(test.options["xfail_checks"].split(","))
+    errors = [line for line in lines if ERROR_LINE.match(line) and not COUNT_LINE.search(line)]
+    if not errors:
+        return False, "no error line"
+    for line in errors:
+        if not error_checks(line) & expected:
+            return False, f"unlisted error: {line.strip()}"
+    return True, ""
+
+
 def judge(exit_code, log_path):
     """Applies the pass rule: exit 0, the pass line, and no error line."""
     lines = Path(log_path).read_text(errors="replace").splitlines()
@@ -372,7 +436,7 @@ def listed_level(test, default):
 
 
 def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=None,
-                  build_timeout=BUILD_TIMEOUT, optimization=OPTIMIZE_SINGLE):
+                  build_timeout=BUILD_TIMEOUT, optimization=OPTIMIZE_SINGLE, to_end=False):
     start = time.monotonic()
     code, model, build_log = shared_build(test, work_dir.parent.parent / "_models", filelist,
                                           build_timeout, build_jobs, coverage_dir is not None,
@@ -387,13 +451,17 @@ def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=No
     command = [str(model / "obj" / "simulation"),
                f"+verilator+seed+{VERILATOR_SEED}", "+verilator+rand+reset+2"]
     if coverage_dir is not None:
-        # Kept outside the work folder, which is pruned once the run is judged.
-        # A failed check would stop the model before it writes its data, so the
-        # run goes on to its end; the error lines still fail it.
+        # Kept outside the work folder, which is pruned once the run is judged
         data = coverage_dir / f"{test.name}.dat"
         data.unlink(missing_ok=True)
-        command += [f"+verilator+coverage+file+{data}",
-                    f"+verilator+error+limit+{COVERAGE_ERROR_LIMIT}"]
+        command += [f"+verilator+coverage+file+{data}"]
+    if coverage_dir is not None or to_end:
+        # A failed check would stop the model at its first error, before it
+        # writes its coverage data or reaches the closing line by which a
+        # known failure is told from a new one, so the run goes on to its
+        # end, as in the team simulator; the error lines still fail it.
+        # Mutant runs stop at their first error.
+        command += [f"+verilator+error+limit+{COVERAGE_ERROR_LIMIT}"]
     usage = {}
     code = run_command(command, work_dir, run_log, timeout, usage)
     if code is None:
@@ -571,6 +639,11 @@ def main():
                 raise SystemExit(f"{name} cannot run")
             simulators.append((name, runner))
 
+    def expected_verdict(test, simulator, outcome):
+        if listed_failing(test, simulator):
+            return known_failure(test, simulator, outcome)[0]
+        return outcome.status == "passed"
+
     def simulators_of(test):
         if args.team_set and not test.both:
             return simulators[:1]
@@ -604,13 +677,14 @@ def main():
             filelist = write_filelist(test.filelist, work_dir / "files.f")
             if runner is None:
                 outcome = run_verilator(test, work_dir, filelist, args.timeout, build_jobs,
-                                        coverage_dir, args.build_timeout, levels[test.name])
+                                        coverage_dir, args.build_timeout, levels[test.name],
+                                        to_end=True)
             else:
                 outcome = run_team_simulator(runner, test, work_dir, filelist, args.timeout)
         except OSError as error:
             return Outcome("failed", f"could not run: {error}")
-        # Only an unexpected failure keeps its inputs for a second look
-        if not args.keep and (outcome.status == "passed") != bool(test.xfail):
+        # Only an unexpected verdict keeps its inputs for a second look
+        if not args.keep and expected_verdict(test, simulator, outcome):
             prune_work(work_dir)
         return outcome
 
@@ -698,13 +772,19 @@ def main():
             outcome = futures[key].result()
             label = f"{test.name}/{simulator}"
             took = f"{outcome.seconds:6.1f} s" if outcome.seconds else "       "
-            if test.xfail:
-                if outcome.status == "passed":
-                    unexpected += 1
-                    print(f"XPASS {took}  {label}  unexpectedly passed (known issue: {test.xfail})")
-                else:
-                    known += 1
-                    print(f"XFAIL {took}  {label}  {outcome.detail}  [{test.xfail}]")
+            listed = listed_failing(test, simulator)
+            matched, reason = known_failure(test, simulator, outcome) if listed else (False, "")
+            if matched:
+                known += 1
+                print(f"XFAIL {took}  {label}  {outcome.detail}  [{test.xfail}]")
+            elif listed and outcome.status == "passed":
+                unexpected += 1
+                failed += 1
+                print(f"XPASS {took}  {label}  passed, but is listed as failing (known issue: "
+                      f"{test.xfail})")
+            elif listed:
+                failed += 1
+                print(f"FAIL  {took}  {label}  not the known failure, {reason}  ({outcome.log})")
             elif outcome.status == "passed":
                 passed += 1
                 print(f"PASS  {took}  {label}")
@@ -720,7 +800,8 @@ def main():
         for test in tests:
             outcomes = [futures[(test.name, simulator)].result()
                         for simulator, _ in simulators_of(test)]
-            if all((o.status == "passed") != bool(test.xfail) for o in outcomes):
+            if all(expected_verdict(test, simulator, outcome)
+                   for (simulator, _), outcome in zip(simulators_of(test), outcomes)):
                 prune_work(out_dir / test.name / "vectors")
             else:
                 kept_models.update(o.model for o in outcomes if o.model)

@@ -302,15 +302,16 @@ def main():
     merged, counts = gather(data_dir, tests)
     for test in tests:
         status = outcomes[test.name]
-        expected = "failed" if test.xfail else "passed"
-        if status == "passed" and test.xfail:
-            # As in the suite's own summary, an unexpected pass is told, not failed
-            print(f"note: {test.name} passed although listed as a known failure")
-        elif status != "passed" and not (test.xfail and status == "failed"):
+        listed = run_tests.listed_failing(test, "verilator")
+        expected = "failed" if listed else "passed"
+        if status == "passed" and listed:
+            # The suite's own summary fails an unexpected pass
+            print(f"note: {test.name} passed although listed as a known failure in Verilator")
+        elif status != "passed" and not (listed and status == "failed"):
             problems.append(f"{test.name}: {status} (expected {expected})")
         if test.name in counts:
             continue
-        if status == "passed" or (test.xfail and status == "failed"):
+        if status == "passed" or (listed and status == "failed"):
             # A known failure fails on a measured figure and still writes its data
             problems.append(f"{test.name}: {status} but wrote no coverage data")
         else:
