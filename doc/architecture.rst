@@ -23,6 +23,11 @@ Each engine decodes the CTU rows of its slice. Inside an engine the five
 partitions of the slice run concurrently on different CTUs, each with its
 own arithmetic decoder, context bank and substream. Engines of one gang pass
 the neighbor properties of each committed CTU to the engine of the next row.
+The split of a frame into interleaved entropy slices, each on a slice engine
+of its own, and of a slice into five syntax-element partitions follows the
+decoder described in A Highly Parallel and Scalable CABAC Decoder for Next
+Generation Video Coding (Figures 7.2.1 and 7.2.2), as do the neighbor FIFOs
+between engines and the last line buffer.
 
 The units are listed below in data-flow order.
 
@@ -198,7 +203,10 @@ and the offset shift is applied at the start of the next cycle. While a bin
 decodes, jk_ad computes the updated estimates for both bin values and the
 sums of their high bits, so a following bin on the same context only selects
 between them. Bypass requests take up to four bins per cycle. A terminate
-bin of 1 is checked against the partition's declared length.
+bin of 1 is checked against the partition's declared length. The rLPS
+placement at the bottom of the range, the shift lookup beside it, the early
+range shift and the late offset shift follow the partition engine
+described in the same paper (Figures 7.2.3 and 7.2.4).
 
 3.3 Context Store
 -----------------
@@ -418,10 +426,22 @@ can hold the slots that another needs. Context loads own 16 slots and are
 served one at a time. All other reads share the other 16 slots. The arbiter
 serves the context load first, then header and descriptor reads, then the
 prefetch streams round-robin. The return bus likewise drains a completed
-context read ahead of the round robin of the other slots, so the stream reads
-of running engines do not spread a load's beats. Every request is checked against its channel's
-window. A refused read returns poisoned data and a refused write fails.
-Record writes of one lane are combined into 64-byte bursts.
+context read ahead of the round robin of the other slots, so the stream
+reads of running engines do not spread a load's beats. Every request is
+checked against its channel's window. A refused read returns poisoned data
+and a refused write fails. Record writes of one lane are combined into
+64-byte bursts.
+
+Each prefetch stream of jk_bsfe keeps a 64-byte buffer of two 32-byte halves
+and issues a read only for a free half, or one two-beat read when both
+halves are free at a line start. A stream therefore never has more than its
+64 bytes in flight and holds no read slot beyond its buffer. Reads in flight
+beyond the buffer would let data that a stream cannot take wait in the
+shared slots, and the streams of engines waiting on the wavefront could then
+hold all of them (Design Review Results, section 3, fault 2.1). The cost is
+a rate of at most 64 bytes per read latency for each stream, about 1.3 bits
+per cycle at a 400-cycle latency, and the bit-stream front-end unit test
+measures the rate at 200 cycles.
 
 6. Admission and Completion
 ===========================
@@ -538,12 +558,13 @@ cells to ``build/pnr/e2c4/routed_logic.v``.
 8.1 Constraints
 ---------------
 
-The clock period is 1.876 ns (533 MHz). Every input but the clock and every
-output carries a maximum delay of 20 % and a minimum delay of 5 % of the
-period. The reset fans out to every control register and is not buffered
-until placement, so the steps before placement time the data inputs only,
-and a hook adds the reset's two delays from the placement step on. The
-final check reads the port delays back from the routed design's SDC.
+The clock period is 1.876 ns (533 MHz). Every input but the clock, the reset
+included, and every output carries a maximum delay of 20 % and a minimum
+delay of 5 % of the period. The reset input is sampled by one register in
+jk_cabac and reaches each unit through a register of its own (section 2), so
+it is constrained like any other input and the layout has no hooks of its
+own for it. The final check reads the port delays back from the routed
+design's SDC.
 
 8.2 Macros
 ----------
@@ -578,89 +599,54 @@ several hundred shorts. The script places each macro unrotated, in rows with
 10 um channels from the lower left corner of the core, with its pin column
 halfway between two M5 tracks, and blocks M5 over a strip along that column.
 The router then reaches every pin along M4 from the channel. In the e2c4
-layout the 18 macros fill one row along the bottom edge of the core.
+layout the 20 macros fill one row along the bottom edge of the core.
 
 8.3 Results
 -----------
 
 The e2c4 build, synthesized under the layout's SDC by ``make pnr-synth``,
-has 301,359 cells, 68,019 registers, 47,319 um2 of area (macros included)
-and 18 register-file macros. Its worst slack at the slow corner is -171.5 ps
-in the synthesis timer's ideal-clock report and +4.4 ps in its layout
-estimate.
+has 309,757 cells, 68,392 registers and 20 register-file macros. Its worst
+slack at the slow corner is -186.2 ps in the synthesis timer's ideal-clock
+report and +5 ps in its layout estimate. The ideal-clock report takes wire
+loads by fan-out and leaves the nets of high fan-out unbuffered, so its
+negative slack does not carry over to the layout, where every path meets the
+clock at both corners.
 
 ``make pnr`` passes when every signal net with two pins or more has wires,
 the router's design rule check after fill finds no violation, setup and hold
 slack are not negative at either corner, every port but the clock has a
-minimum and a maximum delay, and the routed netlist without fill and tap
-cells is proved equal to the RTL. The figures of the first whole layout are
-listed below, with slack in picoseconds.
+minimum and a maximum delay, and the routed netlist is proved equal to the
+RTL. The proof takes two steps. The synthesized netlist is proved equal to
+the RTL as a whole, and the routed netlist without fill and tap cells is
+then proved equal to the synthesized one register by register, because the
+layout keeps every register that is read under its name. Each step runs
+again on a copy of its netlist with a planted difference, and the step
+fails unless that copy is reported as not equal.
 
-.. table:: Whole layout of the e2c4 build, first run
-
-   ===========================  ==================  ==============================
-   Step                         Worst slack         Worst path
-   ===========================  ==================  ==============================
-   Detailed placement, setup    -672.3 at WC        reset input to engine 0's
-                                                    watchdog counter
-   Detailed placement, setup    +157.2 at WC        prefetch stream of the
-   from registers                                   bitstream front end to the
-                                                    prediction queue
-   Clock tree, setup            +69.9 at WC         reset input to m_axi_bready
-   Clock tree, setup from       +108.2 at WC        memory interface, write
-   registers                                        address to its line queue
-   Clock tree, hold             +13.1 at BC         register block
-   Global routing, setup        +103.2 at WC        memory interface, write
-                                                    address to its line queue
-   Global routing, hold         -13.6 at BC         s_axil_awaddr to the register
-                                                    block, 51 failing end points
-   Routed, setup                +114.7 at WC        memory interface, read
-                                                    channel to its address queue
-   Routed, hold                 +10.9 at BC         engine 1's record assembler
-   ===========================  ==================  ==============================
-
-The floorplan has a die of 346.6 by 346.6 um, and the design fills 42 % of
-it after the clock tree (49,349 um2). After placement every failing path
-started at the reset input, which reaches every control register in one
-cycle, and the register-to-register paths met the clock, also those between
-the significance partition and bank 3 of the context RAM that fail in the
-synthesis timer's ideal-clock report. The repair after the clock tree left
-no setup or hold violation at either corner. The first run skipped the
-repair after global routing to save run time, and with the parasitics of the
-global routes 51 end points, the worst of them reached from the register
-port's inputs, missed hold at BC by up to 13.6 ps, which detailed routing
-cleared. The settings now keep the repair after global routing. The final
-check of the routed run is listed below. Cells count standard cells without
-fill and taps, after repair.
+The last whole layout of the current RTL passed. Its final check is listed
+below.
 
 .. table:: Final check of the routed e2c4 layout (``make pnr``)
 
-   ==========================  ===================
+   ==========================  ===================================
    Figure                      Value
-   ==========================  ===================
-   Cells                       318,405
-   Cell area                   43,861.7 um2
-   Macros                      18
-   Setup slack, WC             +114.7 ps
-   Hold slack, WC              +45.1 ps
-   Setup slack, BC             +689.3 ps
-   Hold slack, BC              +10.9 ps
-   Signal nets routed          323,439 of 323,439
+   ==========================  ===================================
+   Setup slack, WC             +199.4 ps
+   Hold slack, WC              +46.8 ps
+   Setup slack, BC             +957.6 ps
+   Hold slack, BC              +18.2 ps
+   Signal nets routed          331,876 of 331,876
    Design rule violations      0
-   Ports with both delays      all but the clock
-   Proof of routed netlist     undecided at 2,400 s
-   ==========================  ===================
+   Ports with both delays      all 811 but the clock
+   Proof of routed netlist     equal, in two steps, and both
+                               planted differences reported
+   ==========================  ===================================
 
-The layout ran on the RTL before partition 2's context bank was built in
-halves and before context reads drained first, when the e2c4 build had 18
-macros, and it has not been run again since. It took 6,710 s on a heavily
-loaded machine. The proof of the routed netlist against its RTL did not
-decide within its budget of 2,400 s on four threads, so it counts as failed
-and ``make pnr`` as a whole has not passed. The timing repair of the layout
-rebuilt 573 cones of logic and swapped pins on 303 instances, which is the
-likely reason that the proof takes longer than the synthesized netlist's.
+The layout took 852 s on two cores. The first step of the proof took 660 s
+and its planted difference 2,198 s of a 3,600 s budget, and the second step
+took 22 s and its planted difference 12 s.
 
-8.4 Gate-level simulation
+8.4 Gate-Level Simulation
 -------------------------
 
 ``make gates`` runs two testbenches on the netlist of the e2c4 build in the
@@ -696,23 +682,26 @@ The earlier run of top_e1_frames on a hierarchical one-engine netlist was
 dropped. It added only the monitors' checks, on a netlist that is not the
 one laid out.
 
-The results are listed below. Before the routed netlist existed, the runs
-took the synthesized netlist of ``make pnr-synth`` and two netlists written
-from the layout flow's design, once placed and once after clock tree
-synthesis, each named by GATE_NETLIST. The routed netlist is the one
-without fill and tap cells, from the layout of section 8.3. On a copy of it
-with an inverter placed on m_axi_araddr[7], top_e2c4_frames failed with 40
-errors, as it should. The reset check looks only for unknown outputs, so it
-cannot catch an output that is known but wrong. The placed netlist holds the buffers
-and resized cells of placement and 14,803 tap cells, which simulate as empty
-modules. The later one adds the clock tree, whose buffers have no delay
-without the cells' timing, so every register is clocked at the same simulated
-time. Each run
-took one thread on a machine loaded far beyond its cores, so the processor
-time gives the cost and the wall time only reflects that load. Every run
-gave the same cycle count as the RTL in the team simulator.
+Both runs of ``make gates`` will be made on the routed netlist of the
+layout of section 8.3. The runs made so far were on netlists of the first
+layout of the e2c4 build, on an earlier RTL in which the reset input reached
+every control register directly and the build had 18 macros. They took the
+synthesized netlist of ``make pnr-synth``, two netlists written from the
+layout flow's design, once placed and once after clock tree synthesis, and
+the routed netlist without fill and tap cells, each named by GATE_NETLIST.
+The placed netlist holds the buffers and resized cells of placement and
+14,803 tap cells, which simulate as empty modules. The later one adds the
+clock tree, whose buffers have no delay without the cells' timing, so every
+register is clocked at the same simulated time. On a copy of the routed
+netlist with an inverter placed on m_axi_araddr[7], top_e2c4_frames failed
+with 40 errors, as it should. The reset check looks only for unknown
+outputs, so it cannot catch an output that is known but wrong. Each run took
+one thread on a machine loaded far beyond its cores, so the processor time
+gives the cost and the wall time only reflects that load. Every run gave the
+same cycle count as the RTL in the team simulator. The results are listed
+below.
 
-.. table:: Gate-level results of ``make gates``
+.. table:: Gate-level results of ``make gates`` on the first layout
 
    ============  ========  ===============  =======  ====================  =======
    Netlist       Cells     Testbench        Cycles   Time, processor       Result

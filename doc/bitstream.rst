@@ -302,6 +302,9 @@ the order given, and a context index k refers to the partition's own bank.
 5.1 Partition 0: Tree and Modes
 -------------------------------
 
+The elements of partition 0, their binarization and their context indices
+are given below.
+
 .. table:: Partition 0 syntax
 
    ==============  =========  ==============================================
@@ -344,6 +347,9 @@ record (section 7).
        if greater0_y:  greater1_y
        if greater0_x:  { if greater1_x: minus2_x }  sign_x
        if greater0_y:  { if greater1_y: minus2_y }  sign_y
+
+The binarization and context index of each element of partition 1 are
+given below.
 
 .. table:: Partition 1 syntax
 
@@ -397,6 +403,9 @@ one Cb and one Cr transform unit (TU) of size N / 2.
 
    last_position(component, T):
        prefix_x ; prefix_y ; suffix_x ; suffix_y
+
+The binarization and context index of each element of partition 2 are
+given below.
 
 .. table:: Partition 2 syntax
 
@@ -454,6 +463,8 @@ Pl of that group, partition 3 decodes the following.
            if g != Gl and g != 0 and map == 0:  SYNTAX error
            pass (g, map) to partition 4
 
+The two elements of partition 3 are binarized and given contexts as below.
+
 .. table:: Partition 3 syntax
 
    ================  ======  ==================================================
@@ -506,6 +517,9 @@ and decodes the following.
        u = number of leading 1 bins, reading at most four bins
        if u < 4:  value = u x 2^k + FL(k)
        else:      value = 4 x 2^k + EG(k + 1)
+
+The binarization and context index of each element of partition 4 are
+given below.
 
 .. table:: Partition 4 syntax
 

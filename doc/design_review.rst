@@ -46,7 +46,8 @@ The faults of the first review are given below.
        4, per CTU.
      - Slice-engine test (``jk_se``), dense CTU case with the lane stalled.
        At the top level, ``top_throughput`` runs dense 3840-wide frames with
-       20 % write backpressure, but no CTU of 64 CUs with every TU coded.
+       20 % write backpressure, but no top-level test runs a CTU of 64 CUs
+       with every TU coded (item 30 of the known issues).
    * - 2
      - An even split of the frame budget fails legal frames (2160p in four
        slices has 9, 9, 8 and 8 rows).
@@ -83,10 +84,11 @@ The faults of the first review are given below.
        engines that a reservation holds idle charged to its holder, and
        ``top_credit_fetching``, the same rule for weights 4 and 1 with a
        400-cycle descriptor fetch. ``top_credit_fetching`` passes in both
-       simulators on the held-credit rule, and ``top_fairness`` fails (item
-       1 of the known issues). The full-size run, ``make fairness-full``,
-       has run once in the team simulator and failed, because two weight-4
-       channels had no whole window.
+       simulators on the held-credit rule, and ``top_fairness`` fails in
+       Verilator (item 1 of the known issues). The full-size run, ``make
+       fairness-full``, gives every channel whole windows of 100 frames and
+       fails in both simulators on the weight-1 windows (item 13 of the
+       known issues).
    * - 5
      - The 2,000-cycle retire bound cannot hold from the first error flag
        when a row above still has to finish.
@@ -109,8 +111,9 @@ The faults of the first review are given below.
      - Both next states and the high bits of their mean are computed while
        the bin decodes, and the bin selects one. The product uses six bits
        of range and five bits of probability.
-     - Timing run of the arithmetic decoder alone, and back-to-back
-       same-context bins in its unit test.
+     - Timing run of the arithmetic decoder alone (``make synth-unit
+       UNIT=jk_ad``), and back-to-back same-context bins in its unit test
+       (``jk_ad``).
    * - 7
      - A 64-byte prefetch buffer with space reserved at issue gives about
        1.3 bits per cycle per partition at 400-cycle latency.
@@ -260,8 +263,10 @@ interface specification and the known issues. The faults are given below.
        completion write.
      - ``top_desc_flood``: one channel sends only failing descriptors beside
        three backlogged channels, and the engines' use, the DESC retire
-       bound and the others' shares are checked. It passes since the
-       completion path writes several entries at a time.
+       bound and the others' shares are checked. The retire bound holds,
+       with DESC frames retired at most 423 cycles after the take, but the
+       test is a known failure in Verilator on its rate check against the
+       control run (item 2 of the known issues).
    * - 3.2
      - A head that reserved one block of its size waits while another block
        of that size frees first, because no other channel is refilled while
@@ -279,10 +284,11 @@ interface specification and the known issues. The faults are given below.
      - None. The scheduler stays work-conserving, and the isolation target
        is read at the application's offered load, with the healthy channels
        paced at their frame rate.
-     - ``top_isolation_paced`` and ``top_isolation_loaded`` in both
-       simulators, the latter a known failure (item 4 of the known issues).
-       ``top_isolation`` stays in the suite as a known failure for this
-       reason.
+     - ``top_isolation_paced`` in both simulators, and
+       ``top_isolation_loaded``, a known failure (item 4 of the known
+       issues), which runs in Verilator in ``make test`` and in both
+       simulators in ``make test-all``. ``top_isolation`` stays in the suite
+       as a known failure for this reason (item 4).
    * - 3.4
      - A long one-slice frame under an 8-slice reservation charges the
        holder past the floor of a 26-bit deficit, and the holder later takes
@@ -331,24 +337,29 @@ The faults found are given below.
        its 64 bytes reserved, because until then a disable or a ring write
        can still remove it, and it retires within 2,000 cycles of that.
      - ``top_desc_flood`` measures each DESC frame from its take and prints
-       the time from its check too. A scheduler unit case with a DESC frame
-       behind a good head that waits for a block has not been written
-       (item 2 of the known issues).
+       the time from its check too. The scheduler unit case that this fault
+       needs, a DESC frame behind a good head that waits for a block, is not
+       written (item 2 of the known issues).
    * - 4.2
-     - A channel stops on a failed completion write with frames in both
-       slots and a fetch in flight. The host disables it, rewinds
-       DESC_CONSUMER and enables it. The slotted frames run ahead of the
-       rewound one and again after it, and the late fetch fills a slot from
-       the old ring position.
+     - A channel stops on a failed completion write with a frame in its
+       head slot and the next descriptor's fetch in flight. The host
+       disables it, rewinds DESC_CONSUMER and enables it. The slotted frame
+       runs ahead of the rewound one and again after it, and the late fetch
+       fills a slot from the old ring position.
      - high
      - Both slots are emptied at a disable, a stop and a DESC_CONSUMER
        write. Each fetch carries the channel's fetch generation, which those
        events advance, so a late return is dropped. A channel reports idle
        only with no fetch outstanding.
      - Scheduler unit test (``jk_sched``), slot cases of a disable with both
-       slots full and a fetch in flight followed by a rewind, and of a stop
-       with both slots full. ``top_rewind_stopped`` at the top level, with
-       the records checked against the model for order and duplicates.
+       slots full and of a disable with the head full and the next
+       descriptor's fetch in flight, each followed by a rewind, and of a
+       stop with both slots full. ``top_rewind_stopped`` at the top level
+       stops the channel with the head slot full and the next descriptor's
+       fetch in flight, and checks the records against the model for order
+       and duplicates. A channel holds at most two descriptors, so both
+       slots full with a third fetch in flight cannot occur (item 28 of the
+       known issues).
    * - 4.3
      - A 2-slice head reserves first, narrow frames keep filling the other
        engines, and the 8-slice head reserves only after the 2-slice frame
@@ -373,10 +384,11 @@ The faults found are given below.
        input is sampled low. The interface specification gives the shortest
        pulse and the first cycle in which each port takes a transfer.
      - ``top_reset_first_access`` (an access on each port in the first
-       cycle allowed and one cycle before) and ``top_reset_pulses`` (pulses
-       of one and three cycles in mid-traffic on both ports), in both
-       simulators, with the reset monitor checking every reset of every
-       top-level test.
+       cycle allowed and one cycle before) in both simulators, and
+       ``top_reset_pulses`` (pulses of one and three cycles in mid-traffic
+       on both ports), which passes in Verilator and is a known failure in
+       the team simulator (item 29 of the known issues). The reset monitor
+       checks every reset of every top-level test.
    * - 4.5
      - A channel that sends only bad descriptors is charged a quantum per
        DESC frame while refills give back a fraction of that, so its deficit

@@ -350,4 +350,24 @@ Item  Kind            Reason
                       but let the planted fault M012, which is caught at the first
                       edge after a reset, survive, so it was taken back. A checker
                       enable that follows both simulators' timing is not built.
+30    weakness        No top-level test runs a CTU of 64 8x8 CUs with every TU coded
+                      (design review row 1). The slice-engine test (jk_se) runs that
+                      dense CTU with the record lane stalled, and top_throughput
+                      runs dense 3840-wide frames with 20 % write backpressure.
+31    weakness        A review of the scheduler, record and memory-interface RTL for
+                      this release found no functional fault but left these points,
+                      which were not changed because the release's synthesis, layout
+                      and proofs ran on this RTL. The admission's output-ring credit
+                      result is right only because the fetch unit's head age of 3
+                      cycles (HEAD_AGE_READY in jk_sched_fetch) matches the four
+                      stages of the credit check in jk_sched_admit, and no shared
+                      define ties the two. Address, index and ring-size widths are
+                      written as literals (40, 16 and 5 bits) in jk_sched,
+                      jk_sched_fetch, jk_sched_check and jk_cabac, and
+                      jk_sched_fetch picks descriptor fields by bit position.
+                      jk_cabac and jk_rec name their build parameters NE, NC and P.
+                      jk_rec, jk_memif and jk_memif_write draw their section titles
+                      with the banner's rule. jk_sched_admit holds about 590 lines
+                      of logic, at the split limit. Fewer than three quarters of the
+                      comments of jk_sched_share and jk_sched_admit are bare labels.
 ====  ==============  ==============================================================
