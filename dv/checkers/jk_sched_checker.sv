@@ -44,12 +44,17 @@ module jk_sched_checker #(
     input wire [                       3:0] slot_allocate_channel,
     input wire [                       2:0] slot_allocate_base,
     input wire [                       1:0] slot_allocate_slices_log2,
+    input wire [                      31:0] slot_allocate_end,
     input wire [NUM_CHANNELS*DEFICIT_W-1:0] deficit,
     input wire [          NUM_CHANNELS-1:0] backlogged,
     input wire [        NUM_CHANNELS*8-1:0] weight,
     input wire                              desc_take_valid,
     input wire [                       3:0] desc_take_channel,
     input wire [       NUM_CHANNELS*10-1:0] desc_amount,
+
+    // Output rings
+    input wire [   NUM_CHANNELS*32-1:0] out_consumer,
+    input wire [`JK_MAX_CHANNELS*5-1:0] ring_size_log2,
 
     // Admission of the reservation holder
     input wire        holder_ready,
@@ -251,6 +256,21 @@ module jk_sched_checker #(
       (!desc_take_valid || desc_take_channel == desc_allocate_channel_last))
   else $error("DESC take of channel %0d out of step with its admission", desc_take_channel);
 
+  // Output-ring credit
+  wire [31:0] allocate_consumer = out_consumer[slot_allocate_channel*32+:32];
+  wire [ 4:0] allocate_ring_log2 = ring_size_log2[slot_allocate_channel*5+:5];
+  wire [31:0] allocate_used = slot_allocate_end - allocate_consumer;
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_allocate |-> {1'b0, allocate_used} <= (33'd1 << allocate_ring_log2))
+  else
+    $error(
+        "frame of channel %0d reserves to %h, past consumer %h and ring of 2^%0d bytes",
+        slot_allocate_channel,
+        slot_allocate_end,
+        allocate_consumer,
+        allocate_ring_log2
+    );
+
   // ---------------------------------------------------------------------------
   // Deficits
   // ---------------------------------------------------------------------------
@@ -348,12 +368,15 @@ bind jk_sched jk_sched_checker #(
     .slot_allocate_channel    (slot_allocate_channel),
     .slot_allocate_base       (slot_allocate_base),
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
+    .slot_allocate_end        (slot_allocate_end),
     .deficit                  (deficit),
     .backlogged               (backlogged),
     .weight                   (weight),
     .desc_take_valid          (desc_take_valid),
     .desc_take_channel        (desc_take_channel),
     .desc_amount              (share.desc_amount_reg),
+    .out_consumer             (out_consumer),
+    .ring_size_log2           (ring_size_log2),
     .holder_ready             (admit.channel_ready[reserve_channel]),
     .holder_size              (slot_slices_log2[reserve_channel*2+:2]),
     .holder_enable            (channel_enable[reserve_channel]),
