@@ -502,7 +502,7 @@ def run_pytest(out_dir, timeout):
     model = ROOT / "dv" / "model"
     tests = [p for p in model.rglob("*.py") if p.name.startswith("test_") or p.name.endswith("_test.py")]
     if not tests:
-        return None
+        return {"failed": 1}, "no test of the reference model found", 1
     log = out_dir / "pytest.log"
     code = run_command([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"],
                        ROOT, log, timeout)
@@ -821,7 +821,8 @@ def main():
     if pytest_result is not None:
         counts, log, code = pytest_result
         model_passed = counts.get("passed", 0)
-        model_failed = counts.get("failed", 0) + counts.get("error", 0)
+        # An unexpected pass of the model's own tests fails, as in the suite
+        model_failed = counts.get("failed", 0) + counts.get("error", 0) + counts.get("xpassed", 0)
         known += counts.get("xfailed", 0)
         unexpected += counts.get("xpassed", 0)
         passed += model_passed

@@ -181,7 +181,7 @@ def test_e8_frames():
     frames = [FrameJob(picture(w, h, 1, 30 + k)) for k, (w, h) in enumerate(sizes)]
     system = build_system([ChannelJob(frames)], seed=2, fast=True)
     return system, {"fixed_latency": 200, "doorbell_step": 3, "doorbell_delay": 3000,
-                    "engines_busy_least": 2}
+                    "engines_busy_least": 2, "finish_out_of_order": 1}
 
 
 def test_synthetic():

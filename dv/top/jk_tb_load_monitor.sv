@@ -146,6 +146,10 @@ module jk_tb_load_monitor #(
     open[first] = 1'b0;
     if (how != "") begin
       $display("context load: gang %b at cycle %0d %s", gang_mask[first], start_cycle[first], how);
+      if (load_check) begin
+        $error("load check: the load of gang %b at cycle %0d was not timed (%s)", gang_mask[first],
+               start_cycle[first], how);
+      end
       return;
     end
     load_cycles = int'(cycle - read_cycle[first]);
@@ -584,6 +588,7 @@ module jk_tb_load_monitor #(
     if (error_when_full && errors_when_full == 0) begin
       $error("no engine reported an error while a neighbor FIFO was full");
     end
+    if (load_check && loads == 0) $error("load check: no context load was timed");
     $display(
         "context loads: %0d timed, longest %0d cycles from the first memory read, longest wait %0d cycles from the gang start to the first request, %0d over %0d",
         loads, longest_load, longest_wait, loads_over, LOAD_LIMIT);

@@ -372,7 +372,7 @@
                        capacity, target, worst_deviation, gang_list);
       end
       if (windows == 0) begin
-        report($sformatf("fairness: channel %0d has no whole window of %0d frames while backlogged",
+        report($sformatf("fairness data: channel %0d has no whole window of %0d frames while backlogged",
                          c, window));
       end else if (worst_deviation > tolerance) begin
         report($sformatf(
@@ -397,7 +397,7 @@
             c, channel_weight(c), report_window, windows, worst_first, worst_share, target,
             100.0 * worst_deviation, basis);
         if (windows == 0) begin
-          report($sformatf("fairness: channel %0d has no whole window of %0d frames while backlogged",
+          report($sformatf("fairness data: channel %0d has no whole window of %0d frames while backlogged",
                            c, report_window));
         end
       end
@@ -786,13 +786,13 @@
     for (int c = 0; c < channel_count; c++) begin
       if (longint'(c) == get("faulty_channel") || longint'(c) == get("stop_consumer_channel")) continue;
       if (!channel_last_visible.exists(c)) begin
-        report($sformatf("busy share: channel %0d has no visible frame in the %s run", c, run));
+        report($sformatf("busy share data: channel %0d has no visible frame in the %s run", c, run));
         return;
       end
       if (to < 0 || channel_last_visible[c] < to) to = channel_last_visible[c];
     end
     if (to <= from) begin
-      report($sformatf("busy share: empty interval in the %s run", run));
+      report($sformatf("busy share data: empty interval in the %s run", run));
       return;
     end
     owned = u_sched_monitor.cycles_between(-1, from - offset, to - offset);
@@ -1012,6 +1012,7 @@
     if (disable_phases_done != 2) begin
       report($sformatf("disable: %0d of 2 phases ran", disable_phases_done));
     end
+    if (disabled_tags.size() == 0) report("disable: no descriptor's refetch was checked");
     foreach (disabled_tags[k]) begin
       int seen = 0;
       foreach (u_sched_monitor.fetches[j]) begin
@@ -1183,7 +1184,10 @@
     if (get("stall_reserve_engines") == 0 || in_reference) return;
     $display("STALL_ROOM channel=%0d violations=%0d longest_blocked_hold=%0d grace=%0d", channel,
              room_violations, room_worst, get("room_grace"));
-    if (!stall_seen) return;
+    if (!stall_seen) begin
+      report($sformatf("stall: channel %0d never held a reservation of its width", channel));
+      return;
+    end
     if (!stall_held) begin
       report($sformatf("stall: the stopped consumer never held channel %0d back", channel));
     end

@@ -1341,6 +1341,7 @@ module tb_jk_cabac;
     `JK_TB_MONITORED(isolation_checks();)
     if (u_memory.errors != 0) errors += u_memory.errors;
     errors += u_reset_monitor.errors;
+    if (frames_checked == 0) report("scoreboard: no frame was checked");
     $display("%0d frames checked, %0d errors, %0d cycles", frames_checked, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
     $finish;
