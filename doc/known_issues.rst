@@ -146,8 +146,8 @@ Item  Kind            Reason
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
                       requests, so one engine at 2160p density fell from 2.045 to
-                      1.932 bins per cycle (``jk_se``) and top_e1_frames from 1.31
-                      to 1.26 bins per engine-cycle.
+                      1.931 bins per cycle (``jk_se``) and top_e1_frames from 1.31
+                      to 1.271 bins per engine-cycle (1.260 in the team simulator).
 9     weakness        Partition 0 decodes at most 0.5 bins per cycle, because each
                       of its bins decides the next request. Reading the candidate
                       contexts of the next bin ahead needs a second read port or a
@@ -370,4 +370,17 @@ Item  Kind            Reason
                       with the banner's rule. jk_sched_admit holds about 590 lines
                       of logic, at the split limit. Fewer than three quarters of the
                       comments of jk_sched_share and jk_sched_admit are bare labels.
+32    weakness        An audit of the top-level checks for checks that cannot fail
+                      found gaps that remain. The DESC retire check of a run with no
+                      DESC frame prints frames=0 and passes, and only the
+                      generator's status list makes top_desc_flood hold DESC frames.
+                      The isolation test's engine need of a channel is taken as 0
+                      when its span is empty, which passes that check.
+                      top_disable_reserved picks the descriptor whose refetch it
+                      checks by the block's own DESC_CONSUMER, and skips its busy-
+                      engine check when few frames are left. The throughput figure
+                      counts the bins that the engines report, and top_throughput
+                      does not compare them with the model's bins. A known failure
+                      of top_reset_pulses in the team simulator accepts any
+                      assertion of the five checkers it names, at any cycle.
 ====  ==============  ==============================================================
