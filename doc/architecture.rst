@@ -623,8 +623,7 @@ layout keeps every register that is read under its name. Each step runs
 again on a copy of its netlist with a planted difference, and the step
 fails unless that copy is reported as not equal.
 
-The last whole layout of the current RTL passed. Its final check is listed
-below.
+The layout of the release's RTL passed. Its final check is listed below.
 
 .. table:: Final check of the routed e2c4 layout (``make pnr``)
 
@@ -642,9 +641,10 @@ below.
                                planted differences reported
    ==========================  ===================================
 
-The layout took 852 s on two cores. The first step of the proof took 660 s
-and its planted difference 2,198 s of a 3,600 s budget, and the second step
-took 22 s and its planted difference 12 s.
+The layout took 476 s on four threads and has 326,138 cells, fill and taps
+included. The first step of the proof took 415 s and its planted
+difference 1,255 s of a 3,600 s budget, and the second step took 12 s and
+its planted difference 11 s.
 
 8.4 Gate-Level Simulation
 -------------------------
@@ -682,37 +682,29 @@ The earlier run of top_e1_frames on a hierarchical one-engine netlist was
 dropped. It added only the monitors' checks, on a netlist that is not the
 one laid out.
 
-Both runs of ``make gates`` will be made on the routed netlist of the
-layout of section 8.3. The runs made so far were on netlists of the first
-layout of the e2c4 build, on an earlier RTL in which the reset input reached
-every control register directly and the build had 18 macros. They took the
-synthesized netlist of ``make pnr-synth``, two netlists written from the
-layout flow's design, once placed and once after clock tree synthesis, and
-the routed netlist without fill and tap cells, each named by GATE_NETLIST.
-The placed netlist holds the buffers and resized cells of placement and
-14,803 tap cells, which simulate as empty modules. The later one adds the
-clock tree, whose buffers have no delay without the cells' timing, so every
-register is clocked at the same simulated time. On a copy of the routed
-netlist with an inverter placed on m_axi_araddr[7], top_e2c4_frames failed
-with 40 errors, as it should. The reset check looks only for unknown
-outputs, so it cannot catch an output that is known but wrong. Each run took
-one thread on a machine loaded far beyond its cores, so the processor time
-gives the cost and the wall time only reflects that load. Every run gave the
-same cycle count as the RTL in the team simulator. The results are listed
-below.
+Both runs of ``make gates`` passed on the routed netlist of the layout of
+section 8.3 and on the synthesized netlist of ``make pnr-synth`` of the same
+RTL, the latter named by GATE_NETLIST. The results are listed below, with
+the cycle counts of the team simulator's RTL run of the same test.
 
-.. table:: Gate-level results of ``make gates`` on the first layout
+.. table:: Gate-level results of ``make gates`` on the release's RTL
 
-   ============  ========  ===============  =======  ====================  =======
-   Netlist       Cells     Testbench        Cycles   Time, processor       Result
-                                                     and wall
-   ============  ========  ===============  =======  ====================  =======
-   synthesized   301,359   reset check      96       3 s, 24 s             passed
-   synthesized   301,359   top_e2c4_frames  14,015   46 s, 171 s           passed
-   placed        327,924   reset check      96       4 s, 24 s             passed
-   placed        327,924   top_e2c4_frames  14,015   56 s, 206 s           passed
-   clock tree    333,208   reset check      96       5 s, 30 s             passed
-   clock tree    333,208   top_e2c4_frames  14,015   52 s, 166 s           passed
-   routed        318,405   reset check      96       4 s, 3 s              passed
-   routed        318,405   top_e2c4_frames  14,015   33 s, 22 s            passed
-   ============  ========  ===============  =======  ====================  =======
+   ============  ===============  =======  ===============================
+   Netlist       Testbench        Cycles   Result
+   ============  ===============  =======  ===============================
+   synthesized   reset check      96       passed, 11 control outputs
+                                           unknown before reset
+   synthesized   top_e2c4_frames  14,322   passed, 8 frames, 0 errors
+   routed        reset check      96       passed, 11 control outputs
+                                           unknown before reset
+   routed        top_e2c4_frames  14,322   passed, 8 frames, 0 errors
+   ============  ===============  =======  ===============================
+
+The runs on netlists of the first layout of the e2c4 build, on an earlier
+RTL in which the reset input reached every control register directly, also
+took netlists written from the layout flow's design once placed and once
+after clock tree synthesis, and all passed. On a copy of the routed netlist
+of that layout with an inverter placed on m_axi_araddr[7],
+top_e2c4_frames failed with 40 errors, as it should. That planted
+difference was not run on the release's netlist. The reset check looks only
+for unknown outputs, so it cannot catch an output that is known but wrong.

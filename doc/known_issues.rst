@@ -30,69 +30,85 @@ Item  Kind            Reason
 1     failing test    top_fairness fails in Verilator. The weight-1 channels' worst
                       windows of 100 frames were 5.84 % and 4.86 % over their share
                       and those of the weight-2 and weight-4 channels 0.45 % and
-                      1.32 % (``make test``). In the team simulator the same test
-                      passed on the merged scheduler (3.35, 4.79, 1.04 and 1.32 % in
-                      one run, and again in ``make test-all``), where before the
-                      release of a stalled holder's reservation the weight-2 and
-                      weight-4 channels had no whole window. The held-credit rule of
-                      section 10.2 of the interface specification is built as
-                      written. The test prints the bound of that rule computed from
-                      its own frames, one largest frame of the channel with the idle
-                      engines of its reservation plus one quantum over the window's
-                      engine-cycles: 2.77, 2.89, 4.24 and 4.74 % for the four
-                      channels. The weight-1 channels exceed it, because the other
-                      channels' lag in a window also moves the window's total.
-                      Adding every channel's largest frame, each weighted by its
-                      share, gives 8.18, 8.53, 8.06 and 8.73 %, and every measured
-                      figure stays under that. In this test one 8-slice frame with
-                      its reservation costs about a quarter of a weight-1 channel's
-                      window, so the miss comes from the size of the frames, which
-                      preemption at row boundaries, a later feature, would shrink.
-                      An earlier share monitor run (dv/debug) found no missed grant
-                      and no wrong cut. Moving the takeover's idle charge and
-                      picking the most-owed channel were the two attempts at the
-                      figure, and the second was not kept.
+                      1.12 % (``make test-all`` on the release commit). In the team
+                      simulator the same test passes (3.35, 4.79, 1.04 and 1.32 %),
+                      and its line in the test list marks it as failing in Verilator
+                      only. The held-credit rule of section 10.2 of the interface
+                      specification is built as written. The test prints the bound
+                      of that rule computed from its own frames, one largest frame
+                      of the channel with the idle engines of its reservation plus
+                      one quantum over the window's engine-cycles: 2.77, 2.89, 4.24
+                      and 4.74 % for the four channels. The weight-1 channels exceed
+                      it, because the other channels' lag in a window also moves the
+                      window's total. Adding every channel's largest frame, each
+                      weighted by its share, gives 8.18, 8.53, 8.06 and 8.73 %, and
+                      every measured figure stays under that. In this test one
+                      8-slice frame with its reservation costs about a quarter of a
+                      weight-1 channel's window, so the miss comes from the size of
+                      the frames, which preemption at row boundaries, a later
+                      feature, would shrink. An earlier share monitor run (dv/debug)
+                      found no missed grant and no wrong cut. Moving the takeover's
+                      idle charge and picking the most-owed channel were the two
+                      attempts at the figure, and the second was not kept.
 2     failing test    top_desc_flood fails in Verilator on its rate check against a
                       control run: channel 2 ran 5.42 % faster than in a run of the
                       same three channels without the flood, against 5 %. In the
-                      team simulator the rates held within +0.55, -2.06 and +0.27 %,
-                      the engines were in use 0.957 of the backlogged interval
-                      against the test's 0.85, and DESC frames retired at most 423
-                      cycles after being taken from the head (467 after their
-                      check), against 2,000. The three channels are backlogged, so
-                      each one's rate depends on the order in which they run dry,
-                      and pacing them below their share as top_isolation_paced does
-                      would make the measure stable, but that is not built. No
-                      scheduler unit case places a DESC frame behind a good head
-                      that waits for a block (design review row 4.1).
+                      team simulator the rates held within -2.06 to +0.55 %, and the
+                      test passes there. In both simulators the engines were in use
+                      0.957 and 0.964 of the backlogged interval against the test's
+                      0.85, and DESC frames retired at most 423 cycles after being
+                      taken from the head (466 and 467 after their check), against
+                      2,000 (``make test-all`` on the release commit). The three
+                      channels are backlogged, so each one's rate depends on the
+                      order in which they run dry, and pacing them below their share
+                      as top_isolation_paced does would make the measure stable, but
+                      that is not built. No scheduler unit case places a DESC frame
+                      behind a good head that waits for a block (design review row
+                      4.1).
 3     weakness        Context loads end within 300 cycles of their first memory read
-                      with little margin: the worst is 293 cycles in
-                      top_ctx_eight_gangs in Verilator, against 278 in the team
-                      simulator and 249 in the jk_ctx unit test (``make test``). A
-                      load still ends about 48 cycles after the first beat of
-                      partition 3's bank, and the test memory picks at random among
-                      the due reads, so that beat can wait behind up to 32 stream
-                      beats.
+                      with little margin: the worst at the top level is 288 cycles
+                      in top_ctx_two_gangs in Verilator and 286 in the team
+                      simulator, against 249 in the jk_ctx unit test (``make
+                      test-all``). A load still ends about 48 cycles after the first
+                      beat of partition 3's bank, and the test memory picks at
+                      random among the due reads, so that beat can wait behind up to
+                      32 stream beats. Under write backpressure and random latency,
+                      where the 300-cycle check is not applied, loads of ``make
+                      throughput-full`` took up to 311 cycles (Verilator) and 313
+                      (team simulator).
 4     failing test    top_isolation misses the 5 % limit on the other channels'
-                      rates, and top_isolation_loaded fails its premise. In
-                      top_isolation the healthy channels are backlogged, so they
-                      receive the engine time that the faulty and the stopped
-                      channel leave, as section 10.2 of the interface specification
-                      requires, and channel 2 ran 20.41 % faster than in the clean
-                      run in Verilator (``make test``) and -5.99 % in the team
-                      simulator (``make test-all``). top_isolation_loaded paces four
-                      healthy channels of mixed gang widths at one frame every 4,400
-                      cycles. In Verilator on the current design their rates stayed
-                      within -1.43 to +1.70 % and the worst bad frame retired 813
-                      cycles after its final error, but the engines were owned only
-                      83.6 % of the clean run (82.8 % in the team simulator, ``make
-                      test-all``) against the test's own 85 %, so the test fails its
-                      premise that the engines are loaded. Healthy frames wait up to
-                      about 9,000 cycles behind 8-slice reservations, so the
-                      channels' engine needs move by several percent between runs.
+                      rates, and top_isolation_loaded fails its premise (``make
+                      test-all`` on the release commit). In top_isolation the
+                      healthy channels are backlogged, so they receive the engine
+                      time that the faulty and the stopped channel leave, as section
+                      10.2 of the interface specification requires: channels 2 and 3
+                      ran 20.41 % and 15.77 % faster than in the clean run in
+                      Verilator, and in the team simulator one healthy channel ran
+                      19.83 % faster and another 5.99 % slower. A trace of the team
+                      simulator's runs found no engine time taken from channel 2 by
+                      the faulty channels, which held 2.66 engines on average over
+                      its interval against 3.19 in the clean run, every reservation
+                      of channel 0 charged to channel 0. The clean run was the
+                      outlier: there channel 2's last frame started 2 cycles before
+                      channel 0's 8-slice reservation and escaped it, while in
+                      Verilator the same frame waited behind it, so with backlogged
+                      channels each rate is set by such a race and top_isolation
+                      cannot measure isolation. The trace also showed 3 engines idle
+                      for 384 cycles while channel 2 had frames waiting, with grants
+                      every 128 cycles while its deficit climbed, which was not
+                      traced further. top_isolation_loaded paces four healthy
+                      channels of mixed gang widths at one frame every 4,400 cycles.
+                      Their rates stayed within -1.43 to +1.70 % (Verilator) and
+                      +1.28 to +2.07 % (team simulator), and the worst bad frame
+                      retired 813 and 730 cycles after its final error, but the
+                      engines were owned only 83.6 % and 82.8 % of the clean run
+                      against the test's own 85 %, so the test fails its premise
+                      that the engines are loaded. Healthy frames wait up to about
+                      9,000 cycles behind 8-slice reservations, so the channels'
+                      engine needs move by several percent between runs.
                       top_isolation_paced, whose other channels stay well below
-                      their share, passes within -0.96 to +0.41 % (Verilator) and
-                      -0.40 to +0.44 % (team simulator).
+                      their share, passes within -0.40 to +0.44 % (Verilator) and
+                      -0.96 to +0.41 % (team simulator).
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
@@ -103,45 +119,46 @@ Item  Kind            Reason
                       NUM_CHANNELS 16, 4 and 3. An eqy run of it stopped at its time
                       limit.
 6     weakness        ``make pnr`` lays out the e2c4 build whole and flat and passed
-                      on the current RTL: 331,876 of 331,876 nets routed with no
+                      on the release's RTL: 331,876 of 331,876 nets routed with no
                       design rule violation, setup +199.4 ps at WC and +957.6 ps at
                       BC, hold +46.8 ps at WC and +18.2 ps at BC, and both delays on
                       all 811 ports. Its routed netlist is proved equal to the RTL
                       in two steps, the synthesized netlist against the RTL as a
-                      whole (660 s) and the routed netlist against the synthesized
-                      one register by register (22 s), and each step's planted
+                      whole (415 s) and the routed netlist against the synthesized
+                      one register by register (12 s), and each step's planted
                       difference was caught. The margins are thin: the synthesized
                       e2c4 build meets by only +5 ps in the layout estimate, and
                       -186.2 ps in the ideal-clock report. The planted difference of
-                      the synthesis step took 2,198 s of its 3,600 s budget, and
-                      that step peaked at 6.7 GB, so the default build, which has
-                      about three times the cells, has not been proved. The layout's
-                      removal of dead logic deletes 4,480 instances, 158 of them
-                      registers that synthesis kept but nothing reads. The
-                      register-file macros are placed in one row by the layout's own
-                      script and timed with a typical model at both corners. The
+                      the synthesis step took 1,255 s of its 3,600 s budget (2,198 s
+                      in an earlier run on a more loaded machine), and that step
+                      peaked at 6.7 GB when it was measured, so the default build,
+                      which has about three times the cells, has not been proved.
+                      The layout's removal of dead logic deletes 4,480 instances,
+                      158 of them registers that synthesis kept but nothing reads.
+                      The register-file macros are placed in one row by the layout's
+                      own script and timed with a typical model at both corners. The
                       gate-level runs (``make gates``) use no cell delays, and the
                       reset check from unknown values only looks for unknown
                       outputs, so it cannot catch a known but wrong one.
 7     missed target   The default build misses 533 MHz at the slow corner by 185.5
                       ps in the synthesis timer's ideal-clock report, while its
-                      layout estimate meets by +37 ps (``make synth``, which now
-                      runs to its end at a peak of 2.9 GB; the estimate is now the
-                      tool's own whole-design result, so earlier estimates are not
-                      comparable). The worst paths run from the scheduler's
-                      idle-charge move (move_to_reg of jk_sched_share) into the
-                      deficit addends (-185.5 ps) and move_left_reg (-133.0 ps),
-                      followed by each engine's significance partition (state_reg
-                      and tag_read_reg of jk_pe_tu) into the forwarding select of
-                      bank 3 of jk_ctx (-158.2 ps in engine 1). No reset path is
-                      among the 200 worst end points. The ideal-clock report takes
-                      wire loads by fan-out and leaves the nets of high fan-out
-                      unbuffered, and in the whole e2c4 layout every path met the
-                      clock. Registering the bank address a cycle ahead in every
-                      partition is not built. A request stage in jk_pe_front for
-                      partition 3 was built, measured (no gain beyond the run-to-run
-                      spread) and left out, because it cost a cycle after each
-                      coded-group flag.
+                      layout estimate meets by +37 ps (``make synth``, which runs to
+                      its end in 422 s with 2,443 MB reported by synthesis; the
+                      estimate is the tool's own whole-design result, so estimates
+                      before it are not comparable). The worst paths run from the
+                      scheduler's idle-charge move (move_to_reg of jk_sched_share)
+                      into the deficit addends (-185.5 ps) and move_left_reg (-133.0
+                      ps), followed by each engine's significance partition
+                      (state_reg and tag_read_reg of jk_pe_tu) into the forwarding
+                      select of bank 3 of jk_ctx (-158.2 ps in engine 1). No reset
+                      path is among the 200 worst end points. The ideal-clock report
+                      takes wire loads by fan-out and leaves the nets of high
+                      fan-out unbuffered, and in the whole e2c4 layout every path
+                      met the clock. Registering the bank address a cycle ahead in
+                      every partition is not built. A request stage in jk_pe_front
+                      for partition 3 was built, measured (no gain beyond the
+                      run-to-run spread) and left out, because it cost a cycle after
+                      each coded-group flag.
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
@@ -157,7 +174,11 @@ Item  Kind            Reason
                       engine.
 10    weakness        After a completion write fails for good, the younger frames of
                       that channel are discarded, and software must rewrite
-                      DESC_CONSUMER to submit them again.
+                      DESC_CONSUMER to submit them again. This is the recovery that
+                      section 10.7 of the interface specification gives, with the
+                      channel stopped, STATUS.WRITE_FAILED set and the interrupt
+                      raised, so no record is lost unseen, but a host that does not
+                      follow it loses those frames.
 11    weakness        Context loads of different gangs overlap, but the memory
                       interface gives context loads 16 read slots, exactly one load,
                       so the next load's reads go out only as the previous load's
@@ -178,21 +199,25 @@ Item  Kind            Reason
                       (NUM_ENGINES, or two with one engine) holds no credit even
                       while no block of its size is free, although it then waits for
                       engines as well.
-13    weakness        top_throughput covers four gangs of 3840x512 frames in four
-                      slices, each running a whole frame and the gap to the next
-                      inside the interval, while twelve channels wait. Its figure is
-                      12.346 bins per cycle in Verilator on the current design
-                      (``make test``). ``make throughput-full`` ran once in
-                      Verilator only, with one whole 3840x2160 frame per channel
-                      (13.54 bins per cycle), on an earlier design, and has not been
-                      run on the current one. ``make fairness-full`` now gives every
-                      channel at least one whole window of 100 frames while all
-                      sixteen are backlogged, and fails in both simulators on the
-                      merged scheduler: the worst weight-1 windows were 5.82 %
-                      (Verilator, three channels over 5 %) and 5.47 % (team
-                      simulator) over their share, the weight-2 channels 4.78 % and
-                      4.85 % and the weight-4 channels 4.36 % and 4.61 %, over
-                      490,307 and 486,751 cycles.
+13    missed target   ``make fairness-full`` gives every channel at least one whole
+                      window of 100 frames while all sixteen are backlogged, and
+                      fails in both simulators on the release commit: the worst
+                      weight-1 windows were 5.82 % (Verilator, three channels over 5
+                      %) and 5.47 % (team simulator, one channel) over their share,
+                      the weight-2 channels 4.78 % and 4.85 % and the weight-4
+                      channels 4.36 % and 4.61 %, over 490,307 and 486,751 cycles.
+                      The bound of section 10.2 of the interface specification
+                      computed from its own frames is 2.6 to 5.4 % per channel, and
+                      7.7 to 9.4 % with every channel's largest frame, so the misses
+                      come from the frame sizes as in item 1. ``make
+                      throughput-full`` passed with one whole 3840x2160 frame per
+                      channel in the team simulator on the release commit (13.534
+                      bins per cycle) and in Verilator on commit 19f7fe9 (13.533),
+                      whose RTL and testbench the release keeps but for the checks
+                      added after it. top_throughput covers four gangs of 3840x512
+                      frames in four slices, each running a whole frame and the gap
+                      to the next inside the interval, while twelve channels wait
+                      (12.346 and 12.344 bins per cycle, ``make test-all``).
 14    weakness        The read-ID bookkeeping of jk_memif is proved by k-induction
                       at 2 IDs and 4 slots (``make formal``, memif_read_ids), not at
                       the shipped 16 IDs and 32 slots, where the checker assertion
@@ -218,25 +243,23 @@ Item  Kind            Reason
                       release on a stop after a failed completion write. The
                       descriptor slots and the fetch generation are checked in
                       simulation by their checker and not proved.
-15    weakness        ``make ci`` ran in 4,725 s (79 minutes) with 9,170 s of
-                      processor time on two cores of a shared machine whose other
-                      cores were loaded (Top-Level Test Plan, section 9.3), on a
-                      commit before the descriptor slots, the reset tests and the
-                      stall tests joined it, and in 1,700 s with 10,258 s of
-                      processor time on eight cores of the same loaded machine on
-                      the current tests, whose mutant step failed on two faults of
-                      the test setup that are mended, and then in 1,563 s with
-                      10,761 s of processor time on eight cores of a machine loaded
-                      only by two short runs at its start, passing whole. No run on
-                      an idle two-core machine has been made, so the margin to 100
-                      minutes there is not known. The team simulator runs every unit
-                      test but only the top-level set of section 9.4, so a
-                      difference between the simulators in the other top-level tests
-                      is found only by ``make test-all``, which runs outside CI. It
-                      ran once on the current design (268 passed, the known failures
-                      as listed, in 1,284 s on eight cores). The mutants take their
-                      baselines from the coverage builds of the test run. The build
-                      limit of 3,600 s is wall time.
+15    missed target   ``make ci`` misses the requirements' aim of half an hour on
+                      two cores. It ran in 3,574 s (59.6 minutes) with 6,892 s of
+                      processor time on two cores of a machine whose other cores
+                      were loaded (Top-Level Test Plan, section 9.3), on commit
+                      19f7fe9, whose tests differ from the release's only in the
+                      known-failure rule and the checks added after it, which is
+                      within CI's limit of 120 minutes. On eight cores it passed in
+                      1,592 s (26.5 minutes) with 7,688 s of processor time on the
+                      release commit, beside one full-size simulation. The team
+                      simulator runs every unit test but only the top-level set of
+                      section 9.4, so a difference between the simulators in the
+                      other top-level tests is found only by ``make test-all``,
+                      which runs outside CI. It ran on the release commit (271
+                      passed, the 7 known failures as listed, in 1,642 s with eight
+                      jobs on a loaded machine). The mutants take their baselines
+                      from the coverage builds of the test run. The build limit of
+                      3,600 s is wall time.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
@@ -349,7 +372,9 @@ Item  Kind            Reason
                       checkers off for one more edge after each reset cleared it,
                       but let the planted fault M012, which is caught at the first
                       edge after a reset, survive, so it was taken back. A checker
-                      enable that follows both simulators' timing is not built.
+                      enable that follows both simulators' timing is not built. The
+                      test's line marks it as failing in the team simulator only, on
+                      those five checkers (item 32).
 30    weakness        No top-level test runs a CTU of 64 8x8 CUs with every TU coded
                       (design review row 1). The slice-engine test (jk_se) runs that
                       dense CTU with the record lane stalled, and top_throughput
