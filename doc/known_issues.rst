@@ -270,14 +270,12 @@ Item  Kind            Reason
                       has 7 register-file macros instead of 6 (68 in the default
                       build and 20 in the e2c4 build, both synthesized and the
                       latter laid out on the current design), and a context read
-                      drains ahead of the stream reads in jk_memif. ``make
-                      equiv-unit UNIT=jk_ctx`` proved the new jk_ctx. ``make
-                      equiv-unit UNIT=jk_memif`` proved the new jk_memif equal to
-                      its netlist in 147 s, but its check of the planted difference
-                      ran out of its budget after 1,922 s on the loaded machine, so
-                      it counts as failed. The slice engine's slack moved from
-                      -101.0 to -121.6 ps (``make synth-unit UNIT=jk_se``), and none
-                      of its twelve worst paths enters bank 2.
+                      drains ahead of the stream reads in jk_memif. ``make equiv``
+                      on the release's RTL proved jk_ctx and jk_memif equal to their
+                      netlists, each planted difference reported. The slice engine's
+                      slack moved from -101.0 to -121.6 ps (``make synth-unit
+                      UNIT=jk_se``), and none of its twelve worst paths enters bank
+                      2.
 18    weakness        The 72-bit deficit covers eight engines held idle through the
                       longest frame at the largest WATCHDOG_LIMIT. With the watchdog
                       disabled a frame has no bound, and a holder's deficit
