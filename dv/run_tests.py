@@ -116,6 +116,7 @@ OPTIMIZATION_LEVELS = ("O0", "O1", "O2", "Os")
 # simulator it is not listed for, the test must pass, and a listed run that
 # passes fails make test until its item and its xfail are taken out.
 XFAIL_SIMULATORS = ("verilator", "team")
+EXPECTED_VERDICTS = ("PASS", "XFAIL")
 CLOSING_LINE = re.compile(r"^\s*\d+ frames checked, \d+ errors, \d+ cycles\s*$")
 COUNT_LINE = re.compile(r"\bcounted \d+ errors\b")
 LOCATION = re.compile(r"^(?P<path>[^\s:]+):\d+:\s*")
@@ -238,6 +239,8 @@ class Outcome:
     seconds: float = 0.0
     model: str = ""        # Verilator model folder the run used
     cpu: float = 0.0       # processor seconds of the simulation, without the build
+    verdict: str = ""      # PASS, XFAIL, XPASS or FAIL against the test's line
+    reason: str = ""       # why a listed known failure did not count as one
 
 
 def keep_niceness(command):
@@ -311,10 +314,10 @@ def known_failure(test, simulator, outcome):
     """Whether a listed known failure failed as its line says, and why not."""
     if not listed_failing(test, simulator):
         return False, "not listed as failing in this simulator"
-    if outcome.status != "passed" and outcome.status != "failed":
-        return False, f"{outcome.status}, not the listed check"
     if outcome.status == "passed":
         return False, "passed"
+    if outcome.status != "failed":
+        return False, f"{outcome.status}, not the listed check"
     lines = Path(outcome.log).read_text(errors="replace").splitlines() if outcome.log else []
     if not any(CLOSING_LINE.match(line) for line in lines):
         return False, "ended before the testbench's closing line"
@@ -326,6 +329,19 @@ def known_failure(test, simulator, outcome):
         if not error_checks(line) & expected:
             return False, f"unlisted error: {line.strip()}"
     return True, ""
+
+
+def judge_against_list(test, simulator, outcome):
+    """Sets the outcome's verdict against the test's line, once a run."""
+    if not listed_failing(test, simulator):
+        outcome.verdict = "PASS" if outcome.status == "passed" else "FAIL"
+        return outcome
+    matched, outcome.reason = known_failure(test, simulator, outcome)
+    if matched:
+        outcome.verdict = "XFAIL"
+    else:
+        outcome.verdict = "XPASS" if outcome.status == "passed" else "FAIL"
+    return outcome
 
 
 def judge(exit_code, log_path):
@@ -639,11 +655,6 @@ def main():
                 raise SystemExit(f"{name} cannot run")
             simulators.append((name, runner))
 
-    def expected_verdict(test, simulator, outcome):
-        if listed_failing(test, simulator):
-            return known_failure(test, simulator, outcome)[0]
-        return outcome.status == "passed"
-
     def simulators_of(test):
         if args.team_set and not test.both:
             return simulators[:1]
@@ -684,7 +695,8 @@ def main():
         except OSError as error:
             return Outcome("failed", f"could not run: {error}")
         # Only an unexpected verdict keeps its inputs for a second look
-        if not args.keep and expected_verdict(test, simulator, outcome):
+        judge_against_list(test, simulator, outcome)
+        if not args.keep and outcome.verdict in EXPECTED_VERDICTS:
             prune_work(work_dir)
         return outcome
 
@@ -698,9 +710,10 @@ def main():
 
     def run_after_vectors(test, simulator, runner, generation):
         failure = generation.result() if generation else None
-        if failure:
-            return failure
-        return run_one(test, simulator, runner, vectors.get(test.name))
+        outcome = failure or run_one(test, simulator, runner, vectors.get(test.name))
+        if not outcome.verdict:
+            judge_against_list(test, simulator, outcome)
+        return outcome
 
     # Work goes by the size of the model it serves, largest first, because
     # the top-level builds and runs take the longest: for each size the
@@ -772,20 +785,19 @@ def main():
             outcome = futures[key].result()
             label = f"{test.name}/{simulator}"
             took = f"{outcome.seconds:6.1f} s" if outcome.seconds else "       "
-            listed = listed_failing(test, simulator)
-            matched, reason = known_failure(test, simulator, outcome) if listed else (False, "")
-            if matched:
+            if outcome.verdict == "XFAIL":
                 known += 1
                 print(f"XFAIL {took}  {label}  {outcome.detail}  [{test.xfail}]")
-            elif listed and outcome.status == "passed":
+            elif outcome.verdict == "XPASS":
                 unexpected += 1
                 failed += 1
                 print(f"XPASS {took}  {label}  passed, but is listed as failing (known issue: "
                       f"{test.xfail})")
-            elif listed:
+            elif listed_failing(test, simulator):
                 failed += 1
-                print(f"FAIL  {took}  {label}  not the known failure, {reason}  ({outcome.log})")
-            elif outcome.status == "passed":
+                print(f"FAIL  {took}  {label}  not the known failure, {outcome.reason}  "
+                      f"({outcome.log})")
+            elif outcome.verdict == "PASS":
                 passed += 1
                 print(f"PASS  {took}  {label}")
             else:
@@ -800,8 +812,7 @@ def main():
         for test in tests:
             outcomes = [futures[(test.name, simulator)].result()
                         for simulator, _ in simulators_of(test)]
-            if all(expected_verdict(test, simulator, outcome)
-                   for (simulator, _), outcome in zip(simulators_of(test), outcomes)):
+            if all(outcome.verdict in EXPECTED_VERDICTS for outcome in outcomes):
                 prune_work(out_dir / test.name / "vectors")
             else:
                 kept_models.update(o.model for o in outcomes if o.model)
