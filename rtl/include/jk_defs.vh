@@ -37,6 +37,17 @@
 `define JK_QUANTUM_LOG2        9
 
 // -----------------------------------------------------------------------------
+// Rings and the admission's credit check
+// -----------------------------------------------------------------------------
+`define JK_RING_INDEX_W        16
+`define JK_RING_SIZE_LOG2_W    5
+`define JK_RING_POSITION_W     32
+// A new head is held out of ready for this many cycles, one for each register
+// stage of the output-ring credit check, so that no check begun on the old
+// head can end with a verdict for the new one.
+`define JK_CREDIT_STAGES       3
+
+// -----------------------------------------------------------------------------
 // Frame status codes
 // -----------------------------------------------------------------------------
 `define JK_STATUS_W            4
