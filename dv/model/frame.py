@@ -324,16 +324,97 @@ def header_errors(fields, descriptor, max_width):
     return problems
 
 
-def decode_frame(memory, descriptor, bin_cap=None, max_width=MAX_FRAME_WIDTH, trace=False):
-    """Decode a frame from memory as the hardware would, returning a FrameResult.
+class FrameDecode:
+    """A frame whose header, table and context image passed their checks,
+    decoded row by row in raster order.
 
-    memory is a Memory holding the frame at descriptor.address and its
-    context image. bin_cap of None disables the bin cap.
+    decode_rows(end) decodes up to row end (exclusive) and returns False once
+    the frame has failed, with the error in result. next_row is the first
+    row not yet decoded. The decoders, the property map and the slices' used
+    record bytes are the state that crosses a row boundary.
+    """
+
+    def __init__(self, memory, descriptor, fields, words, bin_cap=None, trace=False):
+        slices = descriptor.slices
+        self.descriptor = descriptor
+        self.fields = fields
+        self.words = words
+        self.width, self.height = fields["width"], fields["height"]
+        self.slices = slices
+        self.rows, self.columns = ctu_rows(self.height), ctu_columns(self.width)
+        self.trace = trace
+        self.traces = [[[] if trace else None for _ in range(PARTITIONS)] for _ in range(slices)]
+        self.decoders = []
+        for s in range(slices):
+            slice_decoders = []
+            for p in range(PARTITIONS):
+                offset, length = fields["table"][s][p]
+                data, poison = (memory.read(descriptor.address + offset, length) if length
+                                else (b"", {}))
+                slice_decoders.append(PartitionDecoder(p, words, data, length, poison, bin_cap,
+                                                       self.traces[s][p]))
+            self.decoders.append(slice_decoders)
+        self.properties = PropertyMap(self.width, self.height)
+        self.coder = CtuDecoder(self.width, self.height, self.properties)
+        self.used = [0] * slices
+        self.limits = [None if descriptor.budget is None else
+                       region_bytes(self.rows, slices, s, descriptor.budget)
+                       for s in range(slices)]
+        self.result = FrameResult(slices=slices)
+        self.result.records = [[] for _ in range(slices)]
+        self.result.ctus = [0] * slices
+        if trace:
+            self.result.traces = self.traces
+        self.next_row = 0
+        self.failed = False
+
+    @property
+    def bins(self):
+        return sum(d.total_bins for ds in self.decoders for d in ds)
+
+    def decode_rows(self, end):
+        result, slices, columns = self.result, self.slices, self.columns
+        for row in range(self.next_row, min(end, self.rows)):
+            s = row % slices
+            last_row = row + slices >= self.rows
+            for column in range(columns):
+                if self.trace:
+                    for p in range(PARTITIONS):
+                        self.traces[s][p].append(("ctu", row, column))
+                try:
+                    records = self.coder.decode(row, column, self.decoders[s],
+                                                first=(row == s and column == 0),
+                                                last=(last_row and column == columns - 1))
+                except DecodeError as error:
+                    self.failed = True
+                    result.bins = self.bins
+                    _result_error(result, error.status, error.partition, row, column, s,
+                                  error.detail)
+                    return False
+                size = RECORD_BYTES * len(records)
+                if self.limits[s] is not None and self.used[s] + size > self.limits[s]:
+                    self.failed = True
+                    result.bins = self.bins
+                    _result_error(result, BUDGET, LOCATION_SLICE, row, column, s,
+                                  f"{self.used[s] + size} bytes over {self.limits[s]}")
+                    return False
+                self.used[s] += size
+                result.records[s].extend(records)
+                result.ctus[s] += 1
+            self.next_row = row + 1
+        result.bins = self.bins
+        return True
+
+
+def open_frame(memory, descriptor, bin_cap=None, max_width=MAX_FRAME_WIDTH, trace=False):
+    """Read and check a frame's header, table and context image.
+
+    Returns a FrameDecode ready at row 0, or the FrameResult of a HEADER or
+    context image error.
     """
     result = FrameResult(slices=descriptor.slices)
-    slices = descriptor.slices
-    result.records = [[] for _ in range(slices)]
-    result.ctus = [0] * slices
+    result.records = [[] for _ in range(descriptor.slices)]
+    result.ctus = [0] * descriptor.slices
 
     # Header and table
     header, poison = memory.read(descriptor.address, HEADER_BYTES)
@@ -353,59 +434,25 @@ def decode_frame(memory, descriptor, bin_cap=None, max_width=MAX_FRAME_WIDTH, tr
         return _result_error(result, HEADER, LOCATION_FRAME, detail="; ".join(problems))
 
     # Context image
-    width, height = fields["width"], fields["height"]
     image, poison = memory.read(fields["context_address"], IMAGE_BYTES)
     if poison:
         status = WINDOW if WINDOW in poison.values() else READ
         return _result_error(result, status, 0, detail="context image read poisoned")
     words = list(struct.unpack(f"<{IMAGE_WORDS}I", image))
+    return FrameDecode(memory, descriptor, fields, words, bin_cap, trace)
 
-    # Partition decoders
-    rows, columns = ctu_rows(height), ctu_columns(width)
-    traces = [[[] if trace else None for _ in range(PARTITIONS)] for _ in range(slices)]
-    decoders = []
-    for s in range(slices):
-        slice_decoders = []
-        for p in range(PARTITIONS):
-            offset, length = fields["table"][s][p]
-            data, poison = (memory.read(descriptor.address + offset, length) if length
-                            else (b"", {}))
-            slice_decoders.append(PartitionDecoder(p, words, data, length, poison, bin_cap,
-                                                   traces[s][p]))
-        decoders.append(slice_decoders)
-    if trace:
-        result.traces = traces
 
-    # CTUs in raster order
-    properties = PropertyMap(width, height)
-    coder = CtuDecoder(width, height, properties)
-    used = [0] * slices
-    limits = [None if descriptor.budget is None else
-              region_bytes(rows, slices, s, descriptor.budget) for s in range(slices)]
-    for row in range(rows):
-        s = row % slices
-        last_row = row + slices >= rows
-        for column in range(columns):
-            if trace:
-                for p in range(PARTITIONS):
-                    traces[s][p].append(("ctu", row, column))
-            try:
-                records = coder.decode(row, column, decoders[s], first=(row == s and column == 0),
-                                       last=(last_row and column == columns - 1))
-            except DecodeError as error:
-                result.bins = sum(d.total_bins for ds in decoders for d in ds)
-                return _result_error(result, error.status, error.partition, row, column, s,
-                                     error.detail)
-            if limits[s] is not None and used[s] + RECORD_BYTES * len(records) > limits[s]:
-                result.bins = sum(d.total_bins for ds in decoders for d in ds)
-                return _result_error(result, BUDGET, LOCATION_SLICE, row, column, s,
-                                     f"{used[s] + RECORD_BYTES * len(records)} bytes"
-                                     f" over {limits[s]}")
-            used[s] += RECORD_BYTES * len(records)
-            result.records[s].extend(records)
-            result.ctus[s] += 1
-    result.bins = sum(d.total_bins for ds in decoders for d in ds)
-    return result
+def decode_frame(memory, descriptor, bin_cap=None, max_width=MAX_FRAME_WIDTH, trace=False):
+    """Decode a frame from memory as the hardware would, returning a FrameResult.
+
+    memory is a Memory holding the frame at descriptor.address and its
+    context image. bin_cap of None disables the bin cap.
+    """
+    frame = open_frame(memory, descriptor, bin_cap, max_width, trace)
+    if isinstance(frame, FrameResult):
+        return frame
+    frame.decode_rows(frame.rows)
+    return frame.result
 
 
 def decode_frame_bytes(frame, context_words=None, slices=None, rows=None, length=None,
