@@ -8,6 +8,7 @@ from .errors import DecodeError, OVERRUN, READ, SYNTAX, TERMINATE, WINDOW
 ESTIMATE_MASK = 0x7FFF
 ESTIMATE_MAX = 32767
 RANGE_INIT = 510
+RANGE_MIN = 256
 
 
 class ContextState:
@@ -249,6 +250,17 @@ class ArithDecoder:
             raise DecodeError(SYNTAX, f"initial offset {value}")
         self.range = RANGE_INIT
         self.offset = value
+        self.initialized = True
+
+    def restore(self, range_value, offset, consumed):
+        """Continue from a saved range, offset and bit count, without the initial read."""
+        if not RANGE_MIN <= range_value <= RANGE_INIT or not 0 <= offset < range_value:
+            raise ValueError(f"range {range_value} and offset {offset} out of bounds")
+        if not 9 <= consumed <= self.limit:
+            raise ValueError(f"bit count {consumed} outside 9 to {self.limit}")
+        self.range = range_value
+        self.offset = offset
+        self.consumed = consumed
         self.initialized = True
 
     def _start_bin(self):

@@ -367,10 +367,11 @@ class FrameDecode:
             self.result.traces = self.traces
         self.next_row = 0
         self.failed = False
+        self.bins_before = 0
 
     @property
     def bins(self):
-        return sum(d.total_bins for ds in self.decoders for d in ds)
+        return self.bins_before + sum(d.total_bins for ds in self.decoders for d in ds)
 
     def decode_rows(self, end):
         result, slices, columns = self.result, self.slices, self.columns
