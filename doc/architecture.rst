@@ -708,3 +708,198 @@ of that layout with an inverter placed on m_axi_araddr[7],
 top_e2c4_frames failed with 40 errors, as it should. That planted
 difference was not run on the release's netlist. The reset check looks only
 for unknown outputs, so it cannot catch an output that is known but wrong.
+
+9. Preemption
+=============
+
+This section describes preemption, a later feature that the RTL does not
+yet contain.
+
+A running frame can be suspended at a row-group boundary. Its gang saves the
+state of every slice to the channel's memory and is freed, and the frame is
+later resumed on any free aligned gang of its width, which need not hold the
+engines it left. The records, completion entry and status of a resumed frame
+are exactly those of an uninterrupted decode, so every check of the output
+applies unchanged. The reference model gives the state of every slice at each
+boundary and decodes a frame resumed from it, and the testbench compares the
+save area with that state.
+
+9.1 Row-Group Boundary
+----------------------
+
+Row group j of a frame of S slices holds rows jS to jS + S - 1, one row of
+each slice. A suspension takes effect at the end of one row group, the target
+group. Every partition of every engine finishes its slice's row of that
+group, and none begins a CTU of the next group. Partition 0 of the first
+engine runs ahead of the gang, so the target group is the group of the row
+that it began last when the suspension is requested. An engine that is still
+on an earlier group finishes that row and then its row of the target group.
+
+At the boundary the neighbor FIFOs between the engines are empty, and the
+first engine's line buffer holds the properties of row jS + S - 1, which are
+the top neighbors of the next group's first row. The last row group of a
+frame is never a boundary, and a request that falls in it lets the frame
+finish.
+
+9.2 Slice State
+---------------
+
+Only the items below cross a row boundary within a slice, so they are all
+that a suspension saves of it.
+
+.. table:: State of a slice at a boundary
+
+   ================  ====================================================
+   Item              Content
+   ================  ====================================================
+   Context banks     both 15-bit estimates of every context of the five
+                     banks, by context image index
+   Decoders          range, offset and bit count of each of the five
+                     decoders (Jackstay-CABAC Bitstream Format, section
+                     3.2)
+   Committed counts  bytes and CTUs of the records written so far
+   Ended             the slice owns no row after the boundary
+   ================  ====================================================
+
+The adaptation shifts are not saved, because the resume takes them from the
+frame's context image again. The bit count is measured from the start of the
+partition's substream, so a resumed stream continues at the same bit. A slice
+that has ended keeps only its counts. The gang also saves the first engine's
+line buffer, one 8-bit property for each 8x8 column of the frame width.
+
+9.3 Save and Restore
+--------------------
+
+A channel that allows preemption has a save area at SAVE_BASE, inside its
+window. The area holds for each slice a 1 KB context block, with one 32-bit
+word per context at its image index, and a 64-byte state block. It also holds
+one line-buffer block of ceil(MAX_WIDTH / 64) 64-bit words, which is 1 KB at
+a MAX_WIDTH of 8192. At eight slices the area takes about 9.5 KB. The
+interface specification will fix its layout. A save area holds one frame, so
+a channel has at most one frame suspending or suspended.
+
+To suspend, each engine waits until it has reached the boundary and its
+record lane has flushed. It then reads its banks out through their read
+ports, which its idle partitions no longer use, and writes its context and
+state blocks through its own record lane. The final engine reaches the
+boundary last and is still sending the properties of its row while the
+others save. The first engine therefore writes the line-buffer block only
+after jk_gang has written the final engine's last property of the target
+group into its line buffer. The gang is freed as at retire, once every write
+of the frame has its response and the engines' reads have drained. The frame
+keeps its frame slot and its output reservation, so the order in which the
+channel's frames become visible does not change.
+
+To resume, the gang reads the frame header and the length table again and
+stages the context image once, as at a start. Each engine loads its context
+block into its banks, merged with the image's shifts, and sets each decoder
+from its state block without the initial 9-bit read. It starts each
+partition's stream at the saved bit count and continues its record lane at
+the slice's committed byte count. The first engine loads its line buffer from
+the line-buffer block. The engines then begin the next row group on the
+normal wavefront, two CTUs apart. A slice that has ended is not restarted.
+
+The engine-cycles of a suspend and of a resume are charged to the frame's
+channel like decoding.
+
+9.4 Policy
+----------
+
+Preemption adds the registers below.
+
+.. table:: Preemption registers
+
+   =================  =======  =================================================
+   Register           Page     Content
+   =================  =======  =================================================
+   CONTROL.PREEMPT    channel  allows the channel's frames to be suspended
+   SAVE_BASE          channel  4 KB granule of the save area, checked at enable
+                               to place the whole area inside the window
+   SUSPENDS           channel  count of the channel's suspensions
+   PREEMPT_THRESHOLD  global   threshold T in engine-cycles
+   =================  =======  =================================================
+
+A frame qualifies for suspension when its channel has PREEMPT set with a
+valid save area, the channel's deficit is below -T, no error of the frame has
+been flagged, and the channel has no frame suspending or suspended. While a
+head with credit holds the head-of-line reservation, jk_sched requests the
+suspension of the qualifying frames on the reserved block. It makes at most
+one request per channel, for the frame on the lowest engine, and marks the
+channel as suspending from the request, so that two frames of one channel
+never share its save area.
+
+With preemption enabled, the reserved block is the aligned block of the
+head's size with the fewest busy engines whose frames do not qualify, then
+with the fewest busy engines, then with the lowest index. The frame that is
+cut is then an expensive frame of a channel far over its share rather than
+cheaper frames on a lower block.
+
+A request, once made, is carried out at the end of the target group even if
+the reservation has gone in the meantime, unless an error intervenes or the
+frame is near its end. A boundary is used only when at least two row groups
+of the frame follow it and the frame's remaining declared substream bits
+(the partitions' lengths less their bit counts) exceed what the gang could
+decode at its peak rate within the suspend bound of section 9.5. Otherwise
+the request lapses and the frame runs on, so a suspension never ends later
+than the frame would have. The reservation is the one signal that a channel
+with credit is waiting for engines, so no other trigger is needed. T keeps
+frames of similar cost from being cut where deficit round robin already
+shares the engines well.
+
+A suspended frame is its channel's head for selection, ahead of both
+descriptor slots. It needs no output-ring check, because its reservation is
+held. It is selected by deficit like any head, takes and holds reservations,
+and can take over a narrower reservation. Every start and every resume runs
+at least one row group before its next boundary, so each resume makes
+progress and two channels cannot pass a gang back and forth without
+decoding.
+
+A suspended frame is in flight. While RUN is 1, a channel with a suspended
+frame is backlogged and can hold credit whatever its ENABLE and STOPPED, so
+the frame is still selected and resumes. Clearing ENABLE does not stop the
+resume, and the channel reports idle only after the frame has retired. When
+the channel stops on a failed completion write, a suspended frame younger
+than the failed one is discarded without resuming and its slot is freed,
+while an older one is resumed and finishes. Clearing RUN holds resumes as it
+holds starts, and a reset discards every suspended frame.
+
+9.5 Errors and Bounds
+---------------------
+
+An error flagged before the boundary takes precedence. The suspension is
+then dropped and the frame ends as section 4.4 describes. A save write that
+fails or is refused by the window check ends the frame with status WRITE. A
+restore read that fails or is refused ends it with a status code of its own,
+which the interface specification will assign. Both results are imprecise
+and report zero records, like WRITE, and both are detected at the failing
+response and retired within 2,000 cycles of it. The dependency watchdog
+counts only while the engine decodes, so a save or a restore cannot fire it.
+
+The bounds of preemption are given below. They are measured at the top
+level.
+
+.. table:: Preemption bounds
+
+   ==========  ================================================================
+   Item        Bound
+   ==========  ================================================================
+   Suspend     gang free within 2,000 cycles of the last engine reaching the
+               boundary, at the testbench's write latency
+   Resume      every engine of an 8-slice gang restored with its streams
+               filled, and the first engine decoding, within 4,000 cycles of
+               the gang's allocation, at a 200-cycle read latency
+   Throughput  at least 10 bins per cycle in the throughput scenario with
+               preemption enabled on every channel at the reset threshold
+   ==========  ================================================================
+
+The resume bound covers about 1 KB of context and 64 bytes of state per slice,
+loaded one engine at a time, with the context image read once, the header
+read again and one line buffer. A suspension costs more than its save and
+restore. The engines that reach the boundary first stand idle while the final
+engine finishes its row, and at the resume the engines start two CTUs apart on
+the wavefront, which costs about S(S - 1) CTU-engine-times each way. The
+interface specification chooses the reset value of PREEMPT_THRESHOLD with
+these costs counted. The fairness target is measured with preemption enabled
+and the threshold that each test states. With preemption, the largest frame
+that a channel can be ahead or behind by in a window is replaced by the
+threshold plus one row group of that frame and its suspend and resume.
