@@ -12,13 +12,13 @@ Design Review Results
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. A second review of the plan and the
-requirements followed, the held-credit rule of fair selection was
-reviewed again when it entered the design, and the descriptor slots, the
-release of the reservation and the registered reset were reviewed before
-they were built. Each fault below was shown with a concrete failing
-case. The table gives the case, its severity, the fix taken into the design
-and the test or run that covers it. Where the covering test does not exist
-yet or fails, the last column says so, and the fault is listed in the known
+requirements followed, the held-credit rule of fair selection was reviewed
+again when it entered the design, and the descriptor slots, the release of
+the reservation, the registered reset and preemption were reviewed before
+they were built. Each fault below was shown with a concrete failing case.
+The table gives the case, its severity, the fix taken into the design and
+the test or run that covers it. Where the covering test does not exist yet
+or fails, the last column says so, and the fault is listed in the known
 issues.
 
 2. First Review
@@ -401,3 +401,87 @@ The faults found are given below.
      - Scheduler unit test (``jk_sched``), a run of 40 DESC frames followed
        by good frames: the deficit stops at -1,024 for weight 2, and the
        first good frame starts within the bound that the testbench computes.
+
+6. Review of Preemption
+=======================
+
+Preemption at row-group boundaries, the first feature after release 1.0,
+changes fair selection, the reservation, the registers and the budgets. It
+was reviewed before it was built by one reviewer who had only the
+requirements and the plan. The faults found are given below. Preemption is
+not yet in the RTL, so none of the tests named in the last column exists
+yet, and the feature is listed in the known issues.
+
+.. list-table:: Review of preemption
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 5.1
+     - The host clears ENABLE after a suspension is requested, the frame
+       suspends, and its channel can no longer hold credit, so the frame is
+       never selected again. Its frame slot, output reservation and save
+       area stay held, the channel never reports idle and its configuration
+       stays locked. A stop on a failed completion write with an older frame
+       suspended ends the same way.
+     - high
+     - While RUN is 1, a channel with a suspended frame is backlogged and
+       can hold credit whatever its ENABLE and its stop.
+     - Planned top-level tests that clear ENABLE while a frame is suspending
+       and while it is suspended, and a stop with an older suspended frame,
+       each ending with the frame retired and the channel idle. Not built.
+   * - 5.2
+     - A channel runs 4-slice frames on engines 0 to 3 and 4 to 7, an
+       8-slice head reserves all eight, and the channel's deficit crosses
+       the threshold. Both frames pass the one-per-channel test in the same
+       cycle and write the same offsets of the one save area, so one resumes
+       with the other's contexts and counts.
+     - high
+     - At most one request per channel, lowest engine first, and the
+       channel is marked as suspending from the request.
+     - Planned scheduler unit case with two qualifying frames of one
+       channel on the reserved block, and an assertion of at most one
+       suspending or suspended frame per channel in the checker and the
+       proof. Not built.
+   * - 5.3
+     - With 4 slices and 60 columns, engine 0 reaches the boundary while
+       engine 3 is still on column 54 of its row. Saving the line buffer as
+       each engine arrives writes columns 54 to 59 with the row before, and
+       the resumed row decodes against stale neighbors.
+     - high
+     - The line-buffer block is written only after the final engine's last
+       property of the target group is in the first engine's line buffer.
+     - Planned top-level test of wide 4-slice and 8-slice frames whose
+       line-buffer block is checked against the model at every suspension.
+       The model gives those properties at every boundary
+       (``model/pytest``). The RTL is not built.
+   * - 5.4
+     - Short frames on block 0 tie with a long frame of an over-served
+       channel on block 1. The lowest index wins, block 0 is reserved every
+       time, and the long frame runs to its end, so the window error stays
+       a whole frame as without preemption.
+     - medium
+     - With preemption, the reservation takes the block with the fewest
+       busy engines whose frames do not qualify.
+     - Planned scheduler unit case with a qualifying frame on the higher
+       block, and the fairness run with preemption. Not built.
+   * - 5.5
+     - The drain and ramp of the wavefront were left out. Engines that
+       reach the boundary first stand idle while the final engine ends its
+       row, and at the resume engine 7 starts 14 CTU-times after engine 0,
+       so the resume budget cannot be met, the overhead is underestimated,
+       and a frame suspended just before a short last group frees its
+       engines later than it would have ended.
+     - high
+     - The resume budget counts every engine restored and the first one
+       decoding. The drain and ramp count in the overhead that sets the
+       threshold's reset value. A boundary is used only with at least two
+       row groups after it and more remaining declared bits than the gang
+       could decode during the suspend.
+     - Planned resume budget measurement in top_preempt_basic and the
+       full-size runs, throughput with preemption, and the 8-slice wait
+       test with preemption. Not built.
