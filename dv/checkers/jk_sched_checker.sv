@@ -204,8 +204,10 @@ module jk_sched_checker #(
   // ---------------------------------------------------------------------------
   // Reserved head's start
   // ---------------------------------------------------------------------------
-  // A DESC frame of the holder's channel also counts as its start here
-  wire holder_placed = slot_allocate && reserve_valid && slot_allocate_channel == reserve_channel;
+  // Only the holder's frame placed on engines ends the wait, as in the
+  // reference count. A DESC frame uses no engine, so its take leaves the
+  // count running.
+  wire holder_placed = reference_holder_placed;
 
   // The head starts once the engines busy on its block at the reservation
   // have all been freed
