@@ -52,6 +52,7 @@ int behind_checker_most;
 int behind_reference_most;
 int behind_checker_at_commit;
 longint behind_grants;
+longint behind_granted;
 longint behind_history_start;
 longint behind_deficit[$];
 bit behind_grant[$];
@@ -106,7 +107,10 @@ always @(posedge clk) begin
 
     behind_deficit.push_back(deficit_of(1));
     behind_grant.push_back(dut.share.replenish_reg && dut.share.backlogged_reg[1]);
-    if (dut.share.replenish_reg && dut.share.backlogged_reg[1]) behind_grants++;
+    if (dut.share.replenish_reg && dut.share.backlogged_reg[1]) begin
+      behind_grants++;
+      behind_granted += 512 * longint'(weight[1*8+:8]);
+    end
   end
   behind_busy_last = engine_busy;
 end
@@ -159,6 +163,7 @@ task automatic desc_behind_head(int width);
   behind_reference_most = 0;
   behind_checker_at_commit = -1;
   behind_grants = 0;
+  behind_granted = 0;
   behind_deficit.delete();
   behind_grant.delete();
   behind_visible.delete();
@@ -171,10 +176,9 @@ task automatic desc_behind_head(int width);
   behind_watch = 1;
 
   // Rows 0 fails the rows check, so the second frame is a DESC frame of
-  // the head's width. A full-width frame behind it waits for the head's
-  // engines and keeps the channel backlogged until the DESC charge has
-  // landed and the deficit is below zero, so no cut of an idle channel's
-  // deficit hides the charge.
+  // the head's width. A full-width frame behind it keeps the channel
+  // backlogged while the DESC charge lands, so no cut of an idle channel's
+  // deficit to one quantum hides the charge.
   head  = plain_frame(1, width, BEHIND_HEAD);
   bad   = new_frame(1, width, 0, 256);
   later = plain_frame(1, GANG_LOG2, 100);
@@ -193,6 +197,12 @@ task automatic desc_behind_head(int width);
            behind_admit_cycle);
     errors++;
   end
+
+  // Weight 1 once the charge has landed, so that the grants the last frame
+  // may need leave at most one quantum when the channel runs dry
+  for (int k = 0; k < 2000 && behind_take_cycle < 0; k++) @(posedge clk);
+  wait_cycles(BEHIND_CHARGE_AT + 2);
+  weight[1*8+:8] <= 8'd1;
 
   for (int k = 0; k < 20000 && !later.visible; k++) @(posedge clk);
   wait_quiet(label);
@@ -265,8 +275,7 @@ task automatic desc_behind_head(int width);
   // Over the whole case the deficit moves by the grants, the engine-cycles
   // charged by the rule and the one DESC charge, so the frame is charged
   // once, at its take
-  expected_change = behind_grants * 512 * BEHIND_WEIGHT - (charged[1] - charged_before) -
-      expected_charge;
+  expected_change = behind_granted - (charged[1] - charged_before) - expected_charge;
   $display("%s: deficit moved by %0d, expected %0d from %0d grants and %0d engine-cycles", label,
            deficit_of(1) - deficit_before, expected_change, behind_grants,
            charged[1] - charged_before);
