@@ -455,6 +455,14 @@ from the head with those 64 bytes reserved, because until then a disable of
 the channel or a write of its ring registers can still remove it. The frame
 retires within 2,000 cycles of the take.
 
+In jk_sched, jk_sched_admit picks the channel, holds the head-of-line
+reservation and shows the head. jk_sched_commit, which it contains, checks
+each channel's output-ring room in JK_CREDIT_STAGES (3) register stages, one
+channel a cycle, and then commits the picked frame, allocates its slot and
+ring space, and starts its gang. The fetch unit holds a new head out of ready
+for as many cycles, so a verdict made on an old head is never taken for a new
+one.
+
 The completion path keeps that bound when one channel sends nothing but bad
 descriptors while every other channel completes frames, so it takes a new
 completion entry while earlier ones are still being written. jk_sched_retire

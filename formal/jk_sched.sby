@@ -51,6 +51,7 @@ setundef -anyseq
 [file sources.f]
 jk_sched_check.v
 jk_sched_fetch.v
+jk_sched_commit.v
 jk_sched_admit.v
 jk_sched_frame.v
 jk_sched_retire.v
@@ -66,6 +67,7 @@ include/jk_defs.vh ../rtl/include/jk_defs.vh
 checkers/jk_sched_reference.svh ../dv/checkers/jk_sched_reference.svh
 ../rtl/jk_sched_check.v
 ../rtl/jk_sched_fetch.v
+../rtl/jk_sched_commit.v
 ../rtl/jk_sched_admit.v
 ../rtl/jk_sched_frame.v
 ../rtl/jk_sched_retire.v

@@ -380,19 +380,19 @@ module jk_sched_formal #(
     if (!rst_n) lemma_started <= 1'b1;
   end
 
-  wire [2:0] admit_state = dut.admit.state_reg;
+  wire [2:0] admit_state = dut.admit.commit.state_reg;
   wire admit_placing = admit_state == STATE_REGIONS || admit_state == STATE_START;
-  wire [2:0] admit_base = dut.admit.frame_base_reg;
-  wire [1:0] admit_size = dut.admit.frame_slices_reg;
+  wire [2:0] admit_base = dut.admit.commit.frame_base_reg;
+  wire [1:0] admit_size = dut.admit.commit.frame_slices_reg;
 
   genvar b;
   generate
     for (b = 0; b < NUM_ENGINES; b = b + 1) begin : gen_lemma_base
       wire [2:0] phase = dut.frame.phase_reg[b];
       wire [1:0] size = dut.frame.gang_size_reg[b];
-      wire owned = dut.admit.owned_reg[b];
-      wire [2:0] owner_base = dut.admit.owner_base_reg[b];
-      wire [1:0] owner_size = dut.admit.owner_size_reg[b];
+      wire owned = dut.admit.commit.owned_reg[b];
+      wire [2:0] owner_base = dut.admit.commit.owner_base_reg[b];
+      wire [1:0] owner_size = dut.admit.commit.owner_size_reg[b];
       always @(posedge clk) begin
         if (lemma_started && rst_n) begin
           lemma_phase_legal : assert (phase <= PHASE_RETIRE);
@@ -452,12 +452,13 @@ module jk_sched_formal #(
       assert (!admit_placing || ((lemma_block(
           admit_base, admit_size
       ) >> NUM_ENGINES) == 8'd0 && (admit_base & ((3'd1 << admit_size) - 3'd1)) == 3'd0 &&
-          (admit_state != STATE_REGIONS || dut.admit.slice_reg <= (3'd1 << admit_size) - 3'd1) &&
-          dut.admit.frame_mask_reg == lemma_block(
+          (admit_state != STATE_REGIONS || dut.admit.commit.slice_reg <=
+           (3'd1 << admit_size) - 3'd1) && dut.admit.commit.frame_mask_reg == lemma_block(
           admit_base, admit_size
-      ) && dut.admit.owned_reg[admit_base] && dut.admit.owner_base_reg[admit_base] == admit_base &&
-          dut.admit.owner_size_reg[admit_base] == admit_size && dut.frame.phase_reg[admit_base] ==
-          PHASE_IDLE && dut.frame.pending_size_reg == admit_size));
+      ) && dut.admit.commit.owned_reg[admit_base] && dut.admit.commit.owner_base_reg[admit_base] ==
+          admit_base && dut.admit.commit.owner_size_reg[admit_base] == admit_size &&
+          dut.frame.phase_reg[admit_base] == PHASE_IDLE &&
+          dut.frame.pending_size_reg == admit_size));
       lemma_claim :
       assert (!dut.admit.claim_reg ||
                             (dut.admit.claim_size_reg <= GANG_LOG2_MAX &&
@@ -470,8 +471,8 @@ module jk_sched_formal #(
       // A credit verdict is only ever written with its checked flag, and the
       // check visits every channel in turn
       lemma_credit :
-      assert ((dut.admit.credit_ok_reg & ~dut.admit.credit_checked_reg) == {NUM_CHANNELS{1'b0}} &&
-              dut.admit.credit_channel_reg < NUM_CHANNELS);
+      assert ((dut.admit.commit.credit_ok_reg & ~dut.admit.commit.credit_checked_reg) == {NUM_CHANNELS{1'b0}} &&
+              dut.admit.commit.credit_channel_reg < NUM_CHANNELS);
       // A standing reservation is a block of the last claimed size
       lemma_reserve_size :
       assert (dut.admit.claim_reg || !dut.admit.reserve_valid_reg ||

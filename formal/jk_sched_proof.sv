@@ -163,7 +163,7 @@ bind jk_sched jk_sched_proof #(
     .holder_stopped           (channel_stopped[reserve_channel]),
     .holder_head_ready        (head_ready[reserve_channel]),
     .holder_ring_blocked      (ring_blocked[reserve_channel]),
-    .holder_allocation        (admit.allocation_reg[reserve_channel]),
+    .holder_allocation        (admit.commit.allocation_reg[reserve_channel]),
     .holder_consumer          (out_consumer[reserve_channel*32+:32]),
     .holder_total             (head_total[reserve_channel*32+:32]),
     .holder_ring_log2         (ring_size_log2[reserve_channel*5+:5])

@@ -44,6 +44,7 @@ rtl/jk_rec.v
 rtl/jk_regs.v
 rtl/jk_sched_check.v
 rtl/jk_sched_fetch.v
+rtl/jk_sched_commit.v
 rtl/jk_sched_admit.v
 rtl/jk_sched_frame.v
 rtl/jk_sched_retire.v

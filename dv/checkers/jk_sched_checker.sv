@@ -329,6 +329,13 @@ module jk_sched_checker #(
     end
   endgenerate
 
+  // The admission's credit check works out the used space over its first
+  // three stages, so the define can't be set below that
+  initial begin
+    if (`JK_CREDIT_STAGES < 3)
+      $fatal(1, "JK_CREDIT_STAGES is %0d, at least 3 needed", `JK_CREDIT_STAGES);
+  end
+
   wire unused = &{1'b0, completion_done, visible_valid, stop_valid};
 
 endmodule
@@ -383,7 +390,7 @@ bind jk_sched jk_sched_checker #(
     .holder_stopped           (channel_stopped[reserve_channel]),
     .holder_head_ready        (head_ready[reserve_channel]),
     .holder_ring_blocked      (ring_blocked[reserve_channel]),
-    .holder_allocation        (admit.allocation_reg[reserve_channel]),
+    .holder_allocation        (admit.commit.allocation_reg[reserve_channel]),
     .holder_consumer          (out_consumer[reserve_channel*32+:32]),
     .holder_total             (head_total[reserve_channel*32+:32]),
     .holder_ring_log2         (ring_size_log2[reserve_channel*5+:5])

@@ -35,8 +35,8 @@ bind jk_sched_admit jk_sched_admit_cover #(
 ) cover_points (
     .clk         (clk),
     .rst_n       (rst_n),
-    .gang_start  (commit_fire && !chosen_desc),
-    .gang_slices (chosen_slices),
+    .gang_start  (commit.commit_fire && !commit.chosen_desc),
+    .gang_slices (commit.chosen_slices),
     .ring_blocked(ring_blocked)
 );
 

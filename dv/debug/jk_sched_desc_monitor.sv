@@ -91,7 +91,7 @@ bind jk_sched_admit jk_sched_desc_monitor #(
     .channel_enable(channel_enable),
     .head_ready    (head_ready),
     .head_error    (head_error),
-    .credit_ok     (credit_ok_reg),
+    .credit_ok     (credit_ok),
     .channel_full  (channel_full),
     .channel_ready (channel_ready),
     .selectable    (selectable),

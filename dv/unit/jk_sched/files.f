@@ -5,6 +5,7 @@ rtl/jk_fifo.v
 rtl/jk_sched.v
 rtl/jk_sched_check.v
 rtl/jk_sched_fetch.v
+rtl/jk_sched_commit.v
 rtl/jk_sched_admit.v
 rtl/jk_sched_frame.v
 rtl/jk_sched_retire.v
