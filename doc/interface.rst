@@ -763,10 +763,12 @@ slots does not hold credit, because it can wait for as long as those frames
 run. A channel whose output ring has no room for its head holds no credit and
 is not backlogged, because the consumer can stall for any time. Holding credit
 only delays grants. It never keeps a channel that still has credit from
-starting a frame on free engines, so engines are left idle only by the
-head-of-line reservation. Every hold ends in bounded time: a fetch returns, a
-ring check ends, a DESC head is taken and charged, and a wide head reserves
-its block.
+starting a frame on free engines, so a channel with credit is kept off free
+engines only by the head-of-line reservation. Free engines can still stand
+idle while every channel whose head fits them has no credit and waits for a
+grant that another channel's hold delays, for at most that hold. Every hold
+ends in bounded time: a fetch returns, a ring check ends, a DESC head is taken
+and charged, and a wide head reserves its block.
 
 When some channel with a head frame that is not DESC is selectable and no
 channel holds credit, every backlogged channel gains WEIGHT x 512. A channel
