@@ -69,6 +69,9 @@ module jk_cabac_axi_checker #(
     if (!unit_rst_n) reset_seen_reg <= 1'b1;
   end
 
+  // Disables read this reset as sampled at the edge. A simulator that
+  // reads the live net there already sees the unit's reset copy released
+  // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
   // The ports are closed in the two cycles after each edge that samples
@@ -84,7 +87,7 @@ module jk_cabac_axi_checker #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(rst_n));
 
   localparam int READ_LIMIT = 32;
   localparam int READ_ID_LIMIT = 2;

@@ -75,11 +75,14 @@ module jk_pe_lvl_checker (
     if (!unit_rst_n) reset_seen_reg <= 1'b1;
   end
 
+  // Disables read this reset as sampled at the edge. A simulator that
+  // reads the live net there already sees the unit's reset copy released
+  // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(rst_n));
 
   // ===========================================================================
   // Handshakes

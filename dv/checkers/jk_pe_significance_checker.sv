@@ -44,6 +44,9 @@ module jk_pe_significance_checker (
     if (!unit_rst_n) reset_seen_reg <= 1'b1;
   end
 
+  // Disables read this reset as sampled at the edge. A simulator that
+  // reads the live net there already sees the unit's reset copy released
+  // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
   localparam [2:0] SLOTS = 3'd4;
@@ -53,19 +56,19 @@ module jk_pe_significance_checker (
   // Handshakes
   // ===========================================================================
   a_token_held :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       m_token_valid && !m_token_ready |=> m_token_valid && $stable(
       m_token_data
   ));
 
   a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       s_token_valid && !s_token_ready |=> s_token_valid && $stable(
       s_token_data
   ));
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       request_valid && !request_ready |=> !issue_ok ||
       (request_valid && $stable(
       request_kind
@@ -77,18 +80,18 @@ module jk_pe_significance_checker (
   // Requests and results
   // ===========================================================================
   a_context_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       request_valid && (request_kind == `JK_BIN_CONTEXT) |-> request_context < CONTEXTS);
 
   a_no_bypass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       request_valid |-> request_kind != `JK_BIN_BYPASS);
 
   a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> tag_push_ready);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) request_valid |-> tag_push_ready);
 
   a_result_tagged :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> tag_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) result_valid |-> tag_valid);
 
   // Bins of the current CTU, counted apart from the design's own count
   reg [20:0] ctu_bins_reg;
@@ -105,7 +108,7 @@ module jk_pe_significance_checker (
   end
 
   a_cap_respected :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       request_valid && request_ready && (request_kind != `JK_BIN_INIT) |-> ctu_bins_reg + 21'd1 <= {1'b0, cap_reg});
 
   // ===========================================================================
@@ -118,18 +121,18 @@ module jk_pe_significance_checker (
   wire [4:0] in_last_y = s_token_data[`JK_TU_LAST_Y_MSB:`JK_TU_LAST_Y_LSB];
 
   a_input_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s_token_valid |-> (in_kind == `JK_TOKEN_TU) || (in_kind == `JK_TOKEN_CTU_END));
 
   a_input_last_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s_token_valid && (in_kind == `JK_TOKEN_TU) |->
       ({1'b0, in_last_x} < in_side) && ({1'b0, in_last_y} < in_side));
 
   // The current group lies in the TU
   wire [6:0] group_count = 7'd1 << {tu_size_reg, 1'b0};
   a_group_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       request_valid && (request_kind == `JK_BIN_CONTEXT) |-> {1'b0, group_reg} < group_count);
 
   // Every group token lies below the group count of the TU passed before it
@@ -160,7 +163,7 @@ module jk_pe_significance_checker (
   end
 
   a_group_token :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_token_valid && (out_kind == `JK_TOKEN_GROUP) |->
       out_in_tu_reg && ({1'b0, out_group} < out_group_count_reg) &&
       (out_first_reg || (out_group < out_previous_group_reg)) &&
@@ -168,26 +171,26 @@ module jk_pe_significance_checker (
 
   // Only group 0 may carry an empty map
   a_group_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_token_valid && (out_kind == `JK_TOKEN_GROUP) && (out_group != 6'd0) |->
       out_map != 16'd0);
 
   a_tu_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_token_valid && (out_kind != `JK_TOKEN_GROUP) |-> !out_in_tu_reg);
 
   // ===========================================================================
   // Token slots and progress
   // ===========================================================================
   a_slot_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_count_reg <= SLOTS);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) slot_count_reg <= SLOTS);
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       allocate |-> (slot_count_reg < SLOTS) && allowed);
 
   a_finish_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) ctu_finish |-> allowed);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ctu_finish |-> allowed);
 
   reg [13:0] ctus_done_reg;
   reg        error_seen_reg;
@@ -202,11 +205,11 @@ module jk_pe_significance_checker (
   end
 
   a_ctus_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       ctu_done_valid |-> ctus_done_reg < slice_ctus);
 
   a_one_error :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       error_valid |-> !error_seen_reg);
 
 endmodule

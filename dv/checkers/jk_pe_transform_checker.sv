@@ -44,6 +44,9 @@ module jk_pe_transform_checker (
     if (!unit_rst_n) reset_seen_reg <= 1'b1;
   end
 
+  // Disables read this reset as sampled at the edge. A simulator that
+  // reads the live net there already sees the unit's reset copy released
+  // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
   localparam [2:0] SLOTS = 3'd4;
@@ -53,20 +56,20 @@ module jk_pe_transform_checker (
   // Handshakes
   // ===========================================================================
   a_token_held :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       m_token_valid && !m_token_ready |=> m_token_valid && $stable(
       m_token_data
   ));
 
   a_cu_held :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       s_cu_valid && !s_cu_ready |=> s_cu_valid && $stable(
       s_cu_data
   ));
 
   // A request may only be withdrawn when the partition halts
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       request_valid && !request_ready |=> !issue_ok ||
       (request_valid && $stable(
       request_kind
@@ -80,19 +83,19 @@ module jk_pe_transform_checker (
   // Requests and results
   // ===========================================================================
   a_context_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       request_valid && (request_kind == `JK_BIN_CONTEXT) |-> request_context < CONTEXTS);
 
   a_bypass_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       request_valid && (request_kind == `JK_BIN_BYPASS) |->
       (request_count >= 3'd1) && (request_count <= 3'd4));
 
   a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> tag_push_ready);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) request_valid |-> tag_push_ready);
 
   a_result_tagged :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> tag_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) result_valid |-> tag_valid);
 
   // Bins of the current CTU, counted apart from the design's own count
   reg [20:0] ctu_bins_reg;
@@ -109,17 +112,17 @@ module jk_pe_transform_checker (
   end
 
   a_cap_respected :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       request_valid && request_ready |-> ctu_bins_reg + {18'd0, request_bins} <= {1'b0, cap_reg});
 
   // ===========================================================================
   // Token slots and TU records
   // ===========================================================================
   a_slot_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_count_reg <= SLOTS);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) slot_count_reg <= SLOTS);
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       allocate |-> (slot_count_reg < SLOTS) && allowed);
 
   wire [1:0] token_kind = m_token_data[`JK_TOKEN_KIND_MSB:`JK_TOKEN_KIND_LSB];
@@ -130,11 +133,11 @@ module jk_pe_transform_checker (
   wire [4:0] tu_last_y = m_token_data[`JK_TU_LAST_Y_MSB:`JK_TU_LAST_Y_LSB];
 
   a_token_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_token_valid |-> (token_kind == `JK_TOKEN_TU) || (token_kind == `JK_TOKEN_CTU_END));
 
   a_tu_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_token_valid && (token_kind == `JK_TOKEN_TU) |->
       (m_token_data[`JK_RECORD_TYPE_MSB:`JK_RECORD_TYPE_LSB] == `JK_RECORD_TU) &&
       (tu_component <= `JK_COMPONENT_CR) && ({1'b0, tu_last_x} < tu_side) &&
@@ -144,7 +147,7 @@ module jk_pe_transform_checker (
   // Progress and errors
   // ===========================================================================
   a_finish_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) ctu_finish |-> allowed);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ctu_finish |-> allowed);
 
   reg [13:0] ctus_done_reg;
   reg        error_seen_reg;
@@ -159,11 +162,11 @@ module jk_pe_transform_checker (
   end
 
   a_ctus_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       ctu_done_valid |-> ctus_done_reg < slice_ctus);
 
   a_one_error :
-  assert property (@(posedge clk) disable iff (!rst_n || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
       error_valid |-> !error_seen_reg);
 
 endmodule

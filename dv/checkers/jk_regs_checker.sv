@@ -28,6 +28,9 @@ module jk_regs_checker (
     if (!unit_rst_n) reset_seen_reg <= 1'b1;
   end
 
+  // Disables read this reset as sampled at the edge. A simulator that
+  // reads the live net there already sees the unit's reset copy released
+  // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
   // No transfer is accepted in reset. These two take the unit's own reset,
@@ -41,12 +44,12 @@ module jk_regs_checker (
   else $error("register response valid after a reset cycle");
 
   // Responses are held, with stable payload, until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("write response dropped or changed before ready");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -55,13 +58,13 @@ module jk_regs_checker (
   else $error("read data dropped or changed before ready");
 
   // One transaction in each direction: no new address while a response waits
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_bvalid |-> !s_axil_awready)
   else $error("write address accepted with a response pending");
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_rvalid |-> !s_axil_arready)
   else $error("read address accepted with data pending");
 
   // Level interrupt follows status and enable one cycle later
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == |($past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ##1 irq == |($past(
       irq_status_reg
   ) & $past(
       irq_enable_reg

@@ -38,6 +38,9 @@ module jk_sched_retire_checker #(
     if (!unit_rst_n) reset_seen_reg <= 1'b1;
   end
 
+  // Disables read this reset as sampled at the edge. A simulator that
+  // reads the live net there already sees the unit's reset copy released
+  // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
   // Slot states of jk_sched_retire
@@ -47,7 +50,7 @@ module jk_sched_retire_checker #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(rst_n));
 
   // Slots are taken only when free and freed only when taken
   assert property (slot_allocate |-> !slot_valid_reg[slot_allocate_index])

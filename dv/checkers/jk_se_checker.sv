@@ -78,11 +78,14 @@ module jk_se_checker (
     if (!unit_rst_n) reset_seen_reg <= 1'b1;
   end
 
+  // Disables read this reset as sampled at the edge. A simulator that
+  // reads the live net there already sees the unit's reset copy released
+  // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(rst_n));
 
   localparam P = `JK_PARTITIONS;
 
@@ -289,7 +292,7 @@ module jk_se_checker (
   wire [16:0] error_key = {error_row, error_column, error_rank};
 
   stop_only_earlier :
-  assert property (disable iff (!rst_n || start_valid) $past(
+  assert property (disable iff (!$sampled(rst_n) || start_valid) $past(
       stop_valid
   ) && !$past(
       start_valid
@@ -303,7 +306,7 @@ module jk_se_checker (
   else $error("jk_se: halt without a stop at the first CTU");
 
   error_only_earlier :
-  assert property (disable iff (!rst_n || start_valid) $past(
+  assert property (disable iff (!$sampled(rst_n) || start_valid) $past(
       error_valid
   ) && !$past(
       start_valid

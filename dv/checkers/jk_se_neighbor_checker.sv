@@ -31,11 +31,14 @@ module jk_se_neighbor_checker (
     if (!unit_rst_n) reset_seen_reg <= 1'b1;
   end
 
+  // Disables read this reset as sampled at the edge. A simulator that
+  // reads the live net there already sees the unit's reset copy released
+  // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); release_no_wrap :
+  default disable iff (!$sampled(rst_n)); release_no_wrap :
   assert property (release_add && !send |-> release_reg != 4'hF)
   else $error("jk_se_neighbor: release count overflows");
 
