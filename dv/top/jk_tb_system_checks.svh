@@ -903,9 +903,14 @@
   // Twice: right after the channel's descriptor read is issued, and once its
   // descriptor has returned. Each time the consumer index must hold, the
   // other channels must keep the engines busy, and after the enable the same
-  // descriptor must be fetched again.
+  // descriptor must be fetched again. The waiting descriptor is the one after
+  // the frames the monitor saw taken, gang starts and DESC frames alike.
   int disable_phases_done = 0;
   logic [31:0] disabled_tags[$];
+
+  function automatic int frames_taken(int channel);
+    return u_sched_monitor.channel_starts[channel] + u_sched_monitor.desc_takes[channel].size();
+  endfunction
 
   task automatic disable_scenario(int my_epoch);
     int channel = int'(get("disable_channel"));
@@ -913,13 +918,15 @@
     for (int phase = 0; phase < 2; phase++) begin
       int fetches_before = u_sched_monitor.fetches.size();
       int starts_before;
+      int taken_before;
+      int taken_after;
       int busy_most = 0;
+      int busy_cycles = 0;
       logic [31:0] consumer_before;
       logic [31:0] consumer_after;
       logic [31:0] consumer_held;
       logic [31:0] status;
       bit returned = 1'b0;
-      bit raced = 1'b0;
 
       // Wait for the channel's next read, and in the second phase its return
       while (u_sched_monitor.channel_reads[channel] == reads_before) begin
@@ -936,6 +943,7 @@
         end
         repeat (50) @(posedge clk);
       end
+      taken_before = frames_taken(channel);
       register_read(page(channel, CH_DESC_CONSUMER), consumer_before);
       register_write(page(channel, CH_CONTROL), 32'd0);
       if (epoch != my_epoch) return;
@@ -948,20 +956,30 @@
                phase, channel, cycle, consumer_before, consumer_after);
       if (consumer_after != consumer_before) begin
         $display("DISABLE phase=%0d: the admission reached its commit cycle first", phase);
-        raced = 1'b1;
       end
 
-      // The others go on; the engines must not stay reserved
+      // The others go on; the engines must not stay reserved. The busy count
+      // is taken in every cycle of the second half in which more frames of
+      // the other channels wait to start than there are engines.
       for (int t = 0; t < int'(get("disable_cycles")); t++) begin
+        int waiting = 0;
         @(posedge clk);
         if (epoch != my_epoch) return;
-        if (t >= int'(get("disable_cycles")) / 2 && $countones(u_dut.sched.engine_busy) > busy_most) begin
-          busy_most = $countones(u_dut.sched.engine_busy);
+        for (int c = 0; c < channel_count; c++) begin
+          if (c == channel) continue;
+          waiting += u_sched_monitor.channel_frames_expected[c] - u_sched_monitor.channel_starts[c];
+        end
+        if (t >= int'(get("disable_cycles")) / 2 && waiting > NUM_ENGINES) begin
+          busy_cycles++;
+          if ($countones(u_dut.sched.engine_busy) > busy_most) begin
+            busy_most = $countones(u_dut.sched.engine_busy);
+          end
         end
       end
       register_read(page(channel, CH_STATUS), status);
       register_read(page(channel, CH_DESC_CONSUMER), consumer_held);
       if (epoch != my_epoch) return;
+      taken_after = frames_taken(channel);
       begin
         int starts_after = 0;
         int left = 0;
@@ -970,9 +988,13 @@
           starts_after += u_sched_monitor.channel_starts[c];
           left += u_sched_monitor.channel_frames_expected[c] - u_sched_monitor.channel_starts[c];
         end
-        $display("DISABLE phase=%0d channel=%0d other_starts=%0d engines_busy_most=%0d status=%08h consumer=%0d",
-                 phase, channel, starts_after - starts_before, busy_most, status, consumer_held);
-        if (left > NUM_ENGINES && busy_most < NUM_ENGINES / 2) begin
+        $display("DISABLE phase=%0d channel=%0d other_starts=%0d engines_busy_most=%0d busy_cycles=%0d status=%08h consumer=%0d taken=%0d",
+                 phase, channel, starts_after - starts_before, busy_most, busy_cycles, status,
+                 consumer_held, taken_after);
+        if (busy_cycles == 0) begin
+          report($sformatf("disable phase %0d: the other channels never had more than %0d frames waiting in the second half of the disabled interval",
+                           phase, NUM_ENGINES));
+        end else if (busy_most < NUM_ENGINES / 2) begin
           report($sformatf("disable phase %0d: at most %0d engines busy while channel %0d was disabled",
                            phase, busy_most, channel));
         end
@@ -985,11 +1007,20 @@
         report($sformatf("disable phase %0d: DESC_CONSUMER moved from %0d to %0d while disabled",
                          phase, consumer_after, consumer_held));
       end
+      if (consumer_held[15:0] != 16'((desc_start[channel] + taken_after) & 'hFFFF)) begin
+        report($sformatf("disable phase %0d: DESC_CONSUMER reads %0d with %0d frames of channel %0d taken from %0d",
+                         phase, consumer_held[15:0], taken_after, channel, desc_start[channel]));
+      end
       if (status[0] !== 1'b0) report($sformatf("disable phase %0d: STATUS %08h still enabled", phase, status));
-      if (!raced) begin
-        logic [31:0] tag = descriptor_tag(channel, int'(consumer_after));
+      // A frame taken across the disable write leaves no descriptor waiting
+      if (taken_after != taken_before) begin
+        $display("DISABLE phase=%0d: %0d frames taken across the disable, no refetch to check", phase,
+                 taken_after - taken_before);
+      end else begin
+        logic [31:0] tag = descriptor_tag(channel, desc_start[channel] + taken_after);
         if ($isunknown(tag)) begin
-          report($sformatf("disable phase %0d: no descriptor at index %0d", phase, consumer_after));
+          report($sformatf("disable phase %0d: no descriptor after the %0d frames taken", phase,
+                           taken_after));
         end else begin
           disabled_tags.push_back(tag);
         end
