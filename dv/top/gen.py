@@ -9,7 +9,7 @@ usage: gen.py OUTDIR [TEST]
 
 Without TEST the test is named by the folder above OUTDIR, as the test runner
 lays out its work folders (build/test/NAME/vectors). The folder receives the
-files of the reference model's case (see dv/model/casefile.py) and three more:
+files of the reference model's case (see dv/model/casefile.py) and four more:
 
 ============  ================================================================
 File          Content
@@ -18,6 +18,8 @@ entries.hex   512-bit expected completion entry of every frame, in the order
               of frames.hex (32-bit word k at bits 32k+31:32k)
 regions.hex   256-bit ring index of each slice's region of every frame
               (word s for slice s), in the order of frames.hex
+bins.hex      64-bit count of the bins the model decodes in every frame, in
+              the order of frames.hex
 tb.cfg        testbench options, one "name value" pair a line (decimal)
 ============  ================================================================
 """
@@ -99,6 +101,7 @@ OPTIONS = {
     "wait_slack": 64,               # admission cycles allowed on that wait
     "throughput_report": 0,         # nonzero: steady-state figures
     "throughput_least_milli": 0,    # bins per 1,000 cycles the test needs
+    "frame_bins": 0,                # nonzero: each gang's bins against the model
     "fairness_channels": -1,        # bit c: check channel c (-1 for all)
     "fairness_lower_only": 0,       # nonzero: only a share below target fails
     "fairness_capacity": 0,         # nonzero: share of every engine's cycles
@@ -1012,7 +1015,7 @@ def throughput_system(rows, frames_per_channel, distinct):
 
 
 THROUGHPUT_OPTIONS = {"fixed_latency": 200, "backpressure": 20, "throughput_report": 1,
-                      "throughput_least_milli": 10_000, "poll_interval": 400}
+                      "throughput_least_milli": 10_000, "poll_interval": 400, "frame_bins": 1}
 
 
 def test_throughput():
@@ -1111,6 +1114,8 @@ def write_case_files(system, folder, prefix=""):
         entries, regions = frame_files(system)
         write_hex(Path(scratch) / "entries.hex", entries, 128)
         write_hex(Path(scratch) / "regions.hex", regions, 64)
+        write_hex(Path(scratch) / "bins.hex",
+                  [o.bins for outcomes in system.outcomes for o in outcomes], 16)
         for item in Path(scratch).iterdir():
             item.replace(folder / (prefix + item.name))
 

@@ -5,7 +5,7 @@
 
   // Options whose checks or stimulus need the internal monitors, with the
   // value that turns each off. A case that sets one cannot run here.
-  localparam int MONITOR_OPTION_COUNT = 22;
+  localparam int MONITOR_OPTION_COUNT = 23;
   localparam string MONITOR_OPTIONS[MONITOR_OPTION_COUNT] = '{
       "reset_busy",
       "load_check",
@@ -18,6 +18,7 @@
       "wait_bound",
       "throughput_report",
       "throughput_least_milli",
+      "frame_bins",
       "reference_run",
       "disable_channel",
       "stop_admission",
@@ -31,7 +32,7 @@
       "rewind_channel"
   };
   localparam longint MONITOR_OFF[MONITOR_OPTION_COUNT] = '{
-      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0, -1, -1, 0, 0, -1, 0, 0, -1
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0, -1, -1, 0, 0, -1, 0, 0, -1
   };
 
   localparam int STATUS_OK = 0;

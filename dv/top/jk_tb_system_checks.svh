@@ -656,6 +656,77 @@
   endtask
 
   // ===========================================================================
+  // Bins of each frame
+  // ===========================================================================
+  // Each gang start takes its channel's next frame that is not DESC, and each
+  // engine of the gang its own next slice. The bins that the engines decoded
+  // for a frame that runs OK must be the model's.
+  task automatic frame_bin_checks();
+    int next_run[NUM_ENGINES];
+    int next_frame[int];
+    int checked = 0;
+    int differ = 0;
+    if (get("frame_bins") == 0) return;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      next_run[e] = 0;
+      if (engine_stray_bins[e] != 0) begin
+        report($sformatf("frame bins: engine %0d decoded %0d bins before its first start", e,
+                         engine_stray_bins[e]));
+      end
+    end
+    foreach (u_sched_monitor.gangs[g]) begin
+      int channel = u_sched_monitor.gangs[g].channel;
+      int frame = -1;
+      longint seen = 0;
+      bit started = 1'b1;
+      if (!next_frame.exists(channel)) next_frame[channel] = 0;
+      while (next_frame[channel] < channel_frames[channel].size() &&
+             frame_status(channel_frames[channel][next_frame[channel]]) == STATUS_DESC) begin
+        next_frame[channel]++;
+      end
+      if (next_frame[channel] < channel_frames[channel].size()) begin
+        frame = channel_frames[channel][next_frame[channel]];
+        next_frame[channel]++;
+      end
+      for (int e = u_sched_monitor.gangs[g].base;
+           e < u_sched_monitor.gangs[g].base + u_sched_monitor.gangs[g].size; e++) begin
+        if (next_run[e] < engine_run_bins[e].size()) begin
+          seen += engine_run_bins[e][next_run[e]];
+          next_run[e]++;
+        end else begin
+          started = 1'b0;
+        end
+      end
+      if (frame < 0) begin
+        report($sformatf("frame bins: gang %0d of channel %0d has no frame of the case left", g,
+                         channel));
+      end else if (!started) begin
+        report($sformatf("frame bins: an engine of gang %0d (frame %0d) never started its slice", g,
+                         frame));
+      end else if (frame_status(frame) == STATUS_OK) begin
+        checked++;
+        if (seen != longint'(frame_bins[frame])) begin
+          if (differ == 0) begin
+            report($sformatf("frame bins: frame %0d of channel %0d decoded %0d bins, the model %0d",
+                             frame, channel, seen, frame_bins[frame]));
+          end
+          differ++;
+        end
+      end
+    end
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (next_run[e] != engine_run_bins[e].size()) begin
+        report($sformatf("frame bins: engine %0d started %0d slices, its gangs account for %0d", e,
+                         engine_run_bins[e].size(), next_run[e]));
+      end
+    end
+    $display("FRAME_BINS frames=%0d differ=%0d gangs=%0d", checked, differ,
+             u_sched_monitor.gangs.size());
+    if (differ > 1) report($sformatf("frame bins: %0d frames differ from the model in all", differ));
+    if (checked == 0) report("frame bins: no frame ran OK, so none was compared");
+  endtask
+
+  // ===========================================================================
   // End of a run
   // ===========================================================================
   task automatic system_checks();
@@ -672,6 +743,7 @@
     desc_retire_checks();
     wait_checks();
     throughput_checks();
+    frame_bin_checks();
     disable_checks();
     stall_checks();
     rewind_checks();

@@ -255,6 +255,34 @@ module tb_jk_cabac;
         .output_stall_count(engine_output_stall[e])
     );
   end
+
+  // Bins of every slice that each engine starts, in start order. Bins seen
+  // before an engine's first start are counted apart.
+  wire    [   NUM_ENGINES-1:0] engine_start;
+  wire    [ 6*NUM_ENGINES-1:0] engine_bins_decoded;
+  longint                      engine_run_bins     [NUM_ENGINES][$];
+  longint                      engine_stray_bins   [NUM_ENGINES];
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_bins
+    assign engine_start[e] = u_dut.gen_engine[e].engine.start_valid;
+    assign engine_bins_decoded[6*e+:6] = u_dut.gen_engine[e].engine.bins_decoded;
+  end
+
+  always @(posedge clk) begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (!unit_rst_n) begin
+        engine_run_bins[e].delete();
+        engine_stray_bins[e] = 0;
+      end else begin
+        if (engine_start[e]) engine_run_bins[e].push_back(0);
+        if (engine_run_bins[e].size() == 0) begin
+          engine_stray_bins[e] += longint'(engine_bins_decoded[6*e+:6]);
+        end else begin
+          engine_run_bins[e][$] += longint'(engine_bins_decoded[6*e+:6]);
+        end
+      end
+    end
+  end
 `endif
 
   // ===========================================================================
@@ -299,6 +327,7 @@ module tb_jk_cabac;
   logic   [ 47:0] registers_expected[int];
   logic   [511:0] entries           [int];
   logic   [255:0] regions           [int];
+  logic   [ 63:0] frame_bins        [int];
 
   longint         memory_base;
   int             frame_total;
@@ -331,6 +360,7 @@ module tb_jk_cabac;
     registers_expected.delete();
     entries.delete();
     regions.delete();
+    frame_bins.delete();
     record_start.delete();
     channel_frames.delete();
     descriptors.delete();
@@ -392,6 +422,7 @@ module tb_jk_cabac;
     $readmemh({case_prefix, "registers_expected.hex"}, registers_expected);
     $readmemh({case_prefix, "entries.hex"}, entries);
     $readmemh({case_prefix, "regions.hex"}, regions);
+    $readmemh({case_prefix, "bins.hex"}, frame_bins);
     expect_count("poison.hex", poison_list.num(), param(2));
     expect_count("registers.hex", register_writes.num(), param(3));
     expect_count("expected.hex", expected_words.num(), param(4));
@@ -401,6 +432,7 @@ module tb_jk_cabac;
     expect_count("write_fail.hex", failing_list.num(), param(11));
     expect_count("entries.hex", entries.num(), param(5));
     expect_count("regions.hex", regions.num(), param(5));
+    expect_count("bins.hex", frame_bins.num(), param(5));
     if (param(8) != NUM_ENGINES) begin
       $fatal(1, "the case is for NUM_ENGINES %0d, the build has %0d", param(8), NUM_ENGINES);
     end
