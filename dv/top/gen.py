@@ -54,6 +54,7 @@ OPTIONS = {
     "write_latency_max": 400,
     "fixed_latency": 0,             # nonzero: every read and write response
     "backpressure": 0,              # every AXI4 channel of the memory
+    "write_backpressure": 0,        # AWREADY and WREADY low together
     "lite_backpressure": 0,         # BREADY and RREADY of the host
     "reset_cycles": 8,
     "reset_after_frames": 0,        # reset once that many frames were seen
@@ -752,6 +753,25 @@ def test_disable_reserved():
                     "read_latency_max": 200}
 
 
+def test_dense_ctu():
+    """Design review row 1 at the top level: frames of dense CTUs, each of 64
+    8x8 CUs with every TU coded, in one and in two slices, while AWREADY and
+    WREADY stay low together in 80 % of cycles, so the record lane waits on
+    the writes."""
+    pictures = [picture(128, 192, 1, 4100, "dense"), picture(128, 192, 2, 4101, "dense")]
+    for p in pictures:
+        for ctu in p.ctus.values():
+            units = ctu.coding_units()
+            assert len(units) == 64 and all(cu.size == 8 and cu.has_residual for cu in units)
+            assert all(cu.cb is not None and cu.cr is not None and
+                       all(leaf.coefficients is not None
+                           for tree in cu.luma for _, _, leaf in tree.leaves())
+                       for cu in units)
+    system = build_system([ChannelJob([FrameJob(p) for p in pictures])], seed=48, fast=True)
+    assert statuses(system) == [OK, OK], statuses(system)
+    return system, {"write_backpressure": 80, "frame_bins": 1}
+
+
 def test_isolation():
     """One channel sends corrupted frames while another channel's consumer
     stops. A reference run of the clean versions with a draining consumer
@@ -1073,6 +1093,7 @@ TESTS = {
     "top_credit_fetching": test_credit_fetching,
     "top_desc_flood": test_desc_flood,
     "top_disable_reserved": test_disable_reserved,
+    "top_dense_ctu": test_dense_ctu,
     "top_isolation": test_isolation,
     "top_isolation_paced": test_isolation_paced,
     "top_isolation_loaded": test_isolation_loaded,

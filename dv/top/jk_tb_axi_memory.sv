@@ -57,6 +57,7 @@ module jk_tb_axi_memory (
   int write_latency_max = 400;
   int fixed_latency = 0;
   int backpressure = 0;
+  int write_backpressure = 0;
   longint hold_address = 0;
   longint hold_bytes = 0;
   int hold_cycles = 0;
@@ -383,6 +384,7 @@ module jk_tb_axi_memory (
       s_axi_bresp <= OKAY;
     end else begin
       automatic int position;
+      automatic bit write_held;
 
       if (s_axi_awvalid && s_axi_awready) begin
         automatic write_address_t request;
@@ -433,8 +435,13 @@ module jk_tb_axi_memory (
         end
       end
 
-      s_axi_awready <= !stopped() && write_addresses.size() < QUEUE_LIMIT && pass_draw();
-      s_axi_wready  <= !stopped() && write_data.size() < 2 * QUEUE_LIMIT && pass_draw();
+      // A write draw holds AWREADY and WREADY low together, and takes no
+      // random number while it is off, so other runs keep their sequence
+      write_held = write_backpressure != 0 && int'($urandom_range(99, 0)) < write_backpressure;
+      s_axi_awready <= !stopped() && !write_held && write_addresses.size() < QUEUE_LIMIT &&
+          pass_draw();
+      s_axi_wready <= !stopped() && !write_held && write_data.size() < 2 * QUEUE_LIMIT &&
+          pass_draw();
     end
   end
   /* verilator lint_on BLKSEQ */

@@ -513,6 +513,7 @@ module tb_jk_cabac;
     u_memory.write_latency_max = int'(get("write_latency_max"));
     u_memory.fixed_latency = int'(get("fixed_latency"));
     u_memory.backpressure = int'(get("backpressure"));
+    u_memory.write_backpressure = int'(get("write_backpressure"));
     u_memory.hold_address = get("hold_address");
     u_memory.hold_bytes = get("hold_bytes");
     u_memory.hold_cycles = int'(get("hold_cycles"));
