@@ -9,7 +9,7 @@ usage: gen.py OUTDIR [TEST]
 
 Without TEST the test is named by the folder above OUTDIR, as the test runner
 lays out its work folders (build/test/NAME/vectors). The folder receives the
-files of the reference model's case (see dv/model/casefile.py) and three more:
+files of the reference model's case (see dv/model/casefile.py) and four more:
 
 ============  ================================================================
 File          Content
@@ -18,6 +18,8 @@ entries.hex   512-bit expected completion entry of every frame, in the order
               of frames.hex (32-bit word k at bits 32k+31:32k)
 regions.hex   256-bit ring index of each slice's region of every frame
               (word s for slice s), in the order of frames.hex
+bins.hex      64-bit count of the bins the model decodes in every frame, in
+              the order of frames.hex
 tb.cfg        testbench options, one "name value" pair a line (decimal)
 ============  ================================================================
 """
@@ -52,6 +54,7 @@ OPTIONS = {
     "write_latency_max": 400,
     "fixed_latency": 0,             # nonzero: every read and write response
     "backpressure": 0,              # every AXI4 channel of the memory
+    "write_backpressure": 0,        # AWREADY and WREADY low together
     "lite_backpressure": 0,         # BREADY and RREADY of the host
     "reset_cycles": 8,
     "reset_after_frames": 0,        # reset once that many frames were seen
@@ -99,6 +102,7 @@ OPTIONS = {
     "wait_slack": 64,               # admission cycles allowed on that wait
     "throughput_report": 0,         # nonzero: steady-state figures
     "throughput_least_milli": 0,    # bins per 1,000 cycles the test needs
+    "frame_bins": 0,                # nonzero: each gang's bins against the model
     "fairness_channels": -1,        # bit c: check channel c (-1 for all)
     "fairness_lower_only": 0,       # nonzero: only a share below target fails
     "fairness_capacity": 0,         # nonzero: share of every engine's cycles
@@ -749,6 +753,25 @@ def test_disable_reserved():
                     "read_latency_max": 200}
 
 
+def test_dense_ctu():
+    """Design review row 1 at the top level: frames of dense CTUs, each of 64
+    8x8 CUs with every TU coded, in one and in two slices, while AWREADY and
+    WREADY stay low together in 80 % of cycles, so the record lane waits on
+    the writes."""
+    pictures = [picture(128, 192, 1, 4100, "dense"), picture(128, 192, 2, 4101, "dense")]
+    for p in pictures:
+        for ctu in p.ctus.values():
+            units = ctu.coding_units()
+            assert len(units) == 64 and all(cu.size == 8 and cu.has_residual for cu in units)
+            assert all(cu.cb is not None and cu.cr is not None and
+                       all(leaf.coefficients is not None
+                           for tree in cu.luma for _, _, leaf in tree.leaves())
+                       for cu in units)
+    system = build_system([ChannelJob([FrameJob(p) for p in pictures])], seed=48, fast=True)
+    assert statuses(system) == [OK, OK], statuses(system)
+    return system, {"write_backpressure": 80, "frame_bins": 1}
+
+
 def test_isolation():
     """One channel sends corrupted frames while another channel's consumer
     stops. A reference run of the clean versions with a draining consumer
@@ -1012,7 +1035,7 @@ def throughput_system(rows, frames_per_channel, distinct):
 
 
 THROUGHPUT_OPTIONS = {"fixed_latency": 200, "backpressure": 20, "throughput_report": 1,
-                      "throughput_least_milli": 10_000, "poll_interval": 400}
+                      "throughput_least_milli": 10_000, "poll_interval": 400, "frame_bins": 1}
 
 
 def test_throughput():
@@ -1070,6 +1093,7 @@ TESTS = {
     "top_credit_fetching": test_credit_fetching,
     "top_desc_flood": test_desc_flood,
     "top_disable_reserved": test_disable_reserved,
+    "top_dense_ctu": test_dense_ctu,
     "top_isolation": test_isolation,
     "top_isolation_paced": test_isolation_paced,
     "top_isolation_loaded": test_isolation_loaded,
@@ -1111,6 +1135,8 @@ def write_case_files(system, folder, prefix=""):
         entries, regions = frame_files(system)
         write_hex(Path(scratch) / "entries.hex", entries, 128)
         write_hex(Path(scratch) / "regions.hex", regions, 64)
+        write_hex(Path(scratch) / "bins.hex",
+                  [o.bins for outcomes in system.outcomes for o in outcomes], 16)
         for item in Path(scratch).iterdir():
             item.replace(folder / (prefix + item.name))
 
