@@ -124,6 +124,7 @@ OPTIONS = {
     "queue_wait_per_load": 0,       # this much for each load ahead
     "desc_retire_bound": 0,         # nonzero: DESC frames retire within this
                                     # many cycles of their descriptor's return
+    "desc_frames": 0,               # DESC frames the run must take and retire
     "backlog_busy_least_pct": 0,    # engines owned or reserved while every
                                     # channel is backlogged
     "fairness_whole_interval": 0,   # nonzero: a channel with fewer frames than
@@ -730,6 +731,7 @@ def test_desc_flood():
     reference = build_system([ChannelJob([])] + jobs[1:], seed=32, fast=True)
     assert all(s == OK for c in range(1, 4) for s in statuses(reference, c))
     return system, {"fairness_window": 100, "desc_retire_bound": 2000,
+                    "desc_frames": FLOOD_DESCRIPTORS,
                     "backlog_busy_least_pct": FLOOD_BUSY_LEAST_PCT, "poll_interval": 200,
                     "reference_system": reference, "reference_run": 1, "faulty_channel": 0,
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}

@@ -463,11 +463,26 @@
     int measured = 0;
     int desc_frames = 0;
     int taken[int];
+    int takes_seen = 0;
+    int listed = int'(get("desc_frames"));
     if (bound == 0) return;
-    for (int f = 0; f < frame_total; f++) if (frame_status(f) == STATUS_DESC) desc_frames++;
-    if (desc_frames == 0) begin
-      $display("DESC_RETIRE frames=0: the run has no DESC frame");
+
+    // The control run of a flood test sends no DESC frame and is not measured
+    if (case_prefix != "") begin
+      $display("DESC_RETIRE run=reference: not measured, the check applies to the run with DESC frames");
       return;
+    end
+    for (int f = 0; f < frame_total; f++) if (frame_status(f) == STATUS_DESC) desc_frames++;
+    for (int c = 0; c < channel_count; c++) takes_seen += u_sched_monitor.desc_takes[c].size();
+    $display("DESC_FRAMES listed=%0d case=%0d taken=%0d", listed, desc_frames, takes_seen);
+    if (listed == 0) report("DESC retire: the generator lists no DESC frame, so the check has nothing to measure");
+    if (desc_frames != listed) begin
+      report($sformatf("DESC retire: the case holds %0d DESC frames, the generator lists %0d",
+                       desc_frames, listed));
+    end
+    if (takes_seen != listed) begin
+      report($sformatf("DESC retire: the scheduler showed %0d DESC takes, the generator lists %0d",
+                       takes_seen, listed));
     end
     for (int f = 0; f < frame_total; f++) begin
       int channel = frame_channel(f);
@@ -528,7 +543,10 @@
              measured == 0 ? 0 : total_check / measured, worst_taken,
              measured == 0 ? 0 : total_taken / measured, worst_handed,
              measured == 0 ? 0 : total_handed / measured, worst_slot, bound);
-    if (measured == 0) report("DESC retire: no DESC frame was measured");
+    if (measured != listed) begin
+      report($sformatf("DESC retire: %0d DESC frames were measured, the generator lists %0d",
+                       measured, listed));
+    end
   endtask
 
   // ===========================================================================
