@@ -110,6 +110,11 @@ OPTIONS = {
     "stop_consumer_at": 0,          # stops once from this cycle
     "stop_consumer_cycles": 0,
     "isolation_tolerance_pct": 5,
+    "isolation_rate_checked": 1,    # 0: the rate against the reference run
+                                    # is printed, not checked
+    "isolation_share_least_pct": 0,  # nonzero: each healthy channel's share
+                                    # while backlogged, in percent of its
+                                    # weight's share of the channels with work
     "isolation_conditions": 0,      # nonzero: the stopped channel must be held
                                     # back and the faulty one send to the end
     "backlog_channel": -1,          # rings all its descriptors at once
@@ -754,7 +759,10 @@ def test_disable_reserved():
 def test_isolation():
     """One channel sends corrupted frames while another channel's consumer
     stops. A reference run of the clean versions with a draining consumer
-    comes first, and every other channel must keep its rate within 5 %."""
+    comes first. The other channels are backlogged, so their rate follows
+    what the faulty and the stopped channel leave, and is printed only. Over
+    their backlogged interval each must receive at least 95 % of its weight's
+    share of the engine-cycles spent, among the channels with work in it."""
     faults = ["truncated", "flip", "desc_window", "header_magic", "context_outside", "poison",
               "header_length_past_end", "extended"]
     shapes = [(64, 512, 8), (128, 128, 1), (64, 512, 8), (128, 128, 2)]
@@ -775,6 +783,7 @@ def test_isolation():
     return system, {"reference_system": reference, "reference_run": 1, "faulty_channel": 0,
                     "stop_consumer_channel": 1, "stop_consumer_at": 2000,
                     "stop_consumer_cycles": 12000, "doorbell_step": 1, "doorbell_delay": 2500,
+                    "isolation_rate_checked": 0, "isolation_share_least_pct": 95,
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 
 

@@ -703,6 +703,7 @@
   bit consumer_held = 1'b0;
   real reference_rate[int];
   real reference_load[int];
+  longint reference_span[int];
 
   // Cycles from the first doorbell to the channel's last frame seen visible
   function automatic longint channel_span(int channel);
@@ -779,9 +780,11 @@
       channel_rate(c, rate, bin_count);
       read_counter(c, CH_CYCLES_LO, engine_cycles);
       reference_rate[c] = rate;
+      reference_span[c] = span;
       reference_load[c] = span > 0 ? real'(engine_cycles) / real'(span) : 0.0;
     end
     isolation_waits("reference");
+    isolation_shares("reference");
     busy_share_check("reference");
     $display("reference run: %0d frames checked, %0d errors, cycle %0d", frames_checked, errors,
              cycle);
@@ -823,23 +826,195 @@
     end
   endtask
 
+  // ===========================================================================
+  // Share of the healthy channels while they are backlogged
+  // ===========================================================================
+  // A channel has work from the doorbell of a descriptor until its frame
+  // leaves the head, by a gang start or a DESC take. Frames leave in ring
+  // order, so the k-th descriptor rung leaves at the k-th of those events.
+  // The testbench cannot see the room of the output ring, so a channel held
+  // back by a full ring still counts as having work. Spans are in the
+  // scheduler monitor's cycles, [from, to).
+  function automatic bit isolation_exempt(int channel);
+    return longint'(channel) == get("faulty_channel") ||
+        longint'(channel) == get("stop_consumer_channel");
+  endfunction
+
+  function automatic void work_spans(int channel, output longint span_from[$],
+                                     output longint span_to[$]);
+    longint offset = cycle - u_sched_monitor.cycle;
+    longint starts[$];
+    longint leaves[$];
+    int s = 0;
+    int t = 0;
+    span_from = {};
+    span_to = {};
+    if (!doorbell_cycles.exists(channel)) return;
+    foreach (u_sched_monitor.gangs[g]) begin
+      if (u_sched_monitor.gangs[g].channel == channel) starts.push_back(u_sched_monitor.gangs[g].start);
+    end
+    while (s < starts.size() || t < u_sched_monitor.desc_takes[channel].size()) begin
+      if (t >= u_sched_monitor.desc_takes[channel].size() ||
+          (s < starts.size() && starts[s] <= u_sched_monitor.desc_takes[channel][t])) begin
+        leaves.push_back(starts[s]);
+        s++;
+      end else begin
+        leaves.push_back(u_sched_monitor.desc_takes[channel][t]);
+        t++;
+      end
+    end
+    foreach (doorbell_cycles[channel][k]) begin
+      longint rung = doorbell_cycles[channel][k] - offset;
+      longint left = k < leaves.size() ? leaves[k] : u_sched_monitor.cycle;
+      if (left <= rung) continue;
+      if (span_to.size() > 0 && rung <= span_to[span_to.size()-1]) begin
+        if (left > span_to[span_to.size()-1]) span_to[span_to.size()-1] = left;
+      end else begin
+        span_from.push_back(rung);
+        span_to.push_back(left);
+      end
+    end
+  endfunction
+
+  // Backlogged interval: from the first to the last cycle in which every
+  // healthy channel has work, with the channels that have work in any cycle
+  // of it
+  function automatic bit healthy_backlog(output longint from, output longint to,
+                                         output int total_weight, output int with_work);
+    longint common_from[$];
+    longint common_to[$];
+    bit first = 1'b1;
+    from = -1;
+    to = -1;
+    total_weight = 0;
+    with_work = 0;
+    for (int c = 0; c < channel_count; c++) begin
+      longint own_from[$];
+      longint own_to[$];
+      longint next_from[$];
+      longint next_to[$];
+      int i = 0;
+      int j = 0;
+      if (isolation_exempt(c) || channel_frames[c].size() == 0) continue;
+      work_spans(c, own_from, own_to);
+      if (first) begin
+        common_from = own_from;
+        common_to = own_to;
+        first = 1'b0;
+        continue;
+      end
+      while (i < common_from.size() && j < own_from.size()) begin
+        longint lower = latest(common_from[i], own_from[j]);
+        longint upper = common_to[i] < own_to[j] ? common_to[i] : own_to[j];
+        if (upper > lower) begin
+          next_from.push_back(lower);
+          next_to.push_back(upper);
+        end
+        if (common_to[i] < own_to[j]) i++;
+        else j++;
+      end
+      common_from = next_from;
+      common_to = next_to;
+    end
+    if (common_from.size() == 0) return 1'b0;
+    from = common_from[0];
+    to = common_to[common_to.size()-1];
+    for (int c = 0; c < channel_count; c++) begin
+      longint own_from[$];
+      longint own_to[$];
+      work_spans(c, own_from, own_to);
+      foreach (own_from[k]) begin
+        if (own_from[k] < to && own_to[k] > from) begin
+          total_weight += channel_weight(c);
+          with_work[c] = 1'b1;
+          break;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Each healthy channel's part of the engine-cycles spent over the
+  // backlogged interval, against its weight over the total weight of the
+  // channels with work in it. Checked in the faulty run only.
+  task automatic isolation_shares(string run);
+    real least = real'(get("isolation_share_least_pct")) / 100.0;
+    bit checked = run == "faulty";
+    longint from;
+    longint to;
+    longint spent;
+    int total_weight;
+    int with_work;
+    if (get("isolation_share_least_pct") == 0) return;
+    if (!healthy_backlog(from, to, total_weight, with_work)) begin
+      if (checked) report($sformatf("isolation data: the healthy channels never had work at the same time in the %s run", run));
+      else $display("ISOLATION_SHARE run=%s: the healthy channels never had work at the same time", run);
+      return;
+    end
+    spent = u_sched_monitor.charged_between(-1, from, to);
+    for (int c = 0; c < channel_count; c++) begin
+      longint own;
+      longint own_from[$];
+      longint own_to[$];
+      longint work = 0;
+      int starts = 0;
+      real share;
+      real target;
+      if (isolation_exempt(c) || channel_frames[c].size() == 0) continue;
+      own = u_sched_monitor.charged_between(c, from, to);
+      work_spans(c, own_from, own_to);
+      foreach (own_from[k]) begin
+        longint lower = latest(own_from[k], from);
+        longint upper = own_to[k] < to ? own_to[k] : to;
+        if (upper > lower) work += upper - lower;
+      end
+      foreach (u_sched_monitor.gangs[g]) begin
+        if (u_sched_monitor.gangs[g].channel == c && u_sched_monitor.gangs[g].start >= from &&
+            u_sched_monitor.gangs[g].start < to) starts++;
+      end
+      share = spent > 0 ? real'(own) / real'(spent) : 0.0;
+      target = real'(channel_weight(c)) / real'(total_weight);
+      $display("ISOLATION_SHARE run=%s channel=%0d from=%0d to=%0d work_pct=%0.1f starts=%0d with_work=%04h weight=%0d total_weight=%0d engine_cycles=%0d spent=%0d share=%0.4f target=%0.4f floor=%0.4f least_pct=%0.1f checked=%0d",
+               run, c, from, to, 100.0 * real'(work) / real'(to - from), starts, with_work,
+               channel_weight(c), total_weight, own, spent, share, target, least * target,
+               100.0 * least, checked);
+      if (!checked) continue;
+      if (starts == 0) begin
+        report($sformatf("isolation data: channel %0d started no gang in the backlogged interval (%0d to %0d)",
+                         c, from, to));
+      end else if (share < least * target) begin
+        report($sformatf("isolation share: channel %0d had %0.4f of the engine-cycles spent from %0d to %0d, at least %0.4f needed",
+                         c, share, from, to, least * target));
+      end
+    end
+  endtask
+
   // Every channel but the faulty and the stopped one keeps its rate
   task automatic isolation_checks();
     real limit = real'(get("isolation_tolerance_pct")) / 100.0;
+    bit rate_checked = get("isolation_rate_checked") != 0;
     if (get("reference_run") == 0) return;
     isolation_waits("faulty");
     busy_share_check("faulty");
+    isolation_shares("faulty");
     for (int c = 0; c < channel_count; c++) begin
       real rate;
       real change;
       longint bin_count;
-      bit exempt = longint'(c) == get("faulty_channel") || longint'(c) == get("stop_consumer_channel");
+      bit exempt = isolation_exempt(c);
+      string note = "";
+      if (exempt) note = " exempt=1";
+      else if (!rate_checked) note = " checked=0";
       channel_rate(c, rate, bin_count);
       change = reference_rate[c] > 0.0 ? (rate - reference_rate[c]) / reference_rate[c] : 1.0;
       $display("ISOLATION channel=%0d reference_bins_per_cycle=%0.4f bins_per_cycle=%0.4f change_pct=%0.2f limit_pct=%0.1f%s",
-               c, reference_rate[c], rate, 100.0 * change, 100.0 * limit,
-               exempt ? " exempt=1" : "");
+               c, reference_rate[c], rate, 100.0 * change, 100.0 * limit, note);
       if (exempt) continue;
+      if (channel_frames[c].size() > 0 && (reference_span[c] <= 0 || channel_span(c) <= 0)) begin
+        report($sformatf("isolation data: channel %0d has an empty interval (reference %0d, faulty %0d cycles)",
+                         c, reference_span[c], channel_span(c)));
+      end
+      if (!rate_checked) continue;
       if (change > limit || change < -limit) begin
         report($sformatf("isolation: channel %0d moved %0.2f %% against the clean run", c,
                          100.0 * change));
@@ -867,7 +1042,10 @@
     limit = share * real'(get("share_limit_pct")) / 100.0;
     $display("ISOLATION_LOAD channel=%0d reference_engines=%0.3f share_engines=%0.3f limit_engines=%0.3f",
              channel, reference_load[channel], share, limit);
-    if (reference_load[channel] >= limit) begin
+    if (reference_span[channel] <= 0) begin
+      report($sformatf("isolation data: channel %0d has no interval in the reference run, so its engine need is unknown",
+                       channel));
+    end else if (reference_load[channel] >= limit) begin
       report($sformatf("isolation: channel %0d needs %0.3f engines, its share is %0.3f and the limit %0.3f",
                        channel, reference_load[channel], share, limit));
     end
