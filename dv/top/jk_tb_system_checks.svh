@@ -1014,8 +1014,7 @@
         report($sformatf("isolation data: channel %0d has an empty interval (reference %0d, faulty %0d cycles)",
                          c, reference_span[c], channel_span(c)));
       end
-      if (!rate_checked) continue;
-      if (change > limit || change < -limit) begin
+      if (rate_checked && (change > limit || change < -limit)) begin
         report($sformatf("isolation: channel %0d moved %0.2f %% against the clean run", c,
                          100.0 * change));
       end
