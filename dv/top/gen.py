@@ -114,6 +114,11 @@ OPTIONS = {
     "stop_consumer_at": 0,          # stops once from this cycle
     "stop_consumer_cycles": 0,
     "isolation_tolerance_pct": 5,
+    "isolation_rate_checked": 1,    # 0: the rate against the reference run
+                                    # is printed, not checked
+    "isolation_share_least_pct": 0,  # nonzero: each healthy channel's share
+                                    # while backlogged, in percent of its
+                                    # weight's share of the channels with work
     "isolation_conditions": 0,      # nonzero: the stopped channel must be held
                                     # back and the faulty one send to the end
     "backlog_channel": -1,          # rings all its descriptors at once
@@ -128,6 +133,7 @@ OPTIONS = {
     "queue_wait_per_load": 0,       # this much for each load ahead
     "desc_retire_bound": 0,         # nonzero: DESC frames retire within this
                                     # many cycles of their descriptor's return
+    "desc_frames": 0,               # DESC frames the run must take and retire
     "backlog_busy_least_pct": 0,    # engines owned or reserved while every
                                     # channel is backlogged
     "fairness_whole_interval": 0,   # nonzero: a channel with fewer frames than
@@ -734,6 +740,7 @@ def test_desc_flood():
     reference = build_system([ChannelJob([])] + jobs[1:], seed=32, fast=True)
     assert all(s == OK for c in range(1, 4) for s in statuses(reference, c))
     return system, {"fairness_window": 100, "desc_retire_bound": 2000,
+                    "desc_frames": FLOOD_DESCRIPTORS,
                     "backlog_busy_least_pct": FLOOD_BUSY_LEAST_PCT, "poll_interval": 200,
                     "reference_system": reference, "reference_run": 1, "faulty_channel": 0,
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
@@ -775,7 +782,10 @@ def test_dense_ctu():
 def test_isolation():
     """One channel sends corrupted frames while another channel's consumer
     stops. A reference run of the clean versions with a draining consumer
-    comes first, and every other channel must keep its rate within 5 %."""
+    comes first. The other channels are backlogged, so their rate follows
+    what the faulty and the stopped channel leave, and is printed only. Over
+    their backlogged interval each must receive at least 95 % of its weight's
+    share of the engine-cycles spent, among the channels with work in it."""
     faults = ["truncated", "flip", "desc_window", "header_magic", "context_outside", "poison",
               "header_length_past_end", "extended"]
     shapes = [(64, 512, 8), (128, 128, 1), (64, 512, 8), (128, 128, 2)]
@@ -796,6 +806,7 @@ def test_isolation():
     return system, {"reference_system": reference, "reference_run": 1, "faulty_channel": 0,
                     "stop_consumer_channel": 1, "stop_consumer_at": 2000,
                     "stop_consumer_cycles": 12000, "doorbell_step": 1, "doorbell_delay": 2500,
+                    "isolation_rate_checked": 0, "isolation_share_least_pct": 95,
                     "cycle_limit": cycle_limit(system) + cycle_limit(reference)}
 
 
