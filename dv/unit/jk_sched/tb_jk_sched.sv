@@ -1144,6 +1144,7 @@ module tb_jk_sched;
 
   `include "jk_sched_slot_cases.svh"
   `include "jk_sched_release_cases.svh"
+  `include "jk_sched_retire_cases.svh"
 
   initial begin
     Frame f;
@@ -1845,6 +1846,7 @@ module tb_jk_sched;
 
 
     release_cases();
+    retire_cases();
 
     // Totals
     wait_cycles(20);
