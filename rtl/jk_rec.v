@@ -45,7 +45,7 @@ module jk_rec #(
     output wire                              completion_done,
     output wire                              completion_failed,
 
-    // Write lanes to the memory interface, completions on lane NE
+    // Write lanes to the memory interface, completions on lane NUM_ENGINES
     output wire [              (NUM_ENGINES+1)-1:0] m_write_valid,
     input  wire [              (NUM_ENGINES+1)-1:0] m_write_ready,
     output wire [   (NUM_ENGINES+1)*`JK_ADDR_W-1:0] m_write_address,
@@ -61,10 +61,9 @@ module jk_rec #(
     input wire line_answer_error
 );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Sizes
-  // ===========================================================================
-  localparam NE = NUM_ENGINES;
+  // ---------------------------------------------------------------------------
   localparam ADDRESS_W = `JK_ADDR_W;
   localparam RECORD_W = `JK_RECORD_W;
   localparam RECORD_BYTES = RECORD_W / 8;
@@ -86,9 +85,9 @@ module jk_rec #(
   localparam [31:0] LAST_ENTRY_WORD_VALUE = ENTRY_WORDS - 1;
   localparam [ENTRY_WORD_W-1:0] LAST_ENTRY_WORD = LAST_ENTRY_WORD_VALUE[ENTRY_WORD_W-1:0];
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Record lanes
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Each lane keeps its last record back until the next one arrives or the
   // slice ends, so that the final write of the slice carries the flush.
   // Record addresses advance by one word and return to the ring base at the
@@ -96,7 +95,7 @@ module jk_rec #(
   // in two halves over two cycles, during which the lane is not ready.
   genvar e;
   generate
-    for (e = 0; e < NE; e = e + 1) begin : g_lane
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin : g_lane
       reg [`JK_CHANNEL_W-1:0] channel_reg;
       reg [WORD_ADDRESS_W-1:0] base_reg;
       reg [POSITION_W-1:0] last_position_reg;
@@ -227,9 +226,9 @@ module jk_rec #(
     end
   endgenerate
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Completion writer
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // The entry on offer has its line address formed before it is taken, while
   // the entry before it is still being sent. Entries are answered in the
   // order they were taken, so the writer only counts the lines in flight.
@@ -281,7 +280,7 @@ module jk_rec #(
   // formed from the port before the handshake
   wire entry_capture = completion_valid && (address_state_reg == ADDRESS_EMPTY);
   wire entry_accept = completion_valid && completion_ready;
-  wire send_fire = send_valid_reg && m_write_ready[NE];
+  wire send_fire = send_valid_reg && m_write_ready[NUM_ENGINES];
   wire send_last = send_word_reg == LAST_ENTRY_WORD;
 
   // Address stage
@@ -374,16 +373,19 @@ module jk_rec #(
   assign completion_done = answer_done_reg;
   assign completion_failed = answer_failed_reg;
 
-  assign m_write_valid[NE] = send_valid_reg;
-  assign m_write_address[NE*ADDRESS_W+:ADDRESS_W] = {
+  assign m_write_valid[NUM_ENGINES] = send_valid_reg;
+  assign m_write_address[NUM_ENGINES*ADDRESS_W+:ADDRESS_W] = {
     send_line_reg, send_word_reg, {WORD_OFFSET_W{1'b0}}
   };
-  assign m_write_data[NE*RECORD_W+:RECORD_W] = send_data_reg[send_word_reg*RECORD_W+:RECORD_W];
-  assign m_write_channel[NE*`JK_CHANNEL_W+:`JK_CHANNEL_W] = send_channel_reg;
-  assign m_write_flush[NE] = send_last;
-  assign write_lane_clear[NE] = entry_accept;
+  assign m_write_data[NUM_ENGINES*RECORD_W+:RECORD_W] =
+      send_data_reg[send_word_reg*RECORD_W+:RECORD_W];
+  assign m_write_channel[NUM_ENGINES*`JK_CHANNEL_W+:`JK_CHANNEL_W] = send_channel_reg;
+  assign m_write_flush[NUM_ENGINES] = send_last;
+  assign write_lane_clear[NUM_ENGINES] = entry_accept;
 
   // The completion lane's idle and failed flags are replaced by the answers
-  wire unused_completion_lane = &{1'b0, write_lane_idle[NE], write_lane_failed[NE]};
+  wire unused_completion_lane = &{
+    1'b0, write_lane_idle[NUM_ENGINES], write_lane_failed[NUM_ENGINES]
+  };
 
 endmodule
