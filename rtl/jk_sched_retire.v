@@ -135,19 +135,31 @@ module jk_sched_retire #(
   reg [`JK_CHANNEL_W-1:0] issue_channel_reg;
   reg [             31:0] issue_offset_reg;
 
+  // Round robin from the slot last handed over, so that a ready slot waits
+  // for at most SLOTS - 1 other entries however fast the lower slots refill
   reg [        SLOTS-1:0] slot_ready;
   reg [       SLOT_W-1:0] ready_slot;
   reg                     ready_found;
+  reg [       SLOT_W-1:0] ready_first_slot;
+  reg [       SLOT_W-1:0] ready_after_slot;
+  reg                     ready_after_found;
   always @(*) begin
-    ready_found = 1'b0;
-    ready_slot  = {SLOT_W{1'b0}};
+    ready_found       = 1'b0;
+    ready_first_slot  = {SLOT_W{1'b0}};
+    ready_after_found = 1'b0;
+    ready_after_slot  = {SLOT_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       slot_ready[i] = slot_valid_reg[i] && slot_state_reg[i] == SLOT_READY;
       if (slot_ready[i]) begin
-        ready_found = 1'b1;
-        ready_slot  = i[SLOT_W-1:0];
+        ready_found      = 1'b1;
+        ready_first_slot = i[SLOT_W-1:0];
+        if (i[SLOT_W-1:0] > issue_slot_reg) begin
+          ready_after_found = 1'b1;
+          ready_after_slot  = i[SLOT_W-1:0];
+        end
       end
     end
+    ready_slot = ready_after_found ? ready_after_slot : ready_first_slot;
   end
 
   // Entry of the slot being built
