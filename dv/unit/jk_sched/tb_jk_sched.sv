@@ -1145,6 +1145,7 @@ module tb_jk_sched;
   `include "jk_sched_slot_cases.svh"
   `include "jk_sched_release_cases.svh"
   `include "jk_sched_desc_cases.svh"
+  `include "jk_sched_retire_cases.svh"
 
   initial begin
     Frame f;
@@ -1847,6 +1848,7 @@ module tb_jk_sched;
 
     release_cases();
     desc_cases();
+    retire_cases();
 
     // Totals
     wait_cycles(20);
