@@ -468,8 +468,11 @@ descriptors while every other channel completes frames, so it takes a new
 completion entry while earlier ones are still being written. jk_sched_retire
 hands the entry of a ready frame slot to jk_rec without waiting for the
 answers to earlier entries, and its answer FIFO matches the answers to the
-slots in hand-over order. Each frame retires and frees its slot on its own
-answer. Frames of a channel still become visible in admission order, so
+slots in hand-over order. Ready slots are handed over in turn, starting
+from the slot after the one handed over last, so a ready slot waits for at
+most F - 1 other entries (31 in the default build) and a run of completions
+in low slots cannot hold back a high one. Each frame retires and frees its
+slot on its own answer. Frames of a channel still become visible in admission order, so
 OUT_PRODUCER and IRQ_STATUS.COMPLETE advance only over contiguous retired
 frames.
 
