@@ -27,6 +27,7 @@
 `define JK_MAX_HEIGHT          4320
 `define JK_MAX_FRAME_WIDTH     8192
 `define JK_CTU_SIZE            64
+`define JK_CTU_COUNT_W         16
 `define JK_BIN_CAP_W           20
 `define JK_WEIGHT_W            8
 // A frame of 68 x 128 CTUs, five partitions each at the 20-bit bin cap, is
@@ -42,6 +43,8 @@
 `define JK_RING_INDEX_W        16
 `define JK_RING_SIZE_LOG2_W    5
 `define JK_RING_POSITION_W     32
+// Sizes of a frame's record regions and of its whole reservation
+`define JK_REGION_BYTES_W      32
 // A new head is held out of ready for this many cycles, one for each register
 // stage of the output-ring credit check, so that no check begun on the old
 // head can end with a verdict for the new one.
@@ -87,17 +90,33 @@
 // Descriptor (32 bytes, eight little-endian words)
 // -----------------------------------------------------------------------------
 `define JK_DESC_BYTES          32
+`define JK_DESC_BYTES_LOG2     5
+`define JK_DESC_WORD_W         32
 `define JK_DESC_WORD_ADDR_LO   0
 `define JK_DESC_WORD_ADDR_HI   1
 `define JK_DESC_WORD_LENGTH    2
 `define JK_DESC_WORD_FORMAT    3
 `define JK_DESC_WORD_BUDGET    4
 `define JK_DESC_WORD_TAG       5
-// Format word fields
+// Word fields
+`define JK_DESC_ADDR_LO_LSB    0
+`define JK_DESC_ADDR_LO_MSB    31
+`define JK_DESC_ADDR_HI_LSB    0
+`define JK_DESC_ADDR_HI_MSB    7
+`define JK_DESC_LENGTH_LSB     0
+`define JK_DESC_LENGTH_MSB     31
 `define JK_DESC_SLICES_LSB     0
 `define JK_DESC_SLICES_MSB     1
 `define JK_DESC_ROWS_LSB       8
 `define JK_DESC_ROWS_MSB       14
+`define JK_DESC_BUDGET_LSB     0
+`define JK_DESC_BUDGET_MSB     31
+`define JK_DESC_TAG_LSB        0
+`define JK_DESC_TAG_MSB        31
+// Field widths
+`define JK_DESC_LENGTH_W       32
+`define JK_DESC_BUDGET_W       32
+`define JK_DESC_TAG_W          32
 
 // -----------------------------------------------------------------------------
 // Completion entry (64 bytes, sixteen little-endian words)
