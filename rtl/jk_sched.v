@@ -13,41 +13,41 @@ module jk_sched #(
     input wire rst_n,
 
     // Configuration from the registers
-    input wire                                  run,
-    input wire [              NUM_CHANNELS-1:0] channel_enable,
-    input wire [                          31:0] watchdog_limit,
-    input wire [ NUM_CHANNELS*`JK_WEIGHT_W-1:0] weight,
-    input wire [NUM_CHANNELS*`JK_BIN_CAP_W-1:0] bin_cap,
-    input wire [           NUM_CHANNELS*40-1:0] desc_base,
-    input wire [            NUM_CHANNELS*4-1:0] desc_size_log2,
-    input wire [           NUM_CHANNELS*16-1:0] desc_producer,
-    input wire [           NUM_CHANNELS*32-1:0] out_consumer,
-    input wire [              NUM_CHANNELS-1:0] desc_consumer_write,
-    input wire [              NUM_CHANNELS-1:0] out_producer_write,
-    input wire [                          31:0] config_write_value,
-    input wire [       `JK_MAX_CHANNELS*28-1:0] window_base,
-    input wire [       `JK_MAX_CHANNELS*28-1:0] window_limit,
-    input wire [        `JK_MAX_CHANNELS*5-1:0] ring_size_log2,
+    input wire                                             run,
+    input wire [                         NUM_CHANNELS-1:0] channel_enable,
+    input wire [                                     31:0] watchdog_limit,
+    input wire [            NUM_CHANNELS*`JK_WEIGHT_W-1:0] weight,
+    input wire [           NUM_CHANNELS*`JK_BIN_CAP_W-1:0] bin_cap,
+    input wire [              NUM_CHANNELS*`JK_ADDR_W-1:0] desc_base,
+    input wire [                       NUM_CHANNELS*4-1:0] desc_size_log2,
+    input wire [        NUM_CHANNELS*`JK_RING_INDEX_W-1:0] desc_producer,
+    input wire [     NUM_CHANNELS*`JK_RING_POSITION_W-1:0] out_consumer,
+    input wire [                         NUM_CHANNELS-1:0] desc_consumer_write,
+    input wire [                         NUM_CHANNELS-1:0] out_producer_write,
+    input wire [                                     31:0] config_write_value,
+    input wire [                  `JK_MAX_CHANNELS*28-1:0] window_base,
+    input wire [                  `JK_MAX_CHANNELS*28-1:0] window_limit,
+    input wire [`JK_MAX_CHANNELS*`JK_RING_SIZE_LOG2_W-1:0] ring_size_log2,
 
     // State and events to the registers
-    output wire [NUM_CHANNELS*16-1:0] desc_consumer,
-    output wire [NUM_CHANNELS*32-1:0] out_producer,
-    output wire [   NUM_CHANNELS-1:0] channel_busy,
-    output wire [   NUM_CHANNELS-1:0] channel_stopped,
-    output wire [    NUM_ENGINES-1:0] engine_busy,
-    output wire                       retire_valid,
-    output wire [  `JK_CHANNEL_W-1:0] retire_channel,
-    output wire                       retire_failed,
-    output wire                       visible_valid,
-    output wire [  `JK_CHANNEL_W-1:0] visible_channel,
-    output wire [               31:0] visible_tag,
-    output wire [               31:0] visible_status,
-    output wire                       stop_valid,
-    output wire [  `JK_CHANNEL_W-1:0] stop_channel,
-    output wire [               31:0] stop_tag,
-    output wire [               31:0] stop_status,
-    output wire [ NUM_CHANNELS*9-1:0] count_bins,
-    output wire [ NUM_CHANNELS*4-1:0] count_engines,
+    output wire [   NUM_CHANNELS*`JK_RING_INDEX_W-1:0] desc_consumer,
+    output wire [NUM_CHANNELS*`JK_RING_POSITION_W-1:0] out_producer,
+    output wire [                    NUM_CHANNELS-1:0] channel_busy,
+    output wire [                    NUM_CHANNELS-1:0] channel_stopped,
+    output wire [                     NUM_ENGINES-1:0] engine_busy,
+    output wire                                        retire_valid,
+    output wire [                   `JK_CHANNEL_W-1:0] retire_channel,
+    output wire                                        retire_failed,
+    output wire                                        visible_valid,
+    output wire [                   `JK_CHANNEL_W-1:0] visible_channel,
+    output wire [                  `JK_DESC_TAG_W-1:0] visible_tag,
+    output wire [                                31:0] visible_status,
+    output wire                                        stop_valid,
+    output wire [                   `JK_CHANNEL_W-1:0] stop_channel,
+    output wire [                  `JK_DESC_TAG_W-1:0] stop_tag,
+    output wire [                                31:0] stop_status,
+    output wire [                  NUM_CHANNELS*9-1:0] count_bins,
+    output wire [                  NUM_CHANNELS*4-1:0] count_engines,
 
     // Head frame and head-of-line reservation
     output wire                     head_valid,
@@ -76,36 +76,36 @@ module jk_sched #(
     input wire [    NUM_ENGINES-1:0] engine_reads_idle,
 
     // Engine start and control
-    output wire [                NUM_ENGINES-1:0] start_valid,
-    output wire [  NUM_ENGINES*`JK_CHANNEL_W-1:0] start_channel,
-    output wire [     NUM_ENGINES*`JK_ADDR_W-1:0] start_frame_address,
-    output wire [             NUM_ENGINES*32-1:0] start_frame_length,
-    output wire [              NUM_ENGINES*2-1:0] start_slices_log2,
-    output wire [   NUM_ENGINES*`JK_ENGINE_W-1:0] start_slice_index,
-    output wire [      NUM_ENGINES*`JK_ROW_W-1:0] start_rows,
-    output wire [  NUM_ENGINES*`JK_BIN_CAP_W-1:0] start_bin_cap,
-    output wire [             NUM_ENGINES*32-1:0] start_region_bytes,
-    output wire [                NUM_ENGINES-1:0] start_first,
-    output wire [    NUM_ENGINES*NUM_ENGINES-1:0] start_gang_mask,
-    output wire [   NUM_ENGINES*`JK_ENGINE_W-1:0] start_gang_base,
-    output wire [             NUM_ENGINES*32-1:0] start_watchdog_limit,
-    output wire [                NUM_ENGINES-1:0] frame_abort,
-    output wire [                NUM_ENGINES-1:0] frame_stop_valid,
-    output wire [      NUM_ENGINES*`JK_ROW_W-1:0] frame_stop_row,
-    output wire [   NUM_ENGINES*`JK_COLUMN_W-1:0] frame_stop_column,
-    output wire [NUM_ENGINES*`JK_PARTITION_W-1:0] frame_stop_rank,
+    output wire [                   NUM_ENGINES-1:0] start_valid,
+    output wire [     NUM_ENGINES*`JK_CHANNEL_W-1:0] start_channel,
+    output wire [        NUM_ENGINES*`JK_ADDR_W-1:0] start_frame_address,
+    output wire [ NUM_ENGINES*`JK_DESC_LENGTH_W-1:0] start_frame_length,
+    output wire [                 NUM_ENGINES*2-1:0] start_slices_log2,
+    output wire [      NUM_ENGINES*`JK_ENGINE_W-1:0] start_slice_index,
+    output wire [         NUM_ENGINES*`JK_ROW_W-1:0] start_rows,
+    output wire [     NUM_ENGINES*`JK_BIN_CAP_W-1:0] start_bin_cap,
+    output wire [NUM_ENGINES*`JK_REGION_BYTES_W-1:0] start_region_bytes,
+    output wire [                   NUM_ENGINES-1:0] start_first,
+    output wire [       NUM_ENGINES*NUM_ENGINES-1:0] start_gang_mask,
+    output wire [      NUM_ENGINES*`JK_ENGINE_W-1:0] start_gang_base,
+    output wire [                NUM_ENGINES*32-1:0] start_watchdog_limit,
+    output wire [                   NUM_ENGINES-1:0] frame_abort,
+    output wire [                   NUM_ENGINES-1:0] frame_stop_valid,
+    output wire [         NUM_ENGINES*`JK_ROW_W-1:0] frame_stop_row,
+    output wire [      NUM_ENGINES*`JK_COLUMN_W-1:0] frame_stop_column,
+    output wire [   NUM_ENGINES*`JK_PARTITION_W-1:0] frame_stop_rank,
 
     // Engine status
-    input wire [                NUM_ENGINES-1:0] header_error,
-    input wire [                NUM_ENGINES-1:0] error_valid,
-    input wire [   NUM_ENGINES*`JK_STATUS_W-1:0] error_status,
-    input wire [      NUM_ENGINES*`JK_ROW_W-1:0] error_row,
-    input wire [   NUM_ENGINES*`JK_COLUMN_W-1:0] error_column,
-    input wire [NUM_ENGINES*`JK_PARTITION_W-1:0] error_rank,
-    input wire [                NUM_ENGINES-1:0] slice_done,
-    input wire [             NUM_ENGINES*32-1:0] committed_bytes,
-    input wire [             NUM_ENGINES*16-1:0] committed_ctus,
-    input wire [              NUM_ENGINES*6-1:0] bins_decoded,
+    input wire [                   NUM_ENGINES-1:0] header_error,
+    input wire [                   NUM_ENGINES-1:0] error_valid,
+    input wire [      NUM_ENGINES*`JK_STATUS_W-1:0] error_status,
+    input wire [         NUM_ENGINES*`JK_ROW_W-1:0] error_row,
+    input wire [      NUM_ENGINES*`JK_COLUMN_W-1:0] error_column,
+    input wire [   NUM_ENGINES*`JK_PARTITION_W-1:0] error_rank,
+    input wire [                   NUM_ENGINES-1:0] slice_done,
+    input wire [NUM_ENGINES*`JK_REGION_BYTES_W-1:0] committed_bytes,
+    input wire [   NUM_ENGINES*`JK_CTU_COUNT_W-1:0] committed_ctus,
+    input wire [                 NUM_ENGINES*6-1:0] bins_decoded,
 
     // Neighbor routing
     output wire [             NUM_ENGINES-1:0] engine_owned,
@@ -113,19 +113,19 @@ module jk_sched #(
     output wire [           NUM_ENGINES*2-1:0] engine_gang_size_log2,
 
     // Record writer
-    output wire [              NUM_ENGINES-1:0] region_valid,
-    output wire [NUM_ENGINES*`JK_CHANNEL_W-1:0] region_channel,
-    output wire [           NUM_ENGINES*32-1:0] region_offset,
-    output wire [           NUM_ENGINES*32-1:0] region_bytes,
-    input  wire [              NUM_ENGINES-1:0] lane_done,
-    input  wire [              NUM_ENGINES-1:0] lane_failed,
-    output wire                                 completion_valid,
-    input  wire                                 completion_ready,
-    output wire [            `JK_CHANNEL_W-1:0] completion_channel,
-    output wire [                         31:0] completion_offset,
-    output wire [                        511:0] completion_data,
-    input  wire                                 completion_done,
-    input  wire                                 completion_failed
+    output wire [                    NUM_ENGINES-1:0] region_valid,
+    output wire [      NUM_ENGINES*`JK_CHANNEL_W-1:0] region_channel,
+    output wire [NUM_ENGINES*`JK_RING_POSITION_W-1:0] region_offset,
+    output wire [ NUM_ENGINES*`JK_REGION_BYTES_W-1:0] region_bytes,
+    input  wire [                    NUM_ENGINES-1:0] lane_done,
+    input  wire [                    NUM_ENGINES-1:0] lane_failed,
+    output wire                                       completion_valid,
+    input  wire                                       completion_ready,
+    output wire [                  `JK_CHANNEL_W-1:0] completion_channel,
+    output wire [            `JK_RING_POSITION_W-1:0] completion_offset,
+    output wire [         `JK_COMPLETION_BYTES*8-1:0] completion_data,
+    input  wire                                       completion_done,
+    input  wire                                       completion_failed
 );
 
   // ---------------------------------------------------------------------------
@@ -143,63 +143,63 @@ module jk_sched #(
   // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
-  wire [              NUM_CHANNELS-1:0] head_ready;
-  wire [              NUM_CHANNELS-1:0] head_error;
-  wire [            NUM_CHANNELS*2-1:0] slot_slices_log2;
-  wire [           NUM_CHANNELS*32-1:0] head_total;
-  wire                                  head_read_enable;
-  wire [             `JK_CHANNEL_W-1:0] head_read_channel;
-  wire [                `JK_ADDR_W-1:0] head_read_address;
-  wire [                          31:0] head_read_length;
-  wire [                 `JK_ROW_W-1:0] head_read_rows;
-  wire [                          31:0] head_read_tag;
-  wire [                          15:0] head_read_index;
-  wire [                          31:0] head_read_region_big;
-  wire [                          31:0] head_read_region_small;
-  wire                                  head_take;
-  wire [             `JK_CHANNEL_W-1:0] head_take_channel;
-  wire [              NUM_CHANNELS-1:0] fetch_busy;
-  wire [              NUM_CHANNELS-1:0] desc_queued;
+  wire [                   NUM_CHANNELS-1:0] head_ready;
+  wire [                   NUM_CHANNELS-1:0] head_error;
+  wire [                 NUM_CHANNELS*2-1:0] slot_slices_log2;
+  wire [NUM_CHANNELS*`JK_REGION_BYTES_W-1:0] head_total;
+  wire                                       head_read_enable;
+  wire [                  `JK_CHANNEL_W-1:0] head_read_channel;
+  wire [                     `JK_ADDR_W-1:0] head_read_address;
+  wire [              `JK_DESC_LENGTH_W-1:0] head_read_length;
+  wire [                      `JK_ROW_W-1:0] head_read_rows;
+  wire [                 `JK_DESC_TAG_W-1:0] head_read_tag;
+  wire [               `JK_RING_INDEX_W-1:0] head_read_index;
+  wire [             `JK_REGION_BYTES_W-1:0] head_read_region_big;
+  wire [             `JK_REGION_BYTES_W-1:0] head_read_region_small;
+  wire                                       head_take;
+  wire [                  `JK_CHANNEL_W-1:0] head_take_channel;
+  wire [                   NUM_CHANNELS-1:0] fetch_busy;
+  wire [                   NUM_CHANNELS-1:0] desc_queued;
 
-  wire [              NUM_CHANNELS-1:0] deficit_positive;
-  wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit;
-  wire [              NUM_CHANNELS-1:0] backlogged;
-  wire [              NUM_CHANNELS-1:0] credit_request;
-  wire [              NUM_CHANNELS-1:0] credit_hold;
-  wire                                  transfer_busy;
-  wire [              NUM_CHANNELS-1:0] ring_blocked;
-  wire [              NUM_CHANNELS-1:0] channel_slot_held;
-  wire [              POOL_COUNT_W-1:0] pool_used;
-  wire [           `JK_MAX_ENGINES-1:0] reserve_mask;
+  wire [                   NUM_CHANNELS-1:0] deficit_positive;
+  wire [     NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit;
+  wire [                   NUM_CHANNELS-1:0] backlogged;
+  wire [                   NUM_CHANNELS-1:0] credit_request;
+  wire [                   NUM_CHANNELS-1:0] credit_hold;
+  wire                                       transfer_busy;
+  wire [                   NUM_CHANNELS-1:0] ring_blocked;
+  wire [                   NUM_CHANNELS-1:0] channel_slot_held;
+  wire [                   POOL_COUNT_W-1:0] pool_used;
+  wire [                `JK_MAX_ENGINES-1:0] reserve_mask;
 
-  wire [                     SLOTS-1:0] slot_free;
-  wire [              NUM_CHANNELS-1:0] channel_full;
-  wire [               NUM_ENGINES-1:0] engine_release;
-  wire [              NUM_CHANNELS-1:0] allocation_reset;
-  wire [              NUM_CHANNELS-1:0] channel_frames_busy;
+  wire [                          SLOTS-1:0] slot_free;
+  wire [                   NUM_CHANNELS-1:0] channel_full;
+  wire [                    NUM_ENGINES-1:0] engine_release;
+  wire [                   NUM_CHANNELS-1:0] allocation_reset;
+  wire [                   NUM_CHANNELS-1:0] channel_frames_busy;
 
-  wire                                  slot_allocate;
-  wire [                    SLOT_W-1:0] slot_allocate_index;
-  wire [             `JK_CHANNEL_W-1:0] slot_allocate_channel;
-  wire                                  slot_allocate_desc;
-  wire [              `JK_ENGINE_W-1:0] slot_allocate_base;
-  wire [                           1:0] slot_allocate_slices_log2;
-  wire [                          31:0] slot_allocate_start;
-  wire [                          31:0] slot_allocate_end;
-  wire [                          31:0] slot_allocate_size;
-  wire [                          31:0] slot_allocate_tag;
-  wire [                          15:0] slot_allocate_desc_index;
-  wire                                  gang_start;
-  wire [              `JK_ENGINE_W-1:0] gang_start_base;
+  wire                                       slot_allocate;
+  wire [                         SLOT_W-1:0] slot_allocate_index;
+  wire [                  `JK_CHANNEL_W-1:0] slot_allocate_channel;
+  wire                                       slot_allocate_desc;
+  wire [                   `JK_ENGINE_W-1:0] slot_allocate_base;
+  wire [                                1:0] slot_allocate_slices_log2;
+  wire [            `JK_RING_POSITION_W-1:0] slot_allocate_start;
+  wire [            `JK_RING_POSITION_W-1:0] slot_allocate_end;
+  wire [             `JK_REGION_BYTES_W-1:0] slot_allocate_size;
+  wire [                 `JK_DESC_TAG_W-1:0] slot_allocate_tag;
+  wire [               `JK_RING_INDEX_W-1:0] slot_allocate_desc_index;
+  wire                                       gang_start;
+  wire [                   `JK_ENGINE_W-1:0] gang_start_base;
 
-  wire [ NUM_ENGINES*`JK_CHANNEL_W-1:0] engine_channel;
+  wire [      NUM_ENGINES*`JK_CHANNEL_W-1:0] engine_channel;
 
 
-  wire [               NUM_ENGINES-1:0] gang_ready;
-  wire [        NUM_ENGINES*SLOT_W-1:0] gang_ready_slot;
-  wire [            NUM_ENGINES*32-1:0] gang_ready_status;
-  wire [               NUM_ENGINES-1:0] gang_ready_zero;
-  wire [                     SLOTS-1:0] slot_done;
+  wire [                    NUM_ENGINES-1:0] gang_ready;
+  wire [             NUM_ENGINES*SLOT_W-1:0] gang_ready_slot;
+  wire [                 NUM_ENGINES*32-1:0] gang_ready_status;
+  wire [                    NUM_ENGINES-1:0] gang_ready_zero;
+  wire [                          SLOTS-1:0] slot_done;
 
   // ---------------------------------------------------------------------------
   // Units

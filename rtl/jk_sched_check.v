@@ -15,7 +15,7 @@ module jk_sched_check #(
     // Channel configuration
     input wire [`JK_MAX_CHANNELS*28-1:0] window_base,
     input wire [`JK_MAX_CHANNELS*28-1:0] window_limit,
-    input wire [ `JK_MAX_CHANNELS*5-1:0] ring_size_log2,
+    input wire [`JK_MAX_CHANNELS*`JK_RING_SIZE_LOG2_W-1:0] ring_size_log2,
 
     // Returned descriptor
     input wire                      return_valid,
@@ -25,14 +25,14 @@ module jk_sched_check #(
     input wire                      return_poison,
 
     // Checked descriptor
-    output wire                     check_valid,
-    output wire [`JK_CHANNEL_W-1:0] check_channel,
-    output wire [        TAG_W-1:0] check_tag,
-    output wire                     check_error,
-    output wire [              1:0] check_slices_log2,
-    output wire [             31:0] check_total,
-    output wire [             31:0] check_region_big,
-    output wire [             31:0] check_region_small
+    output wire                          check_valid,
+    output wire [     `JK_CHANNEL_W-1:0] check_channel,
+    output wire [             TAG_W-1:0] check_tag,
+    output wire                          check_error,
+    output wire [                   1:0] check_slices_log2,
+    output wire [`JK_REGION_BYTES_W-1:0] check_total,
+    output wire [`JK_REGION_BYTES_W-1:0] check_region_big,
+    output wire [`JK_REGION_BYTES_W-1:0] check_region_small
 );
 
   // ---------------------------------------------------------------------------
@@ -41,29 +41,45 @@ module jk_sched_check #(
   localparam [`JK_ROW_W-1:0] ROWS_MAX = `JK_MAX_ROWS;
   // Bit s is set when a gang of 2^s engines exists
   localparam [3:0] SLICES_LEGAL = (4'd2 << GANG_LOG2_MAX) - 4'd1;
+  // Shortest frame: the header and a length table entry for each partition
+  // of every slice
+  localparam [`JK_DESC_LENGTH_W-1:0] HEADER_LENGTH = `JK_TABLE_OFFSET;
+  localparam [`JK_DESC_LENGTH_W-1:0] SLICE_TABLE_LENGTH = `JK_PARTITIONS * `JK_TABLE_ENTRY_BYTES;
+  // Halves of the window end sum
+  localparam END_SPLIT = 20;
+  localparam ADDRESS_HIGH_W = `JK_ADDR_W - END_SPLIT;
+  localparam LENGTH_HIGH_W = `JK_DESC_LENGTH_W - END_SPLIT;
 
   // ---------------------------------------------------------------------------
   // Stage 1: capture the descriptor
   // ---------------------------------------------------------------------------
-  reg                      capture_valid_reg;
-  reg  [`JK_CHANNEL_W-1:0] capture_channel_reg;
-  reg  [        TAG_W-1:0] capture_tag_reg;
-  reg                      capture_poison_reg;
-  reg  [   `JK_ADDR_W-1:0] capture_address_reg;
-  reg  [             31:0] capture_length_reg;
-  reg  [              1:0] capture_slices_reg;
-  reg  [    `JK_ROW_W-1:0] capture_rows_reg;
-  reg  [             31:0] capture_budget_reg;
-  reg  [             27:0] capture_window_base_reg;
-  reg  [             28:0] capture_window_end_reg;
-  reg  [              4:0] capture_ring_reg;
+  reg capture_valid_reg;
+  reg [`JK_CHANNEL_W-1:0] capture_channel_reg;
+  reg [TAG_W-1:0] capture_tag_reg;
+  reg capture_poison_reg;
+  reg [`JK_ADDR_W-1:0] capture_address_reg;
+  reg [`JK_DESC_LENGTH_W-1:0] capture_length_reg;
+  reg [1:0] capture_slices_reg;
+  reg [`JK_ROW_W-1:0] capture_rows_reg;
+  reg [`JK_DESC_BUDGET_W-1:0] capture_budget_reg;
+  reg [27:0] capture_window_base_reg;
+  reg [28:0] capture_window_end_reg;
+  reg [`JK_RING_SIZE_LOG2_W-1:0] capture_ring_reg;
 
-  wire [             31:0] return_word0 = return_data[31:0];
-  wire [             31:0] return_word1 = return_data[63:32];
-  wire [             31:0] return_word2 = return_data[95:64];
-  wire [             31:0] return_word3 = return_data[127:96];
-  wire [             31:0] return_word4 = return_data[159:128];
-  wire [   `JK_ADDR_W-1:0] return_address = {return_word1[7:0], return_word0};
+  wire [`JK_DESC_WORD_W-1:0] return_address_low =
+      return_data[`JK_DESC_WORD_ADDR_LO*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_DESC_WORD_W-1:0] return_address_high =
+      return_data[`JK_DESC_WORD_ADDR_HI*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_DESC_WORD_W-1:0] return_length =
+      return_data[`JK_DESC_WORD_LENGTH*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_DESC_WORD_W-1:0] return_format =
+      return_data[`JK_DESC_WORD_FORMAT*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_DESC_WORD_W-1:0] return_budget =
+      return_data[`JK_DESC_WORD_BUDGET*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_ADDR_W-1:0] return_address = {
+    return_address_high[`JK_DESC_ADDR_HI_MSB:`JK_DESC_ADDR_HI_LSB],
+    return_address_low[`JK_DESC_ADDR_LO_MSB:`JK_DESC_ADDR_LO_LSB]
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -72,13 +88,13 @@ module jk_sched_check #(
       capture_tag_reg         <= {TAG_W{1'b0}};
       capture_poison_reg      <= 1'b0;
       capture_address_reg     <= {`JK_ADDR_W{1'b0}};
-      capture_length_reg      <= 32'd0;
+      capture_length_reg      <= {`JK_DESC_LENGTH_W{1'b0}};
       capture_slices_reg      <= 2'd0;
       capture_rows_reg        <= {`JK_ROW_W{1'b0}};
-      capture_budget_reg      <= 32'd0;
+      capture_budget_reg      <= {`JK_DESC_BUDGET_W{1'b0}};
       capture_window_base_reg <= 28'd0;
       capture_window_end_reg  <= 29'd0;
-      capture_ring_reg        <= 5'd0;
+      capture_ring_reg        <= {`JK_RING_SIZE_LOG2_W{1'b0}};
     end else begin
       capture_valid_reg <= return_valid;
       if (return_valid) begin
@@ -86,14 +102,15 @@ module jk_sched_check #(
         capture_tag_reg <= return_tag;
         capture_poison_reg <= return_poison;
         capture_address_reg <= return_address;
-        capture_length_reg <= return_word2;
+        capture_length_reg <= return_length[`JK_DESC_LENGTH_MSB:`JK_DESC_LENGTH_LSB];
         capture_slices_reg      <= return_poison ? 2'd0 :
-            return_word3[`JK_DESC_SLICES_MSB:`JK_DESC_SLICES_LSB];
-        capture_rows_reg <= return_word3[`JK_DESC_ROWS_MSB:`JK_DESC_ROWS_LSB];
-        capture_budget_reg <= return_word4;
+            return_format[`JK_DESC_SLICES_MSB:`JK_DESC_SLICES_LSB];
+        capture_rows_reg <= return_format[`JK_DESC_ROWS_MSB:`JK_DESC_ROWS_LSB];
+        capture_budget_reg <= return_budget[`JK_DESC_BUDGET_MSB:`JK_DESC_BUDGET_LSB];
         capture_window_base_reg <= window_base[return_channel*28+:28];
         capture_window_end_reg <= {1'b0, window_limit[return_channel*28+:28]} + 29'd1;
-        capture_ring_reg <= ring_size_log2[return_channel*5+:5];
+        capture_ring_reg <=
+            ring_size_log2[return_channel*`JK_RING_SIZE_LOG2_W+:`JK_RING_SIZE_LOG2_W];
       end
     end
   end
@@ -104,24 +121,25 @@ module jk_sched_check #(
   reg [TAG_W-1:0] decode_tag_reg;
   reg decode_fields_ok_reg;
   reg decode_low_ok_reg;
-  reg [20:0] decode_end_low_reg;
-  reg [19:0] decode_address_high_reg;
-  reg [11:0] decode_length_high_reg;
+  reg [END_SPLIT:0] decode_end_low_reg;
+  reg [ADDRESS_HIGH_W-1:0] decode_address_high_reg;
+  reg [LENGTH_HIGH_W-1:0] decode_length_high_reg;
   reg [28:0] decode_window_end_reg;
   reg [1:0] decode_slices_reg;
   reg [`JK_ROW_W-1:0] decode_rows_big_reg;
   reg [`JK_ROW_W-1:0] decode_rows_small_reg;
   reg [2:0] decode_split_reg;
-  reg [31:0] decode_budget_reg;
-  reg [4:0] decode_ring_reg;
+  reg [`JK_DESC_BUDGET_W-1:0] decode_budget_reg;
+  reg [`JK_RING_SIZE_LOG2_W-1:0] decode_ring_reg;
 
   wire [3:0] capture_slice_count = 4'd1 << capture_slices_reg;
-  wire [31:0] capture_length_min = 32'd64 + 32'd40 * {28'd0, capture_slice_count};
+  wire [`JK_DESC_LENGTH_W-1:0] capture_length_min = HEADER_LENGTH +
+      SLICE_TABLE_LENGTH * {{(`JK_DESC_LENGTH_W - 4) {1'b0}}, capture_slice_count};
   wire [`JK_ROW_W-1:0] capture_rows_short = capture_rows_reg >> capture_slices_reg;
   wire [2:0] capture_split = capture_rows_reg[2:0] & (capture_slice_count[2:0] - 3'd1);
   wire capture_fields_ok = !capture_poison_reg && (capture_address_reg[5:0] == 6'd0) &&
       SLICES_LEGAL[capture_slices_reg] && (capture_rows_reg != {`JK_ROW_W{1'b0}}) &&
-      (capture_rows_reg <= ROWS_MAX) && (capture_budget_reg != 32'd0) &&
+      (capture_rows_reg <= ROWS_MAX) && (capture_budget_reg != {`JK_DESC_BUDGET_W{1'b0}}) &&
       (capture_length_reg >= capture_length_min);
 
   always @(posedge clk) begin
@@ -131,16 +149,16 @@ module jk_sched_check #(
       decode_tag_reg          <= {TAG_W{1'b0}};
       decode_fields_ok_reg    <= 1'b0;
       decode_low_ok_reg       <= 1'b0;
-      decode_end_low_reg      <= 21'd0;
-      decode_address_high_reg <= 20'd0;
-      decode_length_high_reg  <= 12'd0;
+      decode_end_low_reg      <= {(END_SPLIT + 1) {1'b0}};
+      decode_address_high_reg <= {ADDRESS_HIGH_W{1'b0}};
+      decode_length_high_reg  <= {LENGTH_HIGH_W{1'b0}};
       decode_window_end_reg   <= 29'd0;
       decode_slices_reg       <= 2'd0;
       decode_rows_big_reg     <= {`JK_ROW_W{1'b0}};
       decode_rows_small_reg   <= {`JK_ROW_W{1'b0}};
       decode_split_reg        <= 3'd0;
-      decode_budget_reg       <= 32'd0;
-      decode_ring_reg         <= 5'd0;
+      decode_budget_reg       <= {`JK_DESC_BUDGET_W{1'b0}};
+      decode_ring_reg         <= {`JK_RING_SIZE_LOG2_W{1'b0}};
     end else begin
       decode_valid_reg <= capture_valid_reg;
       if (capture_valid_reg) begin
@@ -148,9 +166,10 @@ module jk_sched_check #(
         decode_tag_reg <= capture_tag_reg;
         decode_fields_ok_reg <= capture_fields_ok;
         decode_low_ok_reg <= capture_address_reg >= {capture_window_base_reg, 12'd0};
-        decode_end_low_reg <= {1'b0, capture_address_reg[19:0]} + {1'b0, capture_length_reg[19:0]};
-        decode_address_high_reg <= capture_address_reg[39:20];
-        decode_length_high_reg <= capture_length_reg[31:20];
+        decode_end_low_reg <= {1'b0, capture_address_reg[END_SPLIT-1:0]} +
+            {1'b0, capture_length_reg[END_SPLIT-1:0]};
+        decode_address_high_reg <= capture_address_reg[`JK_ADDR_W-1:END_SPLIT];
+        decode_length_high_reg <= capture_length_reg[`JK_DESC_LENGTH_W-1:END_SPLIT];
         decode_window_end_reg <= capture_window_end_reg;
         decode_slices_reg <= capture_slices_reg;
         decode_rows_big_reg   <= capture_rows_short + {{(`JK_ROW_W - 1) {1'b0}}, capture_split != 3'd0};
@@ -170,15 +189,16 @@ module jk_sched_check #(
   reg [LAST_STAGE:1] side_ok_reg;
   reg [1:0] side_slices_reg[1:LAST_STAGE];
   reg [2:0] side_split_reg[1:LAST_STAGE];
-  reg [4:0] side_ring_reg[1:LAST_STAGE];
+  reg [`JK_RING_SIZE_LOG2_W-1:0] side_ring_reg[1:LAST_STAGE];
 
   // The window end is added in two halves, in stage 2 and stage 3, and
   // compared in stage 4 in whole pages of the window
   reg [28:0] end_page_reg;
   reg end_aligned_reg;
   reg [28:0] window_end_page_reg;
-  wire [20:0] end_high = {1'b0, decode_address_high_reg} + {9'd0, decode_length_high_reg} +
-      {20'd0, decode_end_low_reg[20]};
+  wire [ADDRESS_HIGH_W:0] end_high = {1'b0, decode_address_high_reg} +
+      {{(ADDRESS_HIGH_W - LENGTH_HIGH_W + 1) {1'b0}}, decode_length_high_reg} +
+      {{ADDRESS_HIGH_W{1'b0}}, decode_end_low_reg[END_SPLIT]};
   wire end_fits = (end_page_reg < window_end_page_reg) ||
       (end_page_reg == window_end_page_reg && end_aligned_reg);
 
@@ -188,7 +208,7 @@ module jk_sched_check #(
       end_aligned_reg     <= 1'b0;
       window_end_page_reg <= 29'd0;
     end else begin
-      end_page_reg        <= {end_high, decode_end_low_reg[19:12]};
+      end_page_reg        <= {end_high, decode_end_low_reg[END_SPLIT-1:12]};
       end_aligned_reg     <= decode_end_low_reg[11:0] == 12'd0;
       window_end_page_reg <= decode_window_end_reg;
     end
@@ -204,7 +224,7 @@ module jk_sched_check #(
         side_tag_reg[k]     <= {TAG_W{1'b0}};
         side_slices_reg[k]  <= 2'd0;
         side_split_reg[k]   <= 3'd0;
-        side_ring_reg[k]    <= 5'd0;
+        side_ring_reg[k]    <= {`JK_RING_SIZE_LOG2_W{1'b0}};
       end
     end else begin
       side_valid_reg[1] <= decode_valid_reg;
@@ -229,16 +249,17 @@ module jk_sched_check #(
   // Stage 3: rows times budget, the shifted budgets reduced to a sum and a
   // carry word. Stages 4 and 5 add the two words in halves, because a ripple
   // add of 39 bits misses the clock.
-  localparam PRODUCT_W = 39;
+  localparam PRODUCT_W = `JK_DESC_BUDGET_W + `JK_ROW_W;
   localparam PRODUCT_LOW_W = 20;
   localparam PRODUCT_HIGH_W = PRODUCT_W - PRODUCT_LOW_W;
 
   function automatic [PRODUCT_W-1:0] budget_term;
-    input [31:0] budget;
+    input [`JK_DESC_BUDGET_W-1:0] budget;
     input bit_set;
     input [2:0] shift;
     begin
-      budget_term = bit_set ? ({7'd0, budget} << shift) : {PRODUCT_W{1'b0}};
+      budget_term = bit_set ? ({{(PRODUCT_W - `JK_DESC_BUDGET_W) {1'b0}}, budget} << shift) :
+          {PRODUCT_W{1'b0}};
     end
   endfunction
 
@@ -253,7 +274,7 @@ module jk_sched_check #(
 
   // Seven terms in four levels of carry-save adders
   function automatic [2*PRODUCT_W-1:0] product_words;
-    input [31:0] budget;
+    input [`JK_DESC_BUDGET_W-1:0] budget;
     input [`JK_ROW_W-1:0] rows;
     reg [2*PRODUCT_W-1:0] first;
     reg [2*PRODUCT_W-1:0] second;
@@ -314,30 +335,35 @@ module jk_sched_check #(
 
   // Stage 6: region sizes in whole lines, held at 2^32 bytes, which no ring
   // reaches, so that the later sums stay narrow
-  localparam [32:0] REGION_CLAMP = 33'h1_0000_0000;
-  reg  [32:0] big_region_reg;
-  reg  [32:0] small_region_reg;
-  reg  [ 3:0] short_count_reg;
-  wire [32:0] big_lines = big_product_reg[38:6] + {32'd0, |big_product_reg[5:0]};
-  wire [32:0] small_lines = small_product_reg[38:6] + {32'd0, |small_product_reg[5:0]};
-  wire [ 3:0] stage5_count = 4'd1 << side_slices_reg[3];
+  localparam LINE_LOG2 = $clog2(`JK_LINE_BYTES);
+  localparam LINES_W = PRODUCT_W - LINE_LOG2;
+  localparam [`JK_REGION_BYTES_W:0] REGION_CLAMP = {1'b1, {`JK_REGION_BYTES_W{1'b0}}};
+  reg [`JK_REGION_BYTES_W:0] big_region_reg;
+  reg [`JK_REGION_BYTES_W:0] small_region_reg;
+  reg [3:0] short_count_reg;
+  wire [LINES_W-1:0] big_lines = big_product_reg[PRODUCT_W-1:LINE_LOG2] +
+      {{(LINES_W - 1) {1'b0}}, |big_product_reg[LINE_LOG2-1:0]};
+  wire [LINES_W-1:0] small_lines = small_product_reg[PRODUCT_W-1:LINE_LOG2] +
+      {{(LINES_W - 1) {1'b0}}, |small_product_reg[LINE_LOG2-1:0]};
+  wire [3:0] stage5_count = 4'd1 << side_slices_reg[3];
 
   // Stage 7: long and short slices scaled by their counts, with the entry,
   // again as a sum and a carry word. Stages 8 and 9 add the two in halves.
   localparam [PRODUCT_W-1:0] ENTRY_TERM = `JK_COMPLETION_BYTES;
 
   function automatic [PRODUCT_W-1:0] region_term;
-    input [32:0] region;
+    input [`JK_REGION_BYTES_W:0] region;
     input bit_set;
     input [1:0] shift;
     begin
-      region_term = bit_set ? ({6'd0, region} << shift) : {PRODUCT_W{1'b0}};
+      region_term = bit_set ? ({{(PRODUCT_W - `JK_REGION_BYTES_W - 1) {1'b0}}, region} << shift) :
+          {PRODUCT_W{1'b0}};
     end
   endfunction
 
   function automatic [2*PRODUCT_W-1:0] total_words;
-    input [32:0] long_region;
-    input [32:0] short_region;
+    input [`JK_REGION_BYTES_W:0] long_region;
+    input [`JK_REGION_BYTES_W:0] short_region;
     input [2:0] long_count;
     input [3:0] short_count;
     reg [2*PRODUCT_W-1:0] first;
@@ -380,14 +406,14 @@ module jk_sched_check #(
   reg [2*PRODUCT_W-1:0] total_words_reg;
   reg [PRODUCT_LOW_W:0] total_low_reg;
   reg [2*PRODUCT_HIGH_W-1:0] total_high_reg;
-  reg [31:0] big_keep_reg[7:8];
-  reg [31:0] small_keep_reg[7:8];
+  reg [`JK_REGION_BYTES_W-1:0] big_keep_reg[7:8];
+  reg [`JK_REGION_BYTES_W-1:0] small_keep_reg[7:8];
   wire [PRODUCT_W-1:0] total_sum = joined_sum(total_low_reg, total_high_reg);
 
   // Stage 9: whole reservation
   reg [36:0] total_bytes_reg;
-  reg [31:0] total_big_reg;
-  reg [31:0] total_small_reg;
+  reg [`JK_REGION_BYTES_W-1:0] total_big_reg;
+  reg [`JK_REGION_BYTES_W-1:0] total_small_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -399,19 +425,19 @@ module jk_sched_check #(
       small_high_reg    <= {2 * PRODUCT_HIGH_W{1'b0}};
       big_product_reg   <= {PRODUCT_W{1'b0}};
       small_product_reg <= {PRODUCT_W{1'b0}};
-      big_region_reg    <= 33'd0;
-      small_region_reg  <= 33'd0;
+      big_region_reg    <= {(`JK_REGION_BYTES_W + 1) {1'b0}};
+      small_region_reg  <= {(`JK_REGION_BYTES_W + 1) {1'b0}};
       short_count_reg   <= 4'd0;
       total_words_reg   <= {2 * PRODUCT_W{1'b0}};
       total_low_reg     <= {(PRODUCT_LOW_W + 1) {1'b0}};
       total_high_reg    <= {2 * PRODUCT_HIGH_W{1'b0}};
-      big_keep_reg[7]   <= 32'd0;
-      big_keep_reg[8]   <= 32'd0;
-      small_keep_reg[7] <= 32'd0;
-      small_keep_reg[8] <= 32'd0;
+      big_keep_reg[7]   <= {`JK_REGION_BYTES_W{1'b0}};
+      big_keep_reg[8]   <= {`JK_REGION_BYTES_W{1'b0}};
+      small_keep_reg[7] <= {`JK_REGION_BYTES_W{1'b0}};
+      small_keep_reg[8] <= {`JK_REGION_BYTES_W{1'b0}};
       total_bytes_reg   <= 37'd0;
-      total_big_reg     <= 32'd0;
-      total_small_reg   <= 32'd0;
+      total_big_reg     <= {`JK_REGION_BYTES_W{1'b0}};
+      total_small_reg   <= {`JK_REGION_BYTES_W{1'b0}};
     end else begin
       // Stage 3
       big_words_reg <= product_words(decode_budget_reg, decode_rows_big_reg);
@@ -436,17 +462,19 @@ module jk_sched_check #(
       small_product_reg <= joined_sum(small_low_reg, small_high_reg);
 
       // Stage 6
-      big_region_reg <= (big_lines[32:26] != 7'd0) ? REGION_CLAMP : {1'b0, big_lines[25:0], 6'd0};
-      small_region_reg <= (small_lines[32:26] != 7'd0) ? REGION_CLAMP :
-          {1'b0, small_lines[25:0], 6'd0};
+      big_region_reg <= (big_lines[LINES_W-1:`JK_REGION_BYTES_W-LINE_LOG2] != 0) ? REGION_CLAMP :
+          {1'b0, big_lines[`JK_REGION_BYTES_W-LINE_LOG2-1:0], {LINE_LOG2{1'b0}}};
+      small_region_reg <=
+          (small_lines[LINES_W-1:`JK_REGION_BYTES_W-LINE_LOG2] != 0) ? REGION_CLAMP :
+          {1'b0, small_lines[`JK_REGION_BYTES_W-LINE_LOG2-1:0], {LINE_LOG2{1'b0}}};
       short_count_reg <= stage5_count - {1'b0, side_split_reg[3]};
 
       // Stage 7
       total_words_reg <= total_words(
           big_region_reg, small_region_reg, side_split_reg[4], short_count_reg
       );
-      big_keep_reg[7] <= big_region_reg[31:0];
-      small_keep_reg[7] <= small_region_reg[31:0];
+      big_keep_reg[7] <= big_region_reg[`JK_REGION_BYTES_W-1:0];
+      small_keep_reg[7] <= small_region_reg[`JK_REGION_BYTES_W-1:0];
 
       // Stage 8
       total_low_reg <= {1'b0, total_words_reg[PRODUCT_W+PRODUCT_LOW_W-1:PRODUCT_W]} +
@@ -469,28 +497,30 @@ module jk_sched_check #(
   wire [`JK_CHANNEL_W-1:0] total_channel_reg = side_channel_reg[LAST_STAGE];
   wire total_ok_reg = side_ok_reg[LAST_STAGE];
   wire [1:0] total_slices_reg = side_slices_reg[LAST_STAGE];
-  wire [4:0] total_ring_reg = side_ring_reg[LAST_STAGE];
+  wire [`JK_RING_SIZE_LOG2_W-1:0] total_ring_reg = side_ring_reg[LAST_STAGE];
 
   wire total_fits = total_bytes_reg <= (37'd1 << total_ring_reg);
   wire total_error = !(total_ok_reg && total_fits);
 
   // A failed check reserves the completion entry alone
+  localparam [`JK_REGION_BYTES_W-1:0] ENTRY_BYTES = `JK_COMPLETION_BYTES;
+
   assign check_valid        = total_valid_reg;
   assign check_channel      = total_channel_reg;
   assign check_tag          = side_tag_reg[LAST_STAGE];
   assign check_error        = total_error;
   assign check_slices_log2  = total_slices_reg;
-  assign check_total        = total_error ? 32'd64 : total_bytes_reg[31:0];
+  assign check_total        = total_error ? ENTRY_BYTES : total_bytes_reg[`JK_REGION_BYTES_W-1:0];
   assign check_region_big   = total_big_reg;
   assign check_region_small = total_small_reg;
 
   wire unused_fields = &{
     1'b0,
-    return_data[255:160],
-    return_word1[31:8],
-    return_word3[31:15],
-    return_word3[7:2],
-    total_bytes_reg[36:32],
+    return_data[`JK_AXI_DATA_W-1:(`JK_DESC_WORD_BUDGET+1)*`JK_DESC_WORD_W],
+    return_address_high[`JK_DESC_WORD_W-1:`JK_DESC_ADDR_HI_MSB+1],
+    return_format[`JK_DESC_WORD_W-1:`JK_DESC_ROWS_MSB+1],
+    return_format[`JK_DESC_ROWS_LSB-1:`JK_DESC_SLICES_MSB+1],
+    total_bytes_reg[36:`JK_REGION_BYTES_W],
     total_sum[38:37],
     side_split_reg[LAST_STAGE]
   };

@@ -13,16 +13,16 @@ module jk_sched_fetch #(
     input wire rst_n,
 
     // Channel configuration
-    input wire [       NUM_CHANNELS-1:0] channel_enable,
-    input wire [       NUM_CHANNELS-1:0] channel_stopped,
-    input wire [    NUM_CHANNELS*40-1:0] desc_base,
-    input wire [     NUM_CHANNELS*4-1:0] desc_size_log2,
-    input wire [    NUM_CHANNELS*16-1:0] desc_producer,
-    input wire [       NUM_CHANNELS-1:0] desc_consumer_write,
-    input wire [                   31:0] config_write_value,
-    input wire [`JK_MAX_CHANNELS*28-1:0] window_base,
-    input wire [`JK_MAX_CHANNELS*28-1:0] window_limit,
-    input wire [ `JK_MAX_CHANNELS*5-1:0] ring_size_log2,
+    input wire [                         NUM_CHANNELS-1:0] channel_enable,
+    input wire [                         NUM_CHANNELS-1:0] channel_stopped,
+    input wire [              NUM_CHANNELS*`JK_ADDR_W-1:0] desc_base,
+    input wire [                       NUM_CHANNELS*4-1:0] desc_size_log2,
+    input wire [        NUM_CHANNELS*`JK_RING_INDEX_W-1:0] desc_producer,
+    input wire [                         NUM_CHANNELS-1:0] desc_consumer_write,
+    input wire [                                     31:0] config_write_value,
+    input wire [                  `JK_MAX_CHANNELS*28-1:0] window_base,
+    input wire [                  `JK_MAX_CHANNELS*28-1:0] window_limit,
+    input wire [`JK_MAX_CHANNELS*`JK_RING_SIZE_LOG2_W-1:0] ring_size_log2,
 
     // Descriptor read requester
     output wire                     m_read_valid,
@@ -41,22 +41,22 @@ module jk_sched_fetch #(
     output wire [NUM_CHANNELS-1:0] head_ready,
     output wire [NUM_CHANNELS-1:0] head_error,
     output wire [NUM_CHANNELS*2-1:0] head_slices_log2,
-    output wire [NUM_CHANNELS*32-1:0] head_total,
+    output wire [NUM_CHANNELS*`JK_REGION_BYTES_W-1:0] head_total,
 
-    input  wire                     head_read_enable,
-    input  wire [`JK_CHANNEL_W-1:0] head_read_channel,
-    output wire [   `JK_ADDR_W-1:0] head_read_address,
-    output wire [             31:0] head_read_length,
-    output wire [    `JK_ROW_W-1:0] head_read_rows,
-    output wire [             31:0] head_read_tag,
-    output wire [             15:0] head_read_index,
-    output wire [             31:0] head_read_region_big,
-    output wire [             31:0] head_read_region_small,
+    input  wire                          head_read_enable,
+    input  wire [     `JK_CHANNEL_W-1:0] head_read_channel,
+    output wire [        `JK_ADDR_W-1:0] head_read_address,
+    output wire [ `JK_DESC_LENGTH_W-1:0] head_read_length,
+    output wire [         `JK_ROW_W-1:0] head_read_rows,
+    output wire [    `JK_DESC_TAG_W-1:0] head_read_tag,
+    output wire [  `JK_RING_INDEX_W-1:0] head_read_index,
+    output wire [`JK_REGION_BYTES_W-1:0] head_read_region_big,
+    output wire [`JK_REGION_BYTES_W-1:0] head_read_region_small,
 
     input wire                     head_take,
     input wire [`JK_CHANNEL_W-1:0] head_take_channel,
 
-    output wire [NUM_CHANNELS*16-1:0] desc_consumer,
+    output wire [NUM_CHANNELS*`JK_RING_INDEX_W-1:0] desc_consumer,
     output wire [   NUM_CHANNELS-1:0] fetch_busy,
     output wire [   NUM_CHANNELS-1:0] desc_queued
 );
@@ -65,12 +65,14 @@ module jk_sched_fetch #(
   // Constants
   // ---------------------------------------------------------------------------
   localparam OUTSTANDING_DEPTH = 8;
-  localparam RAW_W = `JK_ADDR_W + 32 + `JK_ROW_W + 32 + 16;
-  localparam REGION_W = 64;
+  localparam RAW_W = `JK_ADDR_W + `JK_DESC_LENGTH_W + `JK_ROW_W + `JK_DESC_TAG_W + `JK_RING_INDEX_W;
+  localparam REGION_W = 2 * `JK_REGION_BYTES_W;
   localparam SLOT_DEPTH = 2 * `JK_MAX_CHANNELS;
+  // Byte offset of a ring entry from the ring base
+  localparam OFFSET_W = `JK_RING_INDEX_W + `JK_DESC_BYTES_LOG2;
   // Slot entry and fetch generation
   localparam TAG_W = 2;
-  localparam ORDER_W = `JK_CHANNEL_W + TAG_W + 16;
+  localparam ORDER_W = `JK_CHANNEL_W + TAG_W + `JK_RING_INDEX_W;
   localparam [1:0] HEAD_AGE_READY = 2'd3;
   localparam [1:0] SLOTS_CLAIMED = 2'd2;
 
@@ -82,8 +84,8 @@ module jk_sched_fetch #(
   // Each channel owns two entries of the slot memories. The head slot lives
   // in entry head_entry_reg and the next slot in the other one, so promoting
   // the next descriptor only flips the entry bit.
-  reg [15:0] consumer_reg[0:NUM_CHANNELS-1];
-  reg [15:0] fetch_index_reg[0:NUM_CHANNELS-1];
+  reg [`JK_RING_INDEX_W-1:0] consumer_reg[0:NUM_CHANNELS-1];
+  reg [`JK_RING_INDEX_W-1:0] fetch_index_reg[0:NUM_CHANNELS-1];
   reg [1:0] claimed_reg[0:NUM_CHANNELS-1];
   reg [1:0] outstanding_reg[0:NUM_CHANNELS-1];
   reg [NUM_CHANNELS-1:0] stale_reg;
@@ -93,11 +95,11 @@ module jk_sched_fetch #(
   reg [NUM_CHANNELS-1:0] head_error_reg;
   reg [1:0] head_age_reg[0:NUM_CHANNELS-1];
   reg [1:0] head_slices_reg[0:NUM_CHANNELS-1];
-  reg [31:0] head_total_reg[0:NUM_CHANNELS-1];
+  reg [`JK_REGION_BYTES_W-1:0] head_total_reg[0:NUM_CHANNELS-1];
   reg [NUM_CHANNELS-1:0] next_valid_reg;
   reg [NUM_CHANNELS-1:0] next_error_reg;
   reg [1:0] next_slices_reg[0:NUM_CHANNELS-1];
-  reg [31:0] next_total_reg[0:NUM_CHANNELS-1];
+  reg [`JK_REGION_BYTES_W-1:0] next_total_reg[0:NUM_CHANNELS-1];
 
   // Both slots are emptied while the channel is disabled or stopped and at a
   // write of DESC_CONSUMER. The ring registers are CFG registers, written
@@ -114,9 +116,9 @@ module jk_sched_fetch #(
   reg [NUM_CHANNELS-1:0] want_fetch;
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      queued[c] = desc_producer[c*16+:16] != consumer_reg[c];
+      queued[c] = desc_producer[c*`JK_RING_INDEX_W+:`JK_RING_INDEX_W] != consumer_reg[c];
       want_fetch[c] = !flush[c] && !stale_reg[c] && (claimed_reg[c] != SLOTS_CLAIMED) &&
-          (desc_producer[c*16+:16] != fetch_index_reg[c]);
+          (desc_producer[c*`JK_RING_INDEX_W+:`JK_RING_INDEX_W] != fetch_index_reg[c]);
     end
   end
 
@@ -153,42 +155,45 @@ module jk_sched_fetch #(
   reg stage_valid_reg;
   reg claim_valid_reg;
   reg [`JK_CHANNEL_W-1:0] stage_channel_reg;
-  reg [15:0] stage_index_reg;
+  reg [`JK_RING_INDEX_W-1:0] stage_index_reg;
   reg offset_valid_reg;
   reg [`JK_CHANNEL_W-1:0] offset_channel_reg;
-  reg [39:0] offset_base_reg;
-  reg [20:0] offset_bytes_reg;
+  reg [`JK_ADDR_W-1:0] offset_base_reg;
+  reg [OFFSET_W-1:0] offset_bytes_reg;
   reg request_valid_reg;
   reg [`JK_ADDR_W-1:0] request_address_reg;
   reg [`JK_CHANNEL_W-1:0] request_channel_reg;
+
+  wire [`JK_ADDR_W-1:0] offset_bytes = {{(`JK_ADDR_W - OFFSET_W) {1'b0}}, offset_bytes_reg};
 
   wire pick_fire = pick_found && order_s_ready && !stage_valid_reg;
   wire offset_advance = offset_valid_reg && (!request_valid_reg || m_read_ready);
   wire stage_advance = stage_valid_reg && !claim_valid_reg && (!offset_valid_reg || offset_advance);
 
   // Claimed channel's index, slot entry, generation and ring
-  reg [15:0] claim_index;
+  reg [`JK_RING_INDEX_W-1:0] claim_index;
   reg claim_entry;
   reg claim_generation;
   reg [3:0] stage_size;
-  reg [39:0] stage_base;
+  reg [`JK_ADDR_W-1:0] stage_base;
   always @(*) begin
-    claim_index = 16'd0;
+    claim_index = {`JK_RING_INDEX_W{1'b0}};
     claim_entry = 1'b0;
     claim_generation = 1'b0;
     stage_size = 4'd0;
-    stage_base = 40'd0;
+    stage_base = {`JK_ADDR_W{1'b0}};
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (stage_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
         claim_index = fetch_index_reg[c];
         claim_entry = head_entry_reg[c] ^ claimed_reg[c][0];
         claim_generation = generation_reg[c];
         stage_size = desc_size_log2[c*4+:4];
-        stage_base = desc_base[c*40+:40];
+        stage_base = desc_base[c*`JK_ADDR_W+:`JK_ADDR_W];
       end
     end
   end
-  wire [15:0] stage_entry = stage_index_reg & ~(16'hFFFF << stage_size);
+  wire [`JK_RING_INDEX_W-1:0] stage_entry =
+      stage_index_reg & ~({`JK_RING_INDEX_W{1'b1}} << stage_size);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -196,11 +201,11 @@ module jk_sched_fetch #(
       stage_valid_reg     <= 1'b0;
       claim_valid_reg     <= 1'b0;
       stage_channel_reg   <= {`JK_CHANNEL_W{1'b0}};
-      stage_index_reg     <= 16'd0;
+      stage_index_reg     <= {`JK_RING_INDEX_W{1'b0}};
       offset_valid_reg    <= 1'b0;
       offset_channel_reg  <= {`JK_CHANNEL_W{1'b0}};
-      offset_base_reg     <= 40'd0;
-      offset_bytes_reg    <= 21'd0;
+      offset_base_reg     <= {`JK_ADDR_W{1'b0}};
+      offset_bytes_reg    <= {OFFSET_W{1'b0}};
       request_valid_reg   <= 1'b0;
       request_address_reg <= {`JK_ADDR_W{1'b0}};
       request_channel_reg <= {`JK_CHANNEL_W{1'b0}};
@@ -220,13 +225,13 @@ module jk_sched_fetch #(
         offset_valid_reg   <= 1'b1;
         offset_channel_reg <= stage_channel_reg;
         offset_base_reg    <= stage_base;
-        offset_bytes_reg   <= {stage_entry, 5'd0};
+        offset_bytes_reg   <= {stage_entry, {`JK_DESC_BYTES_LOG2{1'b0}}};
       end else if (offset_advance) begin
         offset_valid_reg <= 1'b0;
       end
       if (offset_advance) begin
         request_valid_reg   <= 1'b1;
-        request_address_reg <= offset_base_reg + {19'd0, offset_bytes_reg};
+        request_address_reg <= offset_base_reg + offset_bytes;
         request_channel_reg <= offset_channel_reg;
       end else if (m_read_ready) begin
         request_valid_reg <= 1'b0;
@@ -261,8 +266,8 @@ module jk_sched_fetch #(
   );
 
   wire [`JK_CHANNEL_W-1:0] order_channel = order_m_data[ORDER_W-1-:`JK_CHANNEL_W];
-  wire [TAG_W-1:0] order_tag = order_m_data[16+:TAG_W];
-  wire [15:0] order_index = order_m_data[15:0];
+  wire [TAG_W-1:0] order_tag = order_m_data[`JK_RING_INDEX_W+:TAG_W];
+  wire [`JK_RING_INDEX_W-1:0] order_index = order_m_data[`JK_RING_INDEX_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Descriptor checks
@@ -272,9 +277,9 @@ module jk_sched_fetch #(
   wire [TAG_W-1:0] check_tag;
   wire check_error;
   wire [1:0] check_slices_log2;
-  wire [31:0] check_total;
-  wire [31:0] check_region_big;
-  wire [31:0] check_region_small;
+  wire [`JK_REGION_BYTES_W-1:0] check_total;
+  wire [`JK_REGION_BYTES_W-1:0] check_region_big;
+  wire [`JK_REGION_BYTES_W-1:0] check_region_small;
 
   jk_sched_check #(
       .GANG_LOG2_MAX(GANG_LOG2_MAX),
@@ -321,12 +326,25 @@ module jk_sched_fetch #(
   // Raw fields are written when the beat returns, into the entry claimed for
   // the fetch, which no full slot holds. A poisoned beat gives no tag,
   // because its data is undefined.
-  wire [`JK_ADDR_W-1:0] return_address = {return_data[39:32], return_data[31:0]};
+  wire [`JK_DESC_WORD_W-1:0] return_address_low =
+      return_data[`JK_DESC_WORD_ADDR_LO*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_DESC_WORD_W-1:0] return_address_high =
+      return_data[`JK_DESC_WORD_ADDR_HI*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_DESC_WORD_W-1:0] return_length =
+      return_data[`JK_DESC_WORD_LENGTH*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_DESC_WORD_W-1:0] return_format =
+      return_data[`JK_DESC_WORD_FORMAT*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_DESC_WORD_W-1:0] return_tag =
+      return_data[`JK_DESC_WORD_TAG*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
+  wire [`JK_ADDR_W-1:0] return_address = {
+    return_address_high[`JK_DESC_ADDR_HI_MSB:`JK_DESC_ADDR_HI_LSB],
+    return_address_low[`JK_DESC_ADDR_LO_MSB:`JK_DESC_ADDR_LO_LSB]
+  };
   wire [RAW_W-1:0] raw_write_data = {
     return_address,
-    return_data[95:64],
-    return_data[96+`JK_DESC_ROWS_MSB:96+`JK_DESC_ROWS_LSB],
-    return_poison ? 32'd0 : return_data[191:160],
+    return_length[`JK_DESC_LENGTH_MSB:`JK_DESC_LENGTH_LSB],
+    return_format[`JK_DESC_ROWS_MSB:`JK_DESC_ROWS_LSB],
+    return_poison ? {`JK_DESC_TAG_W{1'b0}} : return_tag[`JK_DESC_TAG_MSB:`JK_DESC_TAG_LSB],
     order_index
   };
 
@@ -369,12 +387,12 @@ module jk_sched_fetch #(
   );
 
   assign head_read_address = raw_read_data[RAW_W-1-:`JK_ADDR_W];
-  assign head_read_length = raw_read_data[RAW_W-1-`JK_ADDR_W-:32];
-  assign head_read_rows = raw_read_data[RAW_W-1-`JK_ADDR_W-32-:`JK_ROW_W];
-  assign head_read_tag = raw_read_data[47:16];
-  assign head_read_index = raw_read_data[15:0];
-  assign head_read_region_big = region_read_data[63:32];
-  assign head_read_region_small = region_read_data[31:0];
+  assign head_read_length = raw_read_data[RAW_W-1-`JK_ADDR_W-:`JK_DESC_LENGTH_W];
+  assign head_read_rows = raw_read_data[RAW_W-1-`JK_ADDR_W-`JK_DESC_LENGTH_W-:`JK_ROW_W];
+  assign head_read_tag = raw_read_data[`JK_RING_INDEX_W+:`JK_DESC_TAG_W];
+  assign head_read_index = raw_read_data[`JK_RING_INDEX_W-1:0];
+  assign head_read_region_big = region_read_data[`JK_REGION_BYTES_W+:`JK_REGION_BYTES_W];
+  assign head_read_region_small = region_read_data[`JK_REGION_BYTES_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Channel state updates
@@ -383,7 +401,7 @@ module jk_sched_fetch #(
   reg [NUM_CHANNELS-1:0] claim_hit;
   reg [NUM_CHANNELS-1:0] done_hit;
   reg [NUM_CHANNELS-1:0] fill_head;
-  reg [15:0] consumer_next[0:NUM_CHANNELS-1];
+  reg [`JK_RING_INDEX_W-1:0] consumer_next[0:NUM_CHANNELS-1];
   reg [1:0] outstanding_next[0:NUM_CHANNELS-1];
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
@@ -392,8 +410,8 @@ module jk_sched_fetch #(
       done_hit[c] = check_valid && (check_channel == c[`JK_CHANNEL_W-1:0]);
       // A fill goes to the head slot when it is empty after this cycle's take
       fill_head[c] = !head_valid_reg[c] || (take_hit[c] && !next_valid_reg[c]);
-      consumer_next[c] = desc_consumer_write[c] ? config_write_value[15:0] :
-          consumer_reg[c] + {15'd0, take_hit[c]};
+      consumer_next[c] = desc_consumer_write[c] ? config_write_value[`JK_RING_INDEX_W-1:0] :
+          consumer_reg[c] + {{(`JK_RING_INDEX_W - 1) {1'b0}}, take_hit[c]};
       outstanding_next[c] = outstanding_reg[c] + {1'b0, claim_hit[c]} - {1'b0, done_hit[c]};
     end
   end
@@ -401,8 +419,8 @@ module jk_sched_fetch #(
   always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (!rst_n) begin
-        consumer_reg[c]    <= 16'd0;
-        fetch_index_reg[c] <= 16'd0;
+        consumer_reg[c]    <= {`JK_RING_INDEX_W{1'b0}};
+        fetch_index_reg[c] <= {`JK_RING_INDEX_W{1'b0}};
         claimed_reg[c]     <= 2'd0;
         outstanding_reg[c] <= 2'd0;
         stale_reg[c]       <= 1'b0;
@@ -412,11 +430,11 @@ module jk_sched_fetch #(
         head_error_reg[c]  <= 1'b0;
         head_age_reg[c]    <= 2'd0;
         head_slices_reg[c] <= 2'd0;
-        head_total_reg[c]  <= 32'd0;
+        head_total_reg[c]  <= {`JK_REGION_BYTES_W{1'b0}};
         next_valid_reg[c]  <= 1'b0;
         next_error_reg[c]  <= 1'b0;
         next_slices_reg[c] <= 2'd0;
-        next_total_reg[c]  <= 32'd0;
+        next_total_reg[c]  <= {`JK_REGION_BYTES_W{1'b0}};
       end else begin
         consumer_reg[c]    <= consumer_next[c];
         outstanding_reg[c] <= outstanding_next[c];
@@ -435,7 +453,8 @@ module jk_sched_fetch #(
           fetch_index_reg[c] <= consumer_next[c];
         end else begin
           claimed_reg[c] <= claimed_reg[c] + {1'b0, claim_hit[c]} - {1'b0, take_hit[c]};
-          fetch_index_reg[c] <= fetch_index_reg[c] + {15'd0, claim_hit[c]};
+          fetch_index_reg[c] <=
+              fetch_index_reg[c] + {{(`JK_RING_INDEX_W - 1) {1'b0}}, claim_hit[c]};
         end
 
         // Head age, restarted by every new head
@@ -489,8 +508,8 @@ module jk_sched_fetch #(
       assign head_ready[h] = head_valid_reg[h] && (head_age_reg[h] == HEAD_AGE_READY);
       assign head_error[h] = head_error_reg[h];
       assign head_slices_log2[h*2+:2] = head_slices_reg[h];
-      assign head_total[h*32+:32] = head_total_reg[h];
-      assign desc_consumer[h*16+:16] = consumer_reg[h];
+      assign head_total[h*`JK_REGION_BYTES_W+:`JK_REGION_BYTES_W] = head_total_reg[h];
+      assign desc_consumer[h*`JK_RING_INDEX_W+:`JK_RING_INDEX_W] = consumer_reg[h];
       assign fetch_outstanding[h] = outstanding_reg[h] != 2'd0;
       assign fetch_busy[h] = fetch_outstanding[h] || claim_hit[h] || head_valid_reg[h] ||
           next_valid_reg[h];
@@ -498,6 +517,13 @@ module jk_sched_fetch #(
     end
   endgenerate
 
-  wire unused_inputs = &{1'b0, order_m_valid, config_write_value[31:16]};
+  wire unused_inputs = &{
+    1'b0,
+    order_m_valid,
+    config_write_value[31:`JK_RING_INDEX_W],
+    return_address_high[`JK_DESC_WORD_W-1:`JK_DESC_ADDR_HI_MSB+1],
+    return_format[`JK_DESC_WORD_W-1:`JK_DESC_ROWS_MSB+1],
+    return_format[`JK_DESC_ROWS_LSB-1:0]
+  };
 
 endmodule
