@@ -73,7 +73,9 @@ module jk_sched_fetch #(
   // Slot entry and fetch generation
   localparam TAG_W = 2;
   localparam ORDER_W = `JK_CHANNEL_W + TAG_W + `JK_RING_INDEX_W;
-  localparam [1:0] HEAD_AGE_READY = 2'd3;
+  // Head age at which a new head is ready
+  localparam HEAD_AGE_W = $clog2(`JK_CREDIT_STAGES + 1);
+  localparam [HEAD_AGE_W-1:0] HEAD_AGE_READY = `JK_CREDIT_STAGES;
   localparam [1:0] SLOTS_CLAIMED = 2'd2;
 
   integer c;
@@ -93,7 +95,7 @@ module jk_sched_fetch #(
   reg [NUM_CHANNELS-1:0] head_entry_reg;
   reg [NUM_CHANNELS-1:0] head_valid_reg;
   reg [NUM_CHANNELS-1:0] head_error_reg;
-  reg [1:0] head_age_reg[0:NUM_CHANNELS-1];
+  reg [HEAD_AGE_W-1:0] head_age_reg[0:NUM_CHANNELS-1];
   reg [1:0] head_slices_reg[0:NUM_CHANNELS-1];
   reg [`JK_REGION_BYTES_W-1:0] head_total_reg[0:NUM_CHANNELS-1];
   reg [NUM_CHANNELS-1:0] next_valid_reg;
@@ -428,7 +430,7 @@ module jk_sched_fetch #(
         head_entry_reg[c]  <= 1'b0;
         head_valid_reg[c]  <= 1'b0;
         head_error_reg[c]  <= 1'b0;
-        head_age_reg[c]    <= 2'd0;
+        head_age_reg[c]    <= {HEAD_AGE_W{1'b0}};
         head_slices_reg[c] <= 2'd0;
         head_total_reg[c]  <= {`JK_REGION_BYTES_W{1'b0}};
         next_valid_reg[c]  <= 1'b0;
@@ -459,7 +461,7 @@ module jk_sched_fetch #(
 
         // Head age, restarted by every new head
         if (head_valid_reg[c] && head_age_reg[c] != HEAD_AGE_READY) begin
-          head_age_reg[c] <= head_age_reg[c] + 2'd1;
+          head_age_reg[c] <= head_age_reg[c] + {{(HEAD_AGE_W - 1) {1'b0}}, 1'b1};
         end
 
         // Take: the next descriptor becomes the head
@@ -467,7 +469,7 @@ module jk_sched_fetch #(
           head_entry_reg[c]  <= !head_entry_reg[c];
           head_valid_reg[c]  <= next_valid_reg[c];
           head_error_reg[c]  <= next_error_reg[c];
-          head_age_reg[c]    <= 2'd0;
+          head_age_reg[c]    <= {HEAD_AGE_W{1'b0}};
           head_slices_reg[c] <= next_slices_reg[c];
           head_total_reg[c]  <= next_total_reg[c];
           next_valid_reg[c]  <= 1'b0;
@@ -478,7 +480,7 @@ module jk_sched_fetch #(
           if (fill_head[c]) begin
             head_valid_reg[c]  <= 1'b1;
             head_error_reg[c]  <= check_error;
-            head_age_reg[c]    <= 2'd0;
+            head_age_reg[c]    <= {HEAD_AGE_W{1'b0}};
             head_slices_reg[c] <= check_slices_log2;
             head_total_reg[c]  <= check_total;
           end else begin
