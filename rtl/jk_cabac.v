@@ -72,174 +72,175 @@ module jk_cabac #(
     output wire irq
 );
 
-  localparam NE = NUM_ENGINES;
-  localparam NC = NUM_CHANNELS;
-  localparam LANES = NE + 1;
-  localparam P = `JK_PARTITIONS;
+  localparam LANES = NUM_ENGINES + 1;
+  localparam PARTITIONS = `JK_PARTITIONS;
+  // Stream read requests of one engine
+  localparam STREAM_ADDRESS_W = PARTITIONS * `JK_ADDR_W;
+  localparam STREAM_CHANNEL_W = PARTITIONS * `JK_CHANNEL_W;
 
   // ---------------------------------------------------------------------------
   // Registers to scheduler and memory units
   // ---------------------------------------------------------------------------
-  wire                                   run;
-  wire [                         NC-1:0] channel_enable;
-  wire [                           31:0] watchdog_limit;
-  wire [            NC*`JK_WEIGHT_W-1:0] weight;
-  wire [           NC*`JK_BIN_CAP_W-1:0] bin_cap;
-  wire [                      NC*40-1:0] desc_base;
-  wire [                       NC*4-1:0] desc_size_log2;
-  wire [                      NC*16-1:0] desc_producer;
-  wire [                      NC*32-1:0] out_consumer;
-  wire [                         NC-1:0] desc_consumer_write;
-  wire [                         NC-1:0] out_producer_write;
-  wire [                           31:0] config_write_value;
-  wire [        `JK_MAX_CHANNELS*28-1:0] window_base;
-  wire [        `JK_MAX_CHANNELS*28-1:0] window_limit;
-  wire [`JK_MAX_CHANNELS*`JK_ADDR_W-1:0] ring_base;
-  wire [         `JK_MAX_CHANNELS*5-1:0] ring_size_log2;
+  wire                                             run;
+  wire [                         NUM_CHANNELS-1:0] channel_enable;
+  wire [                                     31:0] watchdog_limit;
+  wire [            NUM_CHANNELS*`JK_WEIGHT_W-1:0] weight;
+  wire [           NUM_CHANNELS*`JK_BIN_CAP_W-1:0] bin_cap;
+  wire [              NUM_CHANNELS*`JK_ADDR_W-1:0] desc_base;
+  wire [                       NUM_CHANNELS*4-1:0] desc_size_log2;
+  wire [        NUM_CHANNELS*`JK_RING_INDEX_W-1:0] desc_producer;
+  wire [     NUM_CHANNELS*`JK_RING_POSITION_W-1:0] out_consumer;
+  wire [                         NUM_CHANNELS-1:0] desc_consumer_write;
+  wire [                         NUM_CHANNELS-1:0] out_producer_write;
+  wire [                                     31:0] config_write_value;
+  wire [                  `JK_MAX_CHANNELS*28-1:0] window_base;
+  wire [                  `JK_MAX_CHANNELS*28-1:0] window_limit;
+  wire [          `JK_MAX_CHANNELS*`JK_ADDR_W-1:0] ring_base;
+  wire [`JK_MAX_CHANNELS*`JK_RING_SIZE_LOG2_W-1:0] ring_size_log2;
 
-  wire [                      NC*16-1:0] desc_consumer;
-  wire [                      NC*32-1:0] out_producer;
-  wire [                         NC-1:0] channel_busy;
-  wire [                         NC-1:0] channel_stopped;
-  wire [                         NE-1:0] engine_busy;
-  wire                                   retire_valid;
-  wire [              `JK_CHANNEL_W-1:0] retire_channel;
-  wire                                   retire_failed;
-  wire                                   visible_valid;
-  wire [              `JK_CHANNEL_W-1:0] visible_channel;
-  wire [                           31:0] visible_tag;
-  wire [                           31:0] visible_status;
-  wire                                   stop_valid;
-  wire [              `JK_CHANNEL_W-1:0] stop_channel;
-  wire [                           31:0] stop_tag;
-  wire [                           31:0] stop_status;
-  wire [                       NC*9-1:0] count_bins;
-  wire [                       NC*4-1:0] count_engines;
+  wire [        NUM_CHANNELS*`JK_RING_INDEX_W-1:0] desc_consumer;
+  wire [     NUM_CHANNELS*`JK_RING_POSITION_W-1:0] out_producer;
+  wire [                         NUM_CHANNELS-1:0] channel_busy;
+  wire [                         NUM_CHANNELS-1:0] channel_stopped;
+  wire [                          NUM_ENGINES-1:0] engine_busy;
+  wire                                             retire_valid;
+  wire [                        `JK_CHANNEL_W-1:0] retire_channel;
+  wire                                             retire_failed;
+  wire                                             visible_valid;
+  wire [                        `JK_CHANNEL_W-1:0] visible_channel;
+  wire [                       `JK_DESC_TAG_W-1:0] visible_tag;
+  wire [                                     31:0] visible_status;
+  wire                                             stop_valid;
+  wire [                        `JK_CHANNEL_W-1:0] stop_channel;
+  wire [                       `JK_DESC_TAG_W-1:0] stop_tag;
+  wire [                                     31:0] stop_status;
+  wire [                       NUM_CHANNELS*9-1:0] count_bins;
+  wire [                       NUM_CHANNELS*4-1:0] count_engines;
 
   // ---------------------------------------------------------------------------
   // Scheduler to engines, gang routes and record writer
   // ---------------------------------------------------------------------------
-  wire [                         NE-1:0] start_valid;
-  wire [           NE*`JK_CHANNEL_W-1:0] start_channel;
-  wire [              NE*`JK_ADDR_W-1:0] start_frame_address;
-  wire [                      NE*32-1:0] start_frame_length;
-  wire [                       NE*2-1:0] start_slices_log2;
-  wire [            NE*`JK_ENGINE_W-1:0] start_slice_index;
-  wire [               NE*`JK_ROW_W-1:0] start_rows;
-  wire [           NE*`JK_BIN_CAP_W-1:0] start_bin_cap;
-  wire [                      NE*32-1:0] start_region_bytes;
-  wire [                         NE-1:0] start_first;
-  wire [                      NE*NE-1:0] start_gang_mask;
-  wire [            NE*`JK_ENGINE_W-1:0] start_gang_base;
-  wire [                      NE*32-1:0] start_watchdog_limit;
-  wire [                         NE-1:0] frame_abort;
-  wire [                         NE-1:0] frame_stop_valid;
-  wire [               NE*`JK_ROW_W-1:0] frame_stop_row;
-  wire [            NE*`JK_COLUMN_W-1:0] frame_stop_column;
-  wire [         NE*`JK_PARTITION_W-1:0] frame_stop_rank;
-  wire [                         NE-1:0] header_error;
-  wire [                         NE-1:0] error_valid;
-  wire [            NE*`JK_STATUS_W-1:0] error_status;
-  wire [               NE*`JK_ROW_W-1:0] error_row;
-  wire [            NE*`JK_COLUMN_W-1:0] error_column;
-  wire [         NE*`JK_PARTITION_W-1:0] error_rank;
-  wire [                         NE-1:0] slice_done;
-  wire [                      NE*32-1:0] committed_bytes;
-  wire [                      NE*16-1:0] committed_ctus;
-  wire [                       NE*6-1:0] bins_decoded;
-  wire [                         NE-1:0] engine_owned;
-  wire [            NE*`JK_ENGINE_W-1:0] engine_gang_base;
-  wire [                       NE*2-1:0] engine_gang_size_log2;
+  wire [                          NUM_ENGINES-1:0] start_valid;
+  wire [            NUM_ENGINES*`JK_CHANNEL_W-1:0] start_channel;
+  wire [               NUM_ENGINES*`JK_ADDR_W-1:0] start_frame_address;
+  wire [        NUM_ENGINES*`JK_DESC_LENGTH_W-1:0] start_frame_length;
+  wire [                        NUM_ENGINES*2-1:0] start_slices_log2;
+  wire [             NUM_ENGINES*`JK_ENGINE_W-1:0] start_slice_index;
+  wire [                NUM_ENGINES*`JK_ROW_W-1:0] start_rows;
+  wire [            NUM_ENGINES*`JK_BIN_CAP_W-1:0] start_bin_cap;
+  wire [       NUM_ENGINES*`JK_REGION_BYTES_W-1:0] start_region_bytes;
+  wire [                          NUM_ENGINES-1:0] start_first;
+  wire [              NUM_ENGINES*NUM_ENGINES-1:0] start_gang_mask;
+  wire [             NUM_ENGINES*`JK_ENGINE_W-1:0] start_gang_base;
+  wire [                       NUM_ENGINES*32-1:0] start_watchdog_limit;
+  wire [                          NUM_ENGINES-1:0] frame_abort;
+  wire [                          NUM_ENGINES-1:0] frame_stop_valid;
+  wire [                NUM_ENGINES*`JK_ROW_W-1:0] frame_stop_row;
+  wire [             NUM_ENGINES*`JK_COLUMN_W-1:0] frame_stop_column;
+  wire [          NUM_ENGINES*`JK_PARTITION_W-1:0] frame_stop_rank;
+  wire [                          NUM_ENGINES-1:0] header_error;
+  wire [                          NUM_ENGINES-1:0] error_valid;
+  wire [             NUM_ENGINES*`JK_STATUS_W-1:0] error_status;
+  wire [                NUM_ENGINES*`JK_ROW_W-1:0] error_row;
+  wire [             NUM_ENGINES*`JK_COLUMN_W-1:0] error_column;
+  wire [          NUM_ENGINES*`JK_PARTITION_W-1:0] error_rank;
+  wire [                          NUM_ENGINES-1:0] slice_done;
+  wire [       NUM_ENGINES*`JK_REGION_BYTES_W-1:0] committed_bytes;
+  wire [          NUM_ENGINES*`JK_CTU_COUNT_W-1:0] committed_ctus;
+  wire [                        NUM_ENGINES*6-1:0] bins_decoded;
+  wire [                          NUM_ENGINES-1:0] engine_owned;
+  wire [             NUM_ENGINES*`JK_ENGINE_W-1:0] engine_gang_base;
+  wire [                        NUM_ENGINES*2-1:0] engine_gang_size_log2;
 
-  wire [                         NE-1:0] region_valid;
-  wire [           NE*`JK_CHANNEL_W-1:0] region_channel;
-  wire [                      NE*32-1:0] region_offset;
-  wire [                      NE*32-1:0] region_bytes;
-  wire [                         NE-1:0] lane_done;
-  wire [                         NE-1:0] lane_failed;
-  wire                                   completion_valid;
-  wire                                   completion_ready;
-  wire [              `JK_CHANNEL_W-1:0] completion_channel;
-  wire [                           31:0] completion_offset;
-  wire [     `JK_COMPLETION_BYTES*8-1:0] completion_data;
-  wire                                   completion_done;
-  wire                                   completion_failed;
+  wire [                          NUM_ENGINES-1:0] region_valid;
+  wire [            NUM_ENGINES*`JK_CHANNEL_W-1:0] region_channel;
+  wire [      NUM_ENGINES*`JK_RING_POSITION_W-1:0] region_offset;
+  wire [       NUM_ENGINES*`JK_REGION_BYTES_W-1:0] region_bytes;
+  wire [                          NUM_ENGINES-1:0] lane_done;
+  wire [                          NUM_ENGINES-1:0] lane_failed;
+  wire                                             completion_valid;
+  wire                                             completion_ready;
+  wire [                        `JK_CHANNEL_W-1:0] completion_channel;
+  wire [                  `JK_RING_POSITION_W-1:0] completion_offset;
+  wire [               `JK_COMPLETION_BYTES*8-1:0] completion_data;
+  wire                                             completion_done;
+  wire                                             completion_failed;
 
   // ---------------------------------------------------------------------------
   // Memory requests and returns
   // ---------------------------------------------------------------------------
-  wire                                   descriptor_read_valid;
-  wire                                   descriptor_read_ready;
-  wire [                 `JK_ADDR_W-1:0] descriptor_read_address;
-  wire                                   descriptor_read_beats;
-  wire [              `JK_CHANNEL_W-1:0] descriptor_read_channel;
+  wire                                             descriptor_read_valid;
+  wire                                             descriptor_read_ready;
+  wire [                           `JK_ADDR_W-1:0] descriptor_read_address;
+  wire                                             descriptor_read_beats;
+  wire [                        `JK_CHANNEL_W-1:0] descriptor_read_channel;
 
-  wire [                         NE-1:0] header_read_valid;
-  wire [                         NE-1:0] header_read_ready;
-  wire [              NE*`JK_ADDR_W-1:0] header_read_address;
-  wire [                         NE-1:0] header_read_beats;
-  wire [           NE*`JK_CHANNEL_W-1:0] header_read_channel;
-  wire [                         NE-1:0] context_read_valid;
-  wire [                         NE-1:0] context_read_ready;
-  wire [              NE*`JK_ADDR_W-1:0] context_read_address;
-  wire [                         NE-1:0] context_read_beats;
-  wire [           NE*`JK_CHANNEL_W-1:0] context_read_channel;
-  wire [                      NE*NE-1:0] context_read_mask;
-  wire [                         NE-1:0] image_request;
-  wire [                         NE-1:0] image_grant;
-  wire [                         NE-1:0] image_mask;
-  wire [            `JK_IMAGE_LANES-1:0] image_write_enable;
-  wire [      P*`JK_CONTEXT_INDEX_W-1:0] image_write_index;
-  wire [         `JK_IMAGE_FIELDS_W-1:0] image_write_fields;
-  wire                                   image_written;
-  wire [                       P*NE-1:0] stream_read_valid;
-  wire [                       P*NE-1:0] stream_read_ready;
-  wire [            P*NE*`JK_ADDR_W-1:0] stream_read_address;
-  wire [                       P*NE-1:0] stream_read_beats;
-  wire [         P*NE*`JK_CHANNEL_W-1:0] stream_read_channel;
+  wire [                          NUM_ENGINES-1:0] header_read_valid;
+  wire [                          NUM_ENGINES-1:0] header_read_ready;
+  wire [               NUM_ENGINES*`JK_ADDR_W-1:0] header_read_address;
+  wire [                          NUM_ENGINES-1:0] header_read_beats;
+  wire [            NUM_ENGINES*`JK_CHANNEL_W-1:0] header_read_channel;
+  wire [                          NUM_ENGINES-1:0] context_read_valid;
+  wire [                          NUM_ENGINES-1:0] context_read_ready;
+  wire [               NUM_ENGINES*`JK_ADDR_W-1:0] context_read_address;
+  wire [                          NUM_ENGINES-1:0] context_read_beats;
+  wire [            NUM_ENGINES*`JK_CHANNEL_W-1:0] context_read_channel;
+  wire [              NUM_ENGINES*NUM_ENGINES-1:0] context_read_mask;
+  wire [                          NUM_ENGINES-1:0] image_request;
+  wire [                          NUM_ENGINES-1:0] image_grant;
+  wire [                          NUM_ENGINES-1:0] image_mask;
+  wire [                      `JK_IMAGE_LANES-1:0] image_write_enable;
+  wire [       PARTITIONS*`JK_CONTEXT_INDEX_W-1:0] image_write_index;
+  wire [                   `JK_IMAGE_FIELDS_W-1:0] image_write_fields;
+  wire                                             image_written;
+  wire [               PARTITIONS*NUM_ENGINES-1:0] stream_read_valid;
+  wire [               PARTITIONS*NUM_ENGINES-1:0] stream_read_ready;
+  wire [    PARTITIONS*NUM_ENGINES*`JK_ADDR_W-1:0] stream_read_address;
+  wire [               PARTITIONS*NUM_ENGINES-1:0] stream_read_beats;
+  wire [ PARTITIONS*NUM_ENGINES*`JK_CHANNEL_W-1:0] stream_read_channel;
 
-  wire                                   return_valid;
-  wire [            `JK_READ_KIND_W-1:0] return_kind;
-  wire [                         NE-1:0] return_engine_mask;
-  wire [             `JK_AXI_DATA_W-1:0] return_data;
-  wire                                   return_poison;
-  wire                                   return_poison_window;
-  wire [                         NE-1:0] engine_reads_idle;
+  wire                                             return_valid;
+  wire [                      `JK_READ_KIND_W-1:0] return_kind;
+  wire [                          NUM_ENGINES-1:0] return_engine_mask;
+  wire [                       `JK_AXI_DATA_W-1:0] return_data;
+  wire                                             return_poison;
+  wire                                             return_poison_window;
+  wire [                          NUM_ENGINES-1:0] engine_reads_idle;
 
   // Record lanes and write lanes
-  wire [                         NE-1:0] lane_valid;
-  wire [                         NE-1:0] lane_ready;
-  wire [            NE*`JK_RECORD_W-1:0] lane_data;
-  wire [                         NE-1:0] lane_end;
-  wire [                      LANES-1:0] write_valid;
-  wire [                      LANES-1:0] write_ready;
-  wire [           LANES*`JK_ADDR_W-1:0] write_address;
-  wire [         LANES*`JK_RECORD_W-1:0] write_data;
-  wire [        LANES*`JK_CHANNEL_W-1:0] write_channel;
-  wire [                      LANES-1:0] write_flush;
-  wire [                      LANES-1:0] write_lane_idle;
-  wire [                      LANES-1:0] write_lane_failed;
-  wire [                      LANES-1:0] write_lane_clear;
-  wire                                   completion_answer_valid;
-  wire                                   completion_answer_error;
+  wire [                          NUM_ENGINES-1:0] lane_valid;
+  wire [                          NUM_ENGINES-1:0] lane_ready;
+  wire [             NUM_ENGINES*`JK_RECORD_W-1:0] lane_data;
+  wire [                          NUM_ENGINES-1:0] lane_end;
+  wire [                                LANES-1:0] write_valid;
+  wire [                                LANES-1:0] write_ready;
+  wire [                     LANES*`JK_ADDR_W-1:0] write_address;
+  wire [                   LANES*`JK_RECORD_W-1:0] write_data;
+  wire [                  LANES*`JK_CHANNEL_W-1:0] write_channel;
+  wire [                                LANES-1:0] write_flush;
+  wire [                                LANES-1:0] write_lane_idle;
+  wire [                                LANES-1:0] write_lane_failed;
+  wire [                                LANES-1:0] write_lane_clear;
+  wire                                             completion_answer_valid;
+  wire                                             completion_answer_error;
 
   // Neighbor properties: engine outputs into the crossbar and back
-  wire [                         NE-1:0] neighbor_out_valid;
-  wire [                         NE-1:0] neighbor_out_ready;
-  wire [            NE*`JK_RECORD_W-1:0] neighbor_out_data;
-  wire [            NE*`JK_COLUMN_W-1:0] neighbor_out_column;
-  wire [                         NE-1:0] neighbor_out_row_end;
-  wire [                         NE-1:0] neighbor_in_valid;
-  wire [                         NE-1:0] neighbor_in_ready;
-  wire [            NE*`JK_RECORD_W-1:0] neighbor_in_data;
-  wire [            NE*`JK_COLUMN_W-1:0] neighbor_in_column;
-  wire [                         NE-1:0] neighbor_in_row_end;
-  wire [                         NE-1:0] neighbor_in_to_line_buffer;
+  wire [                          NUM_ENGINES-1:0] neighbor_out_valid;
+  wire [                          NUM_ENGINES-1:0] neighbor_out_ready;
+  wire [             NUM_ENGINES*`JK_RECORD_W-1:0] neighbor_out_data;
+  wire [             NUM_ENGINES*`JK_COLUMN_W-1:0] neighbor_out_column;
+  wire [                          NUM_ENGINES-1:0] neighbor_out_row_end;
+  wire [                          NUM_ENGINES-1:0] neighbor_in_valid;
+  wire [                          NUM_ENGINES-1:0] neighbor_in_ready;
+  wire [             NUM_ENGINES*`JK_RECORD_W-1:0] neighbor_in_data;
+  wire [             NUM_ENGINES*`JK_COLUMN_W-1:0] neighbor_in_column;
+  wire [                          NUM_ENGINES-1:0] neighbor_in_row_end;
+  wire [                          NUM_ENGINES-1:0] neighbor_in_to_line_buffer;
 
   // Engine statistics kept for a later counter
-  wire [                         NE-1:0] header_done;
-  wire [                         NE-1:0] engine_active;
-  wire [                      NE*15-1:0] partition_bins;
+  wire [                          NUM_ENGINES-1:0] header_done;
+  wire [                          NUM_ENGINES-1:0] engine_active;
+  wire [                       NUM_ENGINES*15-1:0] partition_bins;
 
   // ---------------------------------------------------------------------------
   // Reset distribution
@@ -248,22 +249,22 @@ module jk_cabac #(
   // no reset net spans the block. Every copy loads the sampled value on the
   // same edge, so the units enter and leave reset together, two edges after
   // rst_n. The copies are equal by design and must not be joined.
-  reg                                    rst_n_sample_reg;
+  reg                                              rst_n_sample_reg;
 
   (* dont_touch = "true" *)
-  reg                                    rst_n_registers_reg;
+  reg                                              rst_n_registers_reg;
   (* dont_touch = "true" *)
-  reg                                    rst_n_scheduler_reg;
+  reg                                              rst_n_scheduler_reg;
   (* dont_touch = "true" *)
-  reg                                    rst_n_gang_reg;
+  reg                                              rst_n_gang_reg;
   (* dont_touch = "true" *)
-  reg                                    rst_n_memory_reg;
+  reg                                              rst_n_memory_reg;
   (* dont_touch = "true" *)
-  reg                                    rst_n_record_reg;
+  reg                                              rst_n_record_reg;
   (* dont_touch = "true" *)
-  reg                                    rst_n_staging_reg;
+  reg                                              rst_n_staging_reg;
   (* dont_touch = "true" *)
-  reg  [                         NE-1:0] rst_n_engine_reg;
+  reg  [                          NUM_ENGINES-1:0] rst_n_engine_reg;
 
   always @(posedge clk) begin
     rst_n_sample_reg    <= rst_n;
@@ -273,7 +274,7 @@ module jk_cabac #(
     rst_n_memory_reg    <= rst_n_sample_reg;
     rst_n_record_reg    <= rst_n_sample_reg;
     rst_n_staging_reg   <= rst_n_sample_reg;
-    rst_n_engine_reg    <= {NE{rst_n_sample_reg}};
+    rst_n_engine_reg    <= {NUM_ENGINES{rst_n_sample_reg}};
   end
 
   // ---------------------------------------------------------------------------
@@ -324,8 +325,8 @@ module jk_cabac #(
   // Units
   // ---------------------------------------------------------------------------
   jk_regs #(
-      .NUM_ENGINES (NE),
-      .NUM_CHANNELS(NC),
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS),
       .MAX_WIDTH   (MAX_WIDTH)
   ) regs (
       .clk                (clk),
@@ -387,8 +388,8 @@ module jk_cabac #(
   );
 
   jk_sched #(
-      .NUM_ENGINES (NE),
-      .NUM_CHANNELS(NC)
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) sched (
       .clk                  (clk),
       .rst_n                (rst_n_scheduler_reg),
@@ -490,7 +491,7 @@ module jk_cabac #(
   );
 
   jk_gang #(
-      .NUM_ENGINES(NE)
+      .NUM_ENGINES(NUM_ENGINES)
   ) gang (
       .clk                      (clk),
       .rst_n                    (rst_n_gang_reg),
@@ -511,8 +512,8 @@ module jk_cabac #(
   );
 
   jk_memif #(
-      .NUM_ENGINES (NE),
-      .NUM_CHANNELS(NC)
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) memif (
       .clk                    (clk),
       .rst_n                  (rst_n_memory_reg),
@@ -593,8 +594,8 @@ module jk_cabac #(
   );
 
   jk_rec #(
-      .NUM_ENGINES (NE),
-      .NUM_CHANNELS(NC)
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) rec (
       .clk               (clk),
       .rst_n             (rst_n_record_reg),
@@ -634,7 +635,7 @@ module jk_cabac #(
   // Context image staging, one for every engine
   // ---------------------------------------------------------------------------
   jk_ctx_stage #(
-      .NUM_ENGINES(NE)
+      .NUM_ENGINES(NUM_ENGINES)
   ) ctx_stage (
       .clk               (clk),
       .rst_n             (rst_n_staging_reg),
@@ -656,9 +657,9 @@ module jk_cabac #(
   // ---------------------------------------------------------------------------
   genvar e;
   generate
-    for (e = 0; e < NE; e = e + 1) begin : gen_engine
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_engine
       jk_se #(
-          .NUM_ENGINES(NE),
+          .NUM_ENGINES(NUM_ENGINES),
           .MAX_WIDTH  (MAX_WIDTH)
       ) engine (
           .clk                      (clk),
@@ -666,14 +667,14 @@ module jk_cabac #(
           .start_valid              (start_valid[e]),
           .start_channel            (start_channel[e*`JK_CHANNEL_W+:`JK_CHANNEL_W]),
           .start_frame_address      (start_frame_address[e*`JK_ADDR_W+:`JK_ADDR_W]),
-          .start_frame_length       (start_frame_length[e*32+:32]),
+          .start_frame_length       (start_frame_length[e*`JK_DESC_LENGTH_W+:`JK_DESC_LENGTH_W]),
           .start_slices_log2        (start_slices_log2[e*2+:2]),
           .start_slice_index        (start_slice_index[e*`JK_ENGINE_W+:`JK_ENGINE_W]),
           .start_rows               (start_rows[e*`JK_ROW_W+:`JK_ROW_W]),
           .start_bin_cap            (start_bin_cap[e*`JK_BIN_CAP_W+:`JK_BIN_CAP_W]),
-          .start_region_bytes       (start_region_bytes[e*32+:32]),
+          .start_region_bytes       (start_region_bytes[e*`JK_REGION_BYTES_W+:`JK_REGION_BYTES_W]),
           .start_first              (start_first[e]),
-          .start_gang_mask          (start_gang_mask[e*NE+:NE]),
+          .start_gang_mask          (start_gang_mask[e*NUM_ENGINES+:NUM_ENGINES]),
           .start_gang_base          (start_gang_base[e*`JK_ENGINE_W+:`JK_ENGINE_W]),
           .watchdog_limit           (start_watchdog_limit[e*32+:32]),
           .abort                    (frame_abort[e]),
@@ -685,8 +686,8 @@ module jk_cabac #(
           .error_column             (error_column[e*`JK_COLUMN_W+:`JK_COLUMN_W]),
           .error_rank               (error_rank[e*`JK_PARTITION_W+:`JK_PARTITION_W]),
           .slice_done               (slice_done[e]),
-          .committed_bytes          (committed_bytes[e*32+:32]),
-          .committed_ctus           (committed_ctus[e*16+:16]),
+          .committed_bytes          (committed_bytes[e*`JK_REGION_BYTES_W+:`JK_REGION_BYTES_W]),
+          .committed_ctus           (committed_ctus[e*`JK_CTU_COUNT_W+:`JK_CTU_COUNT_W]),
           .bins_decoded             (bins_decoded[e*6+:6]),
           .busy                     (engine_active[e]),
           .partition_bins           (partition_bins[e*15+:15]),
@@ -719,7 +720,7 @@ module jk_cabac #(
           .m_context_read_address   (context_read_address[e*`JK_ADDR_W+:`JK_ADDR_W]),
           .m_context_read_beats     (context_read_beats[e]),
           .m_context_read_channel   (context_read_channel[e*`JK_CHANNEL_W+:`JK_CHANNEL_W]),
-          .m_context_read_mask      (context_read_mask[e*NE+:NE]),
+          .m_context_read_mask      (context_read_mask[e*NUM_ENGINES+:NUM_ENGINES]),
           .image_request            (image_request[e]),
           .image_grant              (image_grant[e]),
           .image_mask               (image_mask),
@@ -727,11 +728,11 @@ module jk_cabac #(
           .image_write_index        (image_write_index),
           .image_write_fields       (image_write_fields),
           .image_written            (image_written),
-          .m_stream_read_valid      (stream_read_valid[e*P+:P]),
-          .m_stream_read_ready      (stream_read_ready[e*P+:P]),
-          .m_stream_read_address    (stream_read_address[e*P*`JK_ADDR_W+:P*`JK_ADDR_W]),
-          .m_stream_read_beats      (stream_read_beats[e*P+:P]),
-          .m_stream_read_channel    (stream_read_channel[e*P*`JK_CHANNEL_W+:P*`JK_CHANNEL_W]),
+          .m_stream_read_valid      (stream_read_valid[e*PARTITIONS+:PARTITIONS]),
+          .m_stream_read_ready      (stream_read_ready[e*PARTITIONS+:PARTITIONS]),
+          .m_stream_read_address    (stream_read_address[e*STREAM_ADDRESS_W+:STREAM_ADDRESS_W]),
+          .m_stream_read_beats      (stream_read_beats[e*PARTITIONS+:PARTITIONS]),
+          .m_stream_read_channel    (stream_read_channel[e*STREAM_CHANNEL_W+:STREAM_CHANNEL_W]),
           .return_valid             (return_valid),
           .return_kind              (return_kind),
           .return_engine_mask       (return_engine_mask),
