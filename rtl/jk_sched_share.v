@@ -51,12 +51,15 @@ module jk_sched_share #(
   localparam CHARGE_W = QUANTUM_LOG2 + 2;
   localparam AMOUNT_W = QUANTUM_LOG2 + 1;
   localparam MOVE_W = 16;
+  localparam MOVE_HIGH_W = DEFICIT_W - MOVE_W;
   localparam LOW_W = 20;
   localparam HIGH_W = DEFICIT_W + 1 - LOW_W;
 
   localparam [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
   localparam [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
   localparam [DEFICIT_W-1:0] QUANTUM = {{(DEFICIT_W - 1) {1'b0}}, 1'b1} << QUANTUM_LOG2;
+  localparam [MOVE_W-1:0] MOVE_FULL = {MOVE_W{1'b1}};
+  localparam [MOVE_W:0] MOVE_FULL_BACK = {1'b1, {(MOVE_W - 1) {1'b0}}, 1'b1};
 
   // A grant reaches the deficits three cycles after its decision, so the
   // next decision waits until the positive flags show it
@@ -77,6 +80,7 @@ module jk_sched_share #(
   reg     [`JK_MAX_ENGINES-1:0] idle_mask_reg;
   reg     [     `JK_ENGINE_W:0] idle_count;
 
+  // Idle reserved engines
   always @(*) begin
     idle_count = {(`JK_ENGINE_W + 1) {1'b0}};
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
@@ -111,24 +115,62 @@ module jk_sched_share #(
   // ---------------------------------------------------------------------------
   // Idle charge moved on a takeover
   // ---------------------------------------------------------------------------
-  // A wider block either holds the narrower one or misses it, so the idle
-  // charge of the reservation is kept as one sum. When a taker's block holds
-  // the old one, the sum so far moves from the old holder to the taker, in
-  // steps of at most 2^16 - 1 that ride on the addends. No other takeover is
-  // made from the change of holder until the move ends.
+  // The reservation's idle charge is kept as one sum, because a wider block
+  // either holds the narrower one or misses it. The move's step,
+  // min(move_left_reg, 2^16 - 1), and its negation are registered with the
+  // amount left, so that the addends only select them.
   reg [DEFICIT_W-1:0] idle_sum_reg;
   reg idle_seen_reg;
   reg [`JK_CHANNEL_W-1:0] idle_holder_reg;
   reg [`JK_MAX_ENGINES-1:0] idle_block_reg;
   reg [DEFICIT_W-1:0] move_left_reg;
-  reg [`JK_CHANNEL_W-1:0] move_from_reg;
-  reg [`JK_CHANNEL_W-1:0] move_to_reg;
+  reg [MOVE_W-1:0] move_refund_reg;
+  reg [MOVE_W:0] move_charge_reg;
+  reg [NUM_CHANNELS-1:0] move_from_reg;
+  reg [NUM_CHANNELS-1:0] move_to_reg;
 
   wire takeover = idle_valid_reg && idle_seen_reg && idle_channel_reg != idle_holder_reg;
   wire block_kept = (idle_mask_reg & idle_block_reg) == idle_block_reg;
+  wire move_start = takeover && block_kept;
   wire [DEFICIT_W-1:0] idle_step = {{(DEFICIT_W - `JK_ENGINE_W - 1) {1'b0}}, idle_count_reg};
-  wire move_more = |move_left_reg[DEFICIT_W-1:MOVE_W];
-  wire [MOVE_W-1:0] move_step = move_more ? {MOVE_W{1'b1}} : move_left_reg[MOVE_W-1:0];
+  wire idle_sum_more = |idle_sum_reg[DEFICIT_W-1:MOVE_W];
+  wire [MOVE_HIGH_W-1:0] move_high = move_left_reg[DEFICIT_W-1:MOVE_W];
+  wire [MOVE_W-1:0] move_low = move_left_reg[MOVE_W-1:0];
+  wire move_more = |move_high;
+  wire move_more_after = |move_high[MOVE_HIGH_W-1:1];
+
+  // Next amount and step
+  reg [DEFICIT_W-1:0] move_left_next;
+  reg [MOVE_W-1:0] move_refund_next;
+  reg [MOVE_W:0] move_charge_next;
+  always @(*) begin
+    move_left_next   = {DEFICIT_W{1'b0}};
+    move_refund_next = {MOVE_W{1'b0}};
+    move_charge_next = {(MOVE_W + 1) {1'b0}};
+    if (move_start) begin
+      move_left_next = idle_sum_reg;
+      if (idle_sum_more) begin
+        move_refund_next = MOVE_FULL;
+        move_charge_next = MOVE_FULL_BACK;
+      end else begin
+        move_refund_next = idle_sum_reg[MOVE_W-1:0];
+        move_charge_next = -{1'b0, idle_sum_reg[MOVE_W-1:0]};
+      end
+    end else if (move_more && move_low == MOVE_FULL) begin
+      move_left_next   = {move_high, {MOVE_W{1'b0}}};
+      move_refund_next = MOVE_FULL;
+      move_charge_next = MOVE_FULL_BACK;
+    end else if (move_more) begin
+      move_left_next = {move_high - 1'b1, move_low + 1'b1};
+      if (move_more_after) begin
+        move_refund_next = MOVE_FULL;
+        move_charge_next = MOVE_FULL_BACK;
+      end else begin
+        move_refund_next = move_low + 1'b1;
+        move_charge_next = {1'b1, ~move_low};
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -137,8 +179,10 @@ module jk_sched_share #(
       idle_holder_reg <= {`JK_CHANNEL_W{1'b0}};
       idle_block_reg  <= {`JK_MAX_ENGINES{1'b0}};
       move_left_reg   <= {DEFICIT_W{1'b0}};
-      move_from_reg   <= {`JK_CHANNEL_W{1'b0}};
-      move_to_reg     <= {`JK_CHANNEL_W{1'b0}};
+      move_refund_reg <= {MOVE_W{1'b0}};
+      move_charge_reg <= {(MOVE_W + 1) {1'b0}};
+      move_from_reg   <= {NUM_CHANNELS{1'b0}};
+      move_to_reg     <= {NUM_CHANNELS{1'b0}};
     end else begin
       idle_seen_reg   <= idle_valid_reg;
       idle_holder_reg <= idle_channel_reg;
@@ -149,12 +193,14 @@ module jk_sched_share #(
         idle_sum_reg <= idle_sum_reg + idle_step;
       end
 
-      if (takeover && block_kept) begin
-        move_left_reg <= idle_sum_reg;
-        move_from_reg <= idle_holder_reg;
-        move_to_reg   <= idle_channel_reg;
-      end else begin
-        move_left_reg <= move_left_reg - {{(DEFICIT_W - MOVE_W) {1'b0}}, move_step};
+      move_left_reg   <= move_left_next;
+      move_refund_reg <= move_refund_next;
+      move_charge_reg <= move_charge_next;
+      if (move_start) begin
+        for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+          move_from_reg[c] <= idle_holder_reg == c[`JK_CHANNEL_W-1:0];
+          move_to_reg[c]   <= idle_channel_reg == c[`JK_CHANNEL_W-1:0];
+        end
       end
     end
   end
@@ -170,14 +216,8 @@ module jk_sched_share #(
     end
   end
 
-  // Credit is granted only when no channel that can still use it holds any:
-  // channels fetching their next descriptor, ready heads, heads waiting out
-  // the reservation and its holder. A head held back by its own frames in
-  // flight, by the frame slots or by its output ring does not count, because
-  // it may wait for as long as they run or the consumer stalls, and neither
-  // does a channel stopped on a failed completion write. Both halves are
-  // registered in the same cycle, so that a head taken for admission passes
-  // from one to the other without a gap.
+  // Both holding terms are registered in the same cycle, so that a head taken
+  // for admission passes from one to the other without a gap
   reg replenish_reg;
   reg [1:0] cooldown_reg;
   wire [NUM_CHANNELS-1:0] holding = (fetching_reg | credit_hold_reg) & positive;
@@ -200,12 +240,8 @@ module jk_sched_share #(
   // ---------------------------------------------------------------------------
   // DESC charge above the floor
   // ---------------------------------------------------------------------------
-  // A DESC charge never takes the deficit below -(WEIGHT x 512). The room
-  // above the floor is worked out every cycle from the registered deficit,
-  // so the charge of a take sees the deficit of the take's cycle. Grants and
-  // engine-cycles still on their way are not seen, and the floor does not
-  // cover engine-cycles. Below -2^(LOW_W - 1) there is no room, because
-  // WEIGHT x 512 is less than 2^17.
+  // Only the low bits are added, because WEIGHT x 512 is less than 2^17 and
+  // a deficit below -2^(LOW_W - 1) has no room above the floor
   localparam [AMOUNT_W-1:0] AMOUNT_FULL = QUANTUM[AMOUNT_W-1:0];
 
   function automatic [AMOUNT_W-1:0] desc_amount;
@@ -250,10 +286,9 @@ module jk_sched_share #(
   reg [ADDEND_W-1:0] grant     [0:NUM_CHANNELS-1];
   reg [ADDEND_W-1:0] moved     [0:NUM_CHANNELS-1];
 
-  // A DESC frame uses no engine, so it is charged up to one quantum as it is
-  // taken from the head
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      // Engine, idle and DESC charges
       charge[c] = {{(CHARGE_W - 4) {1'b0}}, channel_engines[c*4+:4]};
       if (idle_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
         charge[c] = charge[c] + {{(CHARGE_W - `JK_ENGINE_W - 1) {1'b0}}, idle_count_reg};
@@ -262,16 +297,19 @@ module jk_sched_share #(
         charge[c] = charge[c] +
             {{(CHARGE_W - AMOUNT_W) {1'b0}}, desc_amount_reg[c*AMOUNT_W+:AMOUNT_W]};
       end
+
+      // Grant
       grant[c] = {ADDEND_W{1'b0}};
       if (replenish_reg && backlogged_reg[c]) begin
         grant[c] = {2'b00, weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W], {QUANTUM_LOG2{1'b0}}};
       end
+
+      // Move step
       moved[c] = {ADDEND_W{1'b0}};
-      if (move_from_reg == c[`JK_CHANNEL_W-1:0]) begin
-        moved[c] = moved[c] + {{(ADDEND_W - MOVE_W) {1'b0}}, move_step};
-      end
-      if (move_to_reg == c[`JK_CHANNEL_W-1:0]) begin
-        moved[c] = moved[c] - {{(ADDEND_W - MOVE_W) {1'b0}}, move_step};
+      if (move_to_reg[c]) begin
+        moved[c] = {{(ADDEND_W - MOVE_W - 1) {move_charge_reg[MOVE_W]}}, move_charge_reg};
+      end else if (move_from_reg[c]) begin
+        moved[c] = {{(ADDEND_W - MOVE_W) {1'b0}}, move_refund_reg};
       end
     end
   end
@@ -289,11 +327,10 @@ module jk_sched_share #(
   // ---------------------------------------------------------------------------
   // Deficits
   // ---------------------------------------------------------------------------
-  // The addend fits the lower part, so the upper part only moves by the
-  // carry and the addend's sign. It is formed as an increment and a
-  // decrement beside the lower add, because a ripple add of the whole width
-  // misses the clock.
-  function automatic [DEFICIT_W:0] split_sum;
+  // The upper part moves only by the lower add's carry and the addend's sign,
+  // so it is formed as an increment and a decrement beside the lower add. A
+  // ripple add of the whole width misses the clock.
+  function automatic [DEFICIT_W+1:0] split_sum;
     input [DEFICIT_W-1:0] value;
     input [ADDEND_W-1:0] addend;
     reg [DEFICIT_W:0] a;
@@ -315,33 +352,42 @@ module jk_sched_share #(
         2'b10:   high = high_down;
         default: high = a[DEFICIT_W:LOW_W];
       endcase
-      split_sum = {high, low[LOW_W-1:0]};
+      split_sum = {low[LOW_W], high, low[LOW_W-1:0]};
     end
   endfunction
 
-  reg [DEFICIT_W:0] sum[0:NUM_CHANNELS-1];
+  reg [DEFICIT_W+1:0] sum[0:NUM_CHANNELS-1];
   reg [DEFICIT_W-1:0] capped[0:NUM_CHANNELS-1];
   reg [NUM_CHANNELS-1:0] over_quantum;
+  reg [NUM_CHANNELS-1:0] over_top;
+  reg [NUM_CHANNELS-1:0] over_bottom;
 
+  // Overflow is taken from the registered deficit and the carry, because only
+  // the top and bottom values of the upper part can wrap
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       sum[c] = split_sum(deficit_reg[c], addend_reg[c]);
       capped[c] = QUANTUM + {{(DEFICIT_W - ADDEND_W) {addend_reg[c][ADDEND_W-1]}}, addend_reg[c]};
       over_quantum[c] = !deficit_reg[c][DEFICIT_W-1] &&
           (deficit_reg[c][DEFICIT_W-2:0] > QUANTUM[DEFICIT_W-2:0]);
+      over_top[c] = !deficit_reg[c][DEFICIT_W-1] && (&deficit_reg[c][DEFICIT_W-2:LOW_W]) &&
+          !addend_reg[c][ADDEND_W-1] && sum[c][DEFICIT_W+1];
+      over_bottom[c] = deficit_reg[c][DEFICIT_W-1] && !(|deficit_reg[c][DEFICIT_W-2:LOW_W]) &&
+          addend_reg[c][ADDEND_W-1] && !sum[c][DEFICIT_W+1];
     end
   end
 
-  // A channel without backlog keeps at most one quantum, and the sum
-  // saturates at the ends of the range
+  // Cap and saturation
   always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (!rst_n) begin
         deficit_reg[c] <= {DEFICIT_W{1'b0}};
       end else if (!backlogged_reg[c] && over_quantum[c]) begin
         deficit_reg[c] <= capped[c];
-      end else if (sum[c][DEFICIT_W] != sum[c][DEFICIT_W-1]) begin
-        deficit_reg[c] <= sum[c][DEFICIT_W] ? DEFICIT_MIN : DEFICIT_MAX;
+      end else if (over_top[c]) begin
+        deficit_reg[c] <= DEFICIT_MAX;
+      end else if (over_bottom[c]) begin
+        deficit_reg[c] <= DEFICIT_MIN;
       end else begin
         deficit_reg[c] <= sum[c][DEFICIT_W-1:0];
       end
