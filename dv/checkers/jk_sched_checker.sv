@@ -51,6 +51,9 @@ module jk_sched_checker #(
     input wire                              desc_take_valid,
     input wire [                       3:0] desc_take_channel,
     input wire [       NUM_CHANNELS*10-1:0] desc_amount,
+    input wire [             DEFICIT_W-1:0] move_left,
+    input wire [                      15:0] move_refund,
+    input wire [                      16:0] move_charge,
 
     // Output rings
     input wire [   NUM_CHANNELS*32-1:0] out_consumer,
@@ -329,6 +332,14 @@ module jk_sched_checker #(
     end
   endgenerate
 
+  // Takeover move step, registered with the amount left: at most 65,535
+  // refunded to the old holder and the same charged to the taker
+  wire [15:0] move_step_expected = (|move_left[DEFICIT_W-1:16]) ? 16'hffff : move_left[15:0];
+  assert property (@(posedge clk) disable iff (!rst_n)
+      move_refund == move_step_expected && move_charge == 17'(-{1'b0, move_step_expected}))
+  else $error("move step %0d, charge %0d, with %0d engine-cycles left", move_refund,
+              $signed(move_charge), move_left);
+
   wire unused = &{1'b0, completion_done, visible_valid, stop_valid};
 
 endmodule
@@ -375,6 +386,9 @@ bind jk_sched jk_sched_checker #(
     .desc_take_valid          (desc_take_valid),
     .desc_take_channel        (desc_take_channel),
     .desc_amount              (share.desc_amount_reg),
+    .move_left                (share.move_left_reg),
+    .move_refund              (share.move_refund_reg),
+    .move_charge              (share.move_charge_reg),
     .out_consumer             (out_consumer),
     .ring_size_log2           (ring_size_log2),
     .holder_ready             (admit.channel_ready[reserve_channel]),
