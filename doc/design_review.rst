@@ -44,10 +44,10 @@ The faults of the first review are given below.
        partitions 3 and 4, and partition 4 emits each ahead of its
        run-level records. The assembler drains partition 1, then partition
        4, per CTU.
-     - Slice-engine test (``jk_se``), dense CTU case with the lane stalled.
-       At the top level, ``top_throughput`` runs dense 3840-wide frames with
-       20 % write backpressure, but no top-level test runs a CTU of 64 CUs
-       with every TU coded (item 30 of the known issues).
+     - Slice-engine test (``jk_se``), dense CTU case with the lane stalled,
+       and ``top_dense_ctu``, whose frames in one and two slices hold only
+       CTUs of 64 8x8 CUs with every TU coded, with the write channels held
+       low in 80 % of cycles.
    * - 2
      - An even split of the frame budget fails legal frames (2160p in four
        slices has 9, 9, 8 and 8 rows).
@@ -287,8 +287,10 @@ interface specification and the known issues. The faults are given below.
      - ``top_isolation_paced`` in both simulators, and
        ``top_isolation_loaded``, a known failure (item 4 of the known
        issues), which runs in Verilator in ``make test`` and in both
-       simulators in ``make test-all``. ``top_isolation`` stays in the suite
-       as a known failure for this reason (item 4).
+       simulators in ``make test-all``. ``top_isolation``, whose healthy
+       channels are backlogged, checks that each keeps at least 95 % of its
+       weight's share of the engine-cycles spent while they have work, and
+       prints its rate against the clean run without checking it.
    * - 3.4
      - A long one-slice frame under an 8-slice reservation charges the
        holder past the floor of a 26-bit deficit, and the holder later takes
@@ -337,9 +339,11 @@ The faults found are given below.
        its 64 bytes reserved, because until then a disable or a ring write
        can still remove it, and it retires within 2,000 cycles of that.
      - ``top_desc_flood`` measures each DESC frame from its take and prints
-       the time from its check too. The scheduler unit case that this fault
-       needs, a DESC frame behind a good head that waits for a block, is not
-       written (item 2 of the known issues).
+       the time from its check too. The DESC cases of the scheduler unit
+       test (``jk_sched``) place a DESC frame behind a good head of 8, 4 or
+       1 slices that waits for a block, and check that it is taken after
+       the head, charged one quantum, made visible after the head and
+       retired within 2,000 cycles of its take.
    * - 4.2
      - A channel stops on a failed completion write with a frame in its
        head slot and the next descriptor's fetch in flight. The host
@@ -386,9 +390,8 @@ The faults found are given below.
      - ``top_reset_first_access`` (an access on each port in the first
        cycle allowed and one cycle before) in both simulators, and
        ``top_reset_pulses`` (pulses of one and three cycles in mid-traffic
-       on both ports), which passes in Verilator and is a known failure in
-       the team simulator (item 29 of the known issues). The reset monitor
-       checks every reset of every top-level test.
+       on both ports) in both simulators. The reset monitor checks every
+       reset of every top-level test.
    * - 4.5
      - A channel that sends only bad descriptors is charged a quantum per
        DESC frame while refills give back a fraction of that, so its deficit

@@ -210,7 +210,8 @@ POINTS = [
               Lines(test, r"^consumer of channel \d+ stops at cycle", label="consumer stop"),
               Lines(test,
                     r"^ISOLATION channel=\d+ reference_bins_per_cycle=\S+ "
-                    r"bins_per_cycle=(?!0(\.0*)? )\d\S* change_pct=\S+ limit_pct=\S+ *$",
+                    r"bins_per_cycle=(?!0(\.0*)? )\d\S* change_pct=\S+ limit_pct=\S+"
+                    r"( checked=[01])? *$",
                     least=2, label="other channels decoding"))]),
     Point("corrupted frames until the interval ends",
           LateFaultyStarts("top_isolation_paced")),
