@@ -362,7 +362,7 @@ The faults found are given below.
        stops the channel with the head slot full and the next descriptor's
        fetch in flight, and checks the records against the model for order
        and duplicates. A channel holds at most two descriptors, so both
-       slots full with a third fetch in flight cannot occur (item 28 of the
+       slots full with a third fetch in flight cannot occur (item 27 of the
        known issues).
    * - 4.3
      - A 2-slice head reserves first, narrow frames keep filling the other
@@ -413,7 +413,7 @@ changes fair selection, the reservation, the registers and the budgets. It
 was reviewed before it was built by one reviewer who had only the
 requirements and the plan. The faults found are given below. Preemption is
 not yet in the RTL, so none of the tests named in the last column exists
-yet, and the feature is listed in the known issues.
+yet, and the feature is listed in the known issues (item 29).
 
 .. list-table:: Review of preemption
    :header-rows: 1

@@ -56,15 +56,21 @@ Item  Kind            Reason
                       team simulator the rates held within -2.06 to +0.55 %, and the
                       test passes there. In both simulators the engines were in use
                       0.957 and 0.964 of the backlogged interval against the test's
-                      0.85, and DESC frames retired at most 423 cycles after being
-                      taken from the head (466 and 467 after their check), against
-                      2,000 (``make test-all`` on the release commit). The three
-                      channels are backlogged, so each one's rate depends on the
-                      order in which they run dry, and pacing them below their share
-                      as top_isolation_paced does would make the measure stable, but
-                      that is not built. No scheduler unit case places a DESC frame
-                      behind a good head that waits for a block (design review row
-                      4.1).
+                      0.85, and all 900 DESC frames that the generator sends were
+                      taken and retired, at most 423 cycles after being taken from
+                      the head (466 and 467 after their check), against 2,000
+                      (``make test`` in Verilator on the current RTL, and a run of
+                      the test alone in the team simulator). The three channels are
+                      backlogged, so each one's rate depends on the order in which
+                      they run dry. Pacing them below their share as
+                      top_isolation_paced does cannot keep the 0.85 engine use if
+                      channel 0's weight counts in the shares (1.6, 1.6 and 3.2
+                      engines, 0.80 of them). The DESC cases of the scheduler unit
+                      test place a DESC frame behind a good head of 8, 4 or 1 slices
+                      that waits for a block (design review row 4.1): in both
+                      simulators it was taken 10 to 13 cycles after the head's
+                      commit, charged exactly one quantum, became visible after the
+                      head and retired 10 to 44 cycles after its take.
 3     weakness        Context loads end within 300 cycles of their first memory read
                       with little margin: the worst at the top level is 288 cycles
                       in top_ctx_two_gangs in Verilator and 286 in the team
@@ -76,39 +82,46 @@ Item  Kind            Reason
                       where the 300-cycle check is not applied, loads of ``make
                       throughput-full`` took up to 311 cycles (Verilator) and 313
                       (team simulator).
-4     failing test    top_isolation misses the 5 % limit on the other channels'
-                      rates, and top_isolation_loaded fails its premise (``make
-                      test-all`` on the release commit). In top_isolation the
-                      healthy channels are backlogged, so they receive the engine
-                      time that the faulty and the stopped channel leave, as section
-                      10.2 of the interface specification requires: channels 2 and 3
-                      ran 20.41 % and 15.77 % faster than in the clean run in
-                      Verilator, and in the team simulator one healthy channel ran
-                      19.83 % faster and another 5.99 % slower. A trace of the team
-                      simulator's runs found no engine time taken from channel 2 by
-                      the faulty channels, which held 2.66 engines on average over
-                      its interval against 3.19 in the clean run, every reservation
-                      of channel 0 charged to channel 0. The clean run was the
-                      outlier: there channel 2's last frame started 2 cycles before
-                      channel 0's 8-slice reservation and escaped it, while in
-                      Verilator the same frame waited behind it, so with backlogged
-                      channels each rate is set by such a race and top_isolation
-                      cannot measure isolation. The trace also showed 3 engines idle
-                      for 384 cycles while channel 2 had frames waiting, with grants
-                      every 128 cycles while its deficit climbed, which was not
-                      traced further. top_isolation_loaded paces four healthy
-                      channels of mixed gang widths at one frame every 4,400 cycles.
-                      Their rates stayed within -1.43 to +1.70 % (Verilator) and
-                      +1.28 to +2.07 % (team simulator), and the worst bad frame
-                      retired 813 and 730 cycles after its final error, but the
-                      engines were owned only 83.6 % and 82.8 % of the clean run
-                      against the test's own 85 %, so the test fails its premise
-                      that the engines are loaded. Healthy frames wait up to about
-                      9,000 cycles behind 8-slice reservations, so the channels'
-                      engine needs move by several percent between runs.
-                      top_isolation_paced, whose other channels stay well below
-                      their share, passes within -0.40 to +0.44 % (Verilator) and
-                      -0.96 to +0.41 % (team simulator).
+4     failing test    top_isolation_loaded fails its premise that the engines are
+                      loaded. It paces four healthy channels of mixed gang widths at
+                      one frame every 4,400 cycles beside a faulty and a stopped
+                      channel. Their rates stayed within -1.43 to +1.70 %
+                      (Verilator) and +1.28 to +2.07 % (team simulator) of the clean
+                      run, and the worst bad frame retired 813 and 730 cycles after
+                      its final error, but the engines were owned only 83.6 % and
+                      82.8 % of the clean run against the test's own 85 % (``make
+                      test`` in Verilator on the current RTL, and a run of the test
+                      alone in the team simulator). Most idle time is the drain of
+                      channel 0's 8-slice reservations while healthy gangs finish,
+                      and the figure moves by several percent with the order of the
+                      drains. Three other pacings were run in the team simulator:
+                      one 8-slice frame of channel 0 in nine gave 86.6 %, one in
+                      thirteen 84.4 %, and one in nine with larger frames on
+                      channels 2 and 3 gave 83.9 %, so none gave margin and none was
+                      kept. top_isolation, whose healthy channels are backlogged,
+                      checks instead that each keeps at least 95 % of its weight's
+                      share of the engine-cycles spent while they have work.
+                      Channels 2 and 3 took 0.3015 and 0.3181 (Verilator) and 0.3074
+                      and 0.3195 (team simulator) against a floor of 0.2375, and
+                      their rates against the clean run, +20.41 % and +15.77 % in
+                      Verilator, are printed without a check, because a race at the
+                      end of the clean run sets them. A trace of top_isolation
+                      showed free engines idle for about 300 cycles while channel 2
+                      had frames waiting, and the held-credit rule of section 10.2
+                      of the interface specification makes that wait. Channel 3 had
+                      taken both of its fetched heads and held credit for 305 cycles
+                      while its next descriptor was fetched, channel 2's ready
+                      2-slice head fitted free engines 6 and 7 but had a deficit of
+                      -3,920, and no grant is made while a channel holds credit.
+                      Channel 3's two running gangs used up its grant every 128
+                      cycles, and only then was a grant made. Such a wait lasts at
+                      most the hold, which ends when the fetch returns (one
+                      descriptor read of up to 400 cycles in this test, then the
+                      check and the head age). A monitor over the whole run found no
+                      channel with credit and a ready head that fitted the free
+                      engines waiting more than 21 cycles. top_isolation_paced
+                      passes within -0.40 to +0.44 % (Verilator) and -0.96 to +0.41
+                      % (team simulator).
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
@@ -140,25 +153,39 @@ Item  Kind            Reason
                       gate-level runs (``make gates``) use no cell delays, and the
                       reset check from unknown values only looks for unknown
                       outputs, so it cannot catch a known but wrong one.
-7     missed target   The default build misses 533 MHz at the slow corner by 185.5
+7     missed target   The default build misses 533 MHz at the slow corner by 131.6
                       ps in the synthesis timer's ideal-clock report, while its
-                      layout estimate meets by +37 ps (``make synth``, which runs to
-                      its end in 422 s with 2,443 MB reported by synthesis; the
-                      estimate is the tool's own whole-design result, so estimates
-                      before it are not comparable). The worst paths run from the
-                      scheduler's idle-charge move (move_to_reg of jk_sched_share)
-                      into the deficit addends (-185.5 ps) and move_left_reg (-133.0
-                      ps), followed by each engine's significance partition
+                      layout estimate meets by +84 ps (``make synth`` on the current
+                      RTL, with 1,080,993 cells, 226,624 registers and 2,414 MB
+                      reported by synthesis; the estimate is the tool's own
+                      whole-design result, so estimates before it are not
+                      comparable). The takeover's idle-charge move, the worst path
+                      of the release (-185.5 ps into the deficit addends and -133.0
+                      ps from move_left_reg), now takes its step and the amount left
+                      from registers loaded a cycle ahead, with every charge on the
+                      same cycle as before, and no path of it is among the 200 worst
+                      end points. The worst paths are now the deficit update of
+                      jk_sched_share, whose 72-bit add closes on deficit_reg in one
+                      cycle (-131.6 ps), and each engine's significance partition
                       (state_reg and tag_read_reg of jk_pe_tu) into the forwarding
-                      select of bank 3 of jk_ctx (-158.2 ps in engine 1). No reset
-                      path is among the 200 worst end points. The ideal-clock report
-                      takes wire loads by fan-out and leaves the nets of high
-                      fan-out unbuffered, and in the whole e2c4 layout every path
-                      met the clock. Registering the bank address a cycle ahead in
-                      every partition is not built. A request stage in jk_pe_front
-                      for partition 3 was built, measured (no gain beyond the
-                      run-to-run spread) and left out, because it cost a cycle after
-                      each coded-group flag.
+                      select of bank 3 of jk_ctx (-101.0 ps in engine 7). ``make
+                      synth-unit UNIT=jk_sched`` gives -180.9 ps on the same deficit
+                      loop for the current RTL, against -32.8 ps for the share
+                      change alone before it was merged with the other scheduler
+                      changes, so the figure of that loop moves by more than 100 ps
+                      between runs of nearly the same logic. Two attempts at the
+                      deficit loop, increments by block flags and a pending step of
+                      the upper part, reached -58.3 ps and -83.8 ps in the scheduler
+                      alone, the second with new paths into the admission at -80.4
+                      ps, and neither was kept. No reset path is among the 200 worst
+                      end points. The ideal-clock report takes wire loads by fan-out
+                      and leaves the nets of high fan-out unbuffered, and in the
+                      whole e2c4 layout of the release's RTL every path met the
+                      clock. Registering the bank address a cycle ahead in every
+                      partition is not built. A request stage in jk_pe_front for
+                      partition 3 was built, measured (no gain beyond the run-to-run
+                      spread) and left out, because it cost a cycle after each
+                      coded-group flag.
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
@@ -297,15 +324,17 @@ Item  Kind            Reason
                       the first register and by the copy of the unit behind each
                       port. The copies are kept apart only by a dont_touch
                       attribute. The bound checkers start once they have seen their
-                      unit's reset and stay off at the first edge after each unit
-                      reset, where a disable condition read at that edge would
-                      already see the reset released. The cover points are not gated
-                      in that way, so a random start state can count a cover before
-                      the first reset. irq is not gated by the first register and
-                      falls two edges after rst_n is sampled low. The port gates'
-                      term of the unit's own copy is redundant today, because
-                      jk_regs and jk_memif already hold their ports closed in reset,
-                      so no test can catch its removal.
+                      unit's reset, and their disables read the unit's reset copy as
+                      sampled at the clock edge, so both simulators keep them off at
+                      the edges that sample it low and check from the next one.
+                      Other terms of some disables (slice_start, start_valid,
+                      deficit_last_valid) are still read as live nets. The cover
+                      points are not gated in that way, so a random start state can
+                      count a cover before the first reset. irq is not gated by the
+                      first register and falls two edges after rst_n is sampled low.
+                      The port gates' term of the unit's own copy is redundant
+                      today, because jk_regs and jk_memif already hold their ports
+                      closed in reset, so no test can catch its removal.
 22    weakness        top_e2c4_frames, top_reset_first_access, top_reset_pulses and
                       the gate-level runs use the testbench's ports-only mode, which
                       does not check the CYCLES counters, the retire bound, gang
@@ -332,19 +361,14 @@ Item  Kind            Reason
                       channel stays enabled forces head_ready low inside jk_sched,
                       and after such a release the old holder holds credit as if it
                       were fetching.
-25    weakness        The scheduler checker's own count of the wait on a busy block
-                      still restarts at a DESC frame of the holder's channel, where
-                      the shared reference count does not.
-26    weakness        The completion writer keeps at most 8 completion lines
+25    weakness        The completion writer keeps at most 8 completion lines
                       unanswered, which caps completion writes at about one per 50
-                      cycles at a 400-cycle write latency. jk_sched_retire hands
-                      over the lowest-numbered ready frame slot rather than the
-                      oldest, and a completion line refused by the window check
-                      waits for the answers of the lines ahead of it. Younger frames
-                      of a channel that stops may already have their completion
-                      entries in memory beyond OUT_PRODUCER, where they never become
-                      visible.
-27    weakness        The reset tests never complete a handshake at the edge that
+                      cycles at a 400-cycle write latency. A completion line refused
+                      by the window check waits for the answers of the lines ahead
+                      of it. Younger frames of a channel that stops may already have
+                      their completion entries in memory beyond OUT_PRODUCER, where
+                      they never become visible.
+26    weakness        The reset tests never complete a handshake at the edge that
                       first samples rst_n low, because the testbench drops its valid
                       signals before it, and they do not check the outcomes of
                       transfers cut by a reset (the rest of a write burst, a cut
@@ -352,58 +376,59 @@ Item  Kind            Reason
                       the e2c4 build, and its reset points depend on random
                       backpressure, so a change of timing can move them, and a
                       missed point fails the test rather than passing it.
-28    weakness        A channel holds at most two descriptors, fetched or in flight,
+27    weakness        A channel holds at most two descriptors, fetched or in flight,
                       so both slots full with a third fetch in flight cannot occur.
                       top_rewind_stopped checks the reachable case of a full head
                       slot and the next descriptor's fetch in flight at the stop,
                       whose margin was 1,400 to 2,600 cycles in the runs made and
                       depends on timing.
-29    failing test    top_reset_pulses fails in the team simulator. After a
-                      one-cycle reset in mid-traffic, eight assertions of the unit
-                      checkers (jk_regs, a jk_fifo of the read address queue,
-                      jk_memif, jk_ctx_stage and jk_ctx) fire at the edge after the
-                      units' reset, while every port check and all 12 frames pass,
-                      and Verilator passes the same stimulus. The team simulator
-                      reads a disable condition at the edge itself, where a unit's
-                      reset copy is already high again while the unit's outputs
-                      still hold their values from before the reset. Keeping the
-                      checkers off for one more edge after each reset cleared it,
-                      but let the planted fault M012, which is caught at the first
-                      edge after a reset, survive, so it was taken back. A checker
-                      enable that follows both simulators' timing is not built. The
-                      test's line marks it as failing in the team simulator only, on
-                      those five checkers (item 32).
-30    weakness        No top-level test runs a CTU of 64 8x8 CUs with every TU coded
-                      (design review row 1). The slice-engine test (jk_se) runs that
-                      dense CTU with the record lane stalled, and top_throughput
-                      runs dense 3840-wide frames with 20 % write backpressure.
-31    weakness        A review of the scheduler, record and memory-interface RTL for
-                      this release found no functional fault but left these points,
-                      which were not changed because the release's synthesis, layout
-                      and proofs ran on this RTL. The admission's output-ring credit
-                      result is right only because the fetch unit's head age of 3
-                      cycles (HEAD_AGE_READY in jk_sched_fetch) matches the four
-                      stages of the credit check in jk_sched_admit, and no shared
-                      define ties the two. Address, index and ring-size widths are
-                      written as literals (40, 16 and 5 bits) in jk_sched,
-                      jk_sched_fetch, jk_sched_check and jk_cabac, and
-                      jk_sched_fetch picks descriptor fields by bit position.
-                      jk_cabac and jk_rec name their build parameters NE, NC and P.
-                      jk_rec, jk_memif and jk_memif_write draw their section titles
-                      with the banner's rule. jk_sched_admit holds about 590 lines
-                      of logic, at the split limit. Fewer than three quarters of the
-                      comments of jk_sched_share and jk_sched_admit are bare labels.
-32    weakness        An audit of the top-level checks for checks that cannot fail
-                      found gaps that remain. The DESC retire check of a run with no
-                      DESC frame prints frames=0 and passes, and only the
-                      generator's status list makes top_desc_flood hold DESC frames.
-                      The isolation test's engine need of a channel is taken as 0
-                      when its span is empty, which passes that check.
-                      top_disable_reserved picks the descriptor whose refetch it
-                      checks by the block's own DESC_CONSUMER, and skips its busy-
-                      engine check when few frames are left. The throughput figure
-                      counts the bins that the engines report, and top_throughput
-                      does not compare them with the model's bins. A known failure
-                      of top_reset_pulses in the team simulator accepts any
-                      assertion of the five checkers it names, at any cycle.
+28    weakness        Short local names of build parameters remain in jk_memif_read
+                      (NE and P), jk_se (P) and the checkers of jk_se and jk_rec.
+                      The change that named the scheduler's and the top's widths and
+                      descriptor fields in jk_defs.vh was tested (lint, elaboration,
+                      the three scheduler unit tests and top_e1_frames,
+                      top_e2c4_frames and top_e4c16w8192 in both simulators) but not
+                      proved unchanged: a Yosys equivalence run of jk_sched before
+                      and after did not decide within 15 minutes, and a generic
+                      synthesis of both gave the same registers and 0.11 % more
+                      gates after. The credit check's depth JK_CREDIT_STAGES must be
+                      at least 3, which only the scheduler checker enforces, so
+                      synthesis and the proofs would accept a smaller value.
+29    not built       Preemption at row-group boundaries, the first later feature,
+                      is built only in the reference model and described in section
+                      9 of the architecture. The model gives each slice's state at
+                      every row-group boundary (both estimates of every context, the
+                      range, offset and bit count of each decoder, the committed
+                      byte and CTU counts and the ended flag) and the first engine's
+                      line-buffer properties, and decodes a frame resumed from that
+                      state, and its tests (``model/pytest``) require the resumed
+                      output to equal the uninterrupted decode. The RTL has no
+                      suspend or resume and the scheduler no suspension policy. The
+                      registers (CONTROL.PREEMPT, SAVE_BASE, SUSPENDS and
+                      PREEMPT_THRESHOLD), the save-area layout, the status code of a
+                      failed restore read and the threshold's reset value are not
+                      yet in the interface specification, which must also say what
+                      is saved for a partition of zero length, whose decoder never
+                      starts. No testbench compares a save area with the model's
+                      state, and the suspend, resume, fairness and throughput
+                      figures with preemption are not measured.
+30    weakness        The scheduler checker's own count of the wait on a busy block
+                      ends only at a frame of the holder placed on engines, as the
+                      shared reference count does, but it does not require the
+                      holder to be admissible while it counts, where the reference
+                      count does. A holder that waits only on its own frames in
+                      flight after its block is freed could therefore trip it,
+                      although no test has done so. A DESC frame of the holder's
+                      channel cannot be taken while its head waits, because a
+                      channel's frames leave in order, so the unit cases show the
+                      changed count only through a standalone run of the checker
+                      that was not committed.
+31    weakness        top_dense_ctu runs two frames of dense CTUs (64 8x8 CUs with
+                      every TU coded) in one and two slices, with the write channels
+                      held low in 80 % of cycles, in Verilator only in ``make
+                      test``. Its final three-row form was not run in the team
+                      simulator, where an earlier four-row form passed. That it
+                      fails on a lost record was shown only through a changed
+                      expected ring word, and on a WATCHDOG retire through a
+                      watchdog limit of 40.
 ====  ==============  ==============================================================
