@@ -62,15 +62,33 @@ Item  Kind            Reason
                       (``make test`` in Verilator on the current RTL, and a run of
                       the test alone in the team simulator). The three channels are
                       backlogged, so each one's rate depends on the order in which
-                      they run dry. Pacing them below their share as
-                      top_isolation_paced does cannot keep the 0.85 engine use if
-                      channel 0's weight counts in the shares (1.6, 1.6 and 3.2
-                      engines, 0.80 of them). The DESC cases of the scheduler unit
-                      test place a DESC frame behind a good head of 8, 4 or 1 slices
-                      that waits for a block (design review row 4.1): in both
-                      simulators it was taken 10 to 13 cycles after the head's
-                      commit, charged exactly one quantum, became visible after the
-                      head and retired 10 to 44 cycles after its take.
+                      they run dry. Two attempts to pace them below their share
+                      failed and were not kept. Counting channel 0's weight, their
+                      shares are 1.6, 1.6 and 3.2 engines, 0.80 of the engines,
+                      below the 0.85 that the test needs. Leaving it out, because
+                      channel 0 uses no engine, gives 2, 2 and 4 engines, and one
+                      doorbell per channel every 1,649 cycles (91 % of the share at
+                      the 3,000 cycles a slice that section 3.10 of the Top-Level
+                      Test Plan assumes) held the rates within 0.2 % in both
+                      simulators, but the engines were in use only 0.55 of the
+                      interval, each channel's share followed its own load (6.6 to
+                      12.1 % from its weight in its windows of 100 frames, a check
+                      that passes when backlogged), and channel 0's 900 descriptors
+                      ran out after about 139,000 cycles, before any paced channel
+                      had a whole window. A slice held its engine for 1,630 to 1,930
+                      cycles at that load and 2,100 to 2,300 cycles near 95 % engine
+                      use, not 3,000, and the reference model gives no engine time
+                      to pace from. With 1,200 descriptors, doorbells every 1,150
+                      cycles gave 0.94 to 0.95 engine use, but channel 1 missed its
+                      share by 5.25 % in Verilator and moved 4.14 % in the team
+                      simulator, and every 1,000 cycles channels 1 and 2 moved -7.74
+                      and +7.02 %. So no interval held every check in both
+                      simulators. The DESC cases of the scheduler unit test place a
+                      DESC frame behind a good head of 8, 4 or 1 slices that waits
+                      for a block (design review row 4.1): in both simulators it was
+                      taken 10 to 13 cycles after the head's commit, charged exactly
+                      one quantum, became visible after the head and retired 10 to
+                      44 cycles after its take.
 3     weakness        Context loads end within 300 cycles of their first memory read
                       with little margin: the worst at the top level is 288 cycles
                       in top_ctx_two_gangs in Verilator and 286 in the team
