@@ -294,17 +294,22 @@ Item  Kind            Reason
                       were loaded (Top-Level Test Plan, section 9.3), on commit
                       19f7fe9, whose tests differ from the release's only in the
                       known-failure rule and the checks added after it, which is
-                      within CI's limit of 120 minutes. On eight cores it passed in
-                      1,592 s (26.5 minutes) with 7,688 s of processor time on the
-                      release commit, beside one full-size simulation. The team
-                      simulator runs every unit test but only the top-level set of
-                      section 9.4, so a difference between the simulators in the
-                      other top-level tests is found only by ``make test-all``,
-                      which runs outside CI. It ran on the release commit (271
-                      passed, the 7 known failures as listed, in 1,642 s with eight
-                      jobs on a loaded machine). The mutants take their baselines
-                      from the coverage builds of the test run. The build limit of
-                      3,600 s is wall time.
+                      within CI's limit of 120 minutes. On the current main, with
+                      the tests added since the release, it passed in 1,704 s (28.4
+                      minutes) with 11,541 s of processor time on eight cores from a
+                      clean clone, and the two-core time was not measured again. At
+                      that processor time two cores need at least about 96 minutes,
+                      near CI's limit of 120, where the two-core run above used
+                      6,892 s. On eight cores it passed in 1,592 s (26.5 minutes)
+                      with 7,688 s of processor time on the release commit, beside
+                      one full-size simulation. The team simulator runs every unit
+                      test but only the top-level set of section 9.4, so a
+                      difference between the simulators in the other top-level tests
+                      is found only by ``make test-all``, which runs outside CI. It
+                      ran on the release commit (271 passed, the 7 known failures as
+                      listed, in 1,642 s with eight jobs on a loaded machine). The
+                      mutants take their baselines from the coverage builds of the
+                      test run. The build limit of 3,600 s is wall time.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
