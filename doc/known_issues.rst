@@ -300,16 +300,21 @@ Item  Kind            Reason
                       clean clone, and the two-core time was not measured again. At
                       that processor time two cores need at least about 96 minutes,
                       near CI's limit of 120, where the two-core run above used
-                      6,892 s. On eight cores it passed in 1,592 s (26.5 minutes)
-                      with 7,688 s of processor time on the release commit, beside
-                      one full-size simulation. The team simulator runs every unit
-                      test but only the top-level set of section 9.4, so a
-                      difference between the simulators in the other top-level tests
-                      is found only by ``make test-all``, which runs outside CI. It
-                      ran on the release commit (271 passed, the 7 known failures as
-                      listed, in 1,642 s with eight jobs on a loaded machine). The
-                      mutants take their baselines from the coverage builds of the
-                      test run. The build limit of 3,600 s is wall time.
+                      6,892 s. The proofs run beside the tests with a limit of 400 s
+                      each, and sched_takeover was cut off at that limit once when
+                      ``make formal`` ran beside another ``make ci`` on the same
+                      eight cores, so a loaded machine can fail a proof that took 92
+                      s of wall time in the clean run. On eight cores it passed in
+                      1,592 s (26.5 minutes) with 7,688 s of processor time on the
+                      release commit, beside one full-size simulation. The team
+                      simulator runs every unit test but only the top-level set of
+                      section 9.4, so a difference between the simulators in the
+                      other top-level tests is found only by ``make test-all``,
+                      which runs outside CI. It ran on the release commit (271
+                      passed, the 7 known failures as listed, in 1,642 s with eight
+                      jobs on a loaded machine). The mutants take their baselines
+                      from the coverage builds of the test run. The build limit of
+                      3,600 s is wall time.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
