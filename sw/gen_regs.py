@@ -25,7 +25,8 @@ COLUMNS = ["page", "offset", "name", "access", "reset", "description"]
 
 # Defines of jk_defs.vh that hold reset values, by register name
 RESET_DEFINES = {"ID": "JK_REG_ID_VALUE", "VERSION": "JK_REG_VERSION_VALUE",
-                 "WATCHDOG_LIMIT": "JK_REG_WATCHDOG_RESET"}
+                 "WATCHDOG_LIMIT": "JK_REG_WATCHDOG_RESET",
+                 "PREEMPT_THRESHOLD": "JK_REG_THRESHOLD_RESET"}
 
 
 def read_table():

@@ -28,9 +28,11 @@
 #define JK_CABAC_WATCHDOG_LIMIT_RESET      0x00010000u
 #define JK_CABAC_ENGINE_BUSY               0x01Cu  /* RO     Engines owned by a gang */
 #define JK_CABAC_ENGINE_BUSY_RESET         0x00000000u
+#define JK_CABAC_PREEMPT_THRESHOLD         0x020u  /* RW     Deficit in engine-cycles below which frames may be suspended */
+#define JK_CABAC_PREEMPT_THRESHOLD_RESET   0x00100000u
 
 /* Channel page, from JK_CABAC_CHANNEL_BASE(c) */
-#define JK_CABAC_CH_CONTROL                0x00u  /* RW     Channel control (ENABLE) */
+#define JK_CABAC_CH_CONTROL                0x00u  /* RW     Channel control (ENABLE, PREEMPT) */
 #define JK_CABAC_CH_CONTROL_ADDR(c)        (JK_CABAC_CHANNEL_BASE(c) + JK_CABAC_CH_CONTROL)
 #define JK_CABAC_CH_CONTROL_RESET          0x00000000u
 #define JK_CABAC_CH_STATUS                 0x04u  /* RO/W1C Channel status */
@@ -108,5 +110,11 @@
 #define JK_CABAC_CH_LAST_STATUS            0x64u  /* RO     Status word of the last reported frame */
 #define JK_CABAC_CH_LAST_STATUS_ADDR(c)    (JK_CABAC_CHANNEL_BASE(c) + JK_CABAC_CH_LAST_STATUS)
 #define JK_CABAC_CH_LAST_STATUS_RESET      0x00000000u
+#define JK_CABAC_CH_SAVE_BASE              0x68u  /* CFG    First 4 KB granule of the save area */
+#define JK_CABAC_CH_SAVE_BASE_ADDR(c)      (JK_CABAC_CHANNEL_BASE(c) + JK_CABAC_CH_SAVE_BASE)
+#define JK_CABAC_CH_SAVE_BASE_RESET        0x00000000u
+#define JK_CABAC_CH_SUSPENDS               0x6Cu  /* RO     Suspensions of the channel's frames */
+#define JK_CABAC_CH_SUSPENDS_ADDR(c)       (JK_CABAC_CHANNEL_BASE(c) + JK_CABAC_CH_SUSPENDS)
+#define JK_CABAC_CH_SUSPENDS_RESET         0x00000000u
 
 #endif

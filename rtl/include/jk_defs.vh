@@ -66,6 +66,7 @@
 `define JK_STATUS_BUDGET       4'd9
 `define JK_STATUS_WRITE        4'd10
 `define JK_STATUS_WATCHDOG     4'd11
+`define JK_STATUS_RESTORE      4'd12
 
 // Error partition field: 0 to 4 name a partition
 `define JK_LOCATION_SLICE      3'd5
@@ -308,9 +309,11 @@
 `define JK_REG_IRQ_ENABLE      12'h014
 `define JK_REG_WATCHDOG_LIMIT  12'h018
 `define JK_REG_ENGINE_BUSY     12'h01C
+`define JK_REG_PREEMPT_THRESHOLD 12'h020
 `define JK_REG_ID_VALUE        32'h4A4B_4342
 `define JK_REG_VERSION_VALUE   32'h0001_0000
 `define JK_REG_WATCHDOG_RESET  32'h0001_0000
+`define JK_REG_THRESHOLD_RESET 32'h0010_0000
 
 `define JK_CHANNEL_PAGE_BASE   12'h100
 `define JK_CHANNEL_PAGE_BYTES  12'h080
@@ -340,5 +343,20 @@
 `define JK_CH_CYCLES_HI        7'h5C
 `define JK_CH_LAST_TAG         7'h60
 `define JK_CH_LAST_STATUS      7'h64
+`define JK_CH_SAVE_BASE        7'h68
+`define JK_CH_SUSPENDS         7'h6C
+
+// Channel CONTROL bits
+`define JK_CONTROL_ENABLE      0
+`define JK_CONTROL_PREEMPT     1
+
+// -----------------------------------------------------------------------------
+// Save area of a suspended frame, from SAVE_BASE x 4096
+// -----------------------------------------------------------------------------
+`define JK_SAVE_GRANULES       3
+`define JK_SAVE_CONTEXT_BYTES  1024
+`define JK_SAVE_STATE_OFFSET   8192
+`define JK_SAVE_STATE_BYTES    64
+`define JK_SAVE_LINE_OFFSET    8704
 
 `endif
