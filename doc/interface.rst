@@ -228,8 +228,8 @@ strobe set. A line that is only partly written is sent as single beats
 (m_axi_awlen 0), one for each 32-byte half that holds written bytes, with
 m_axi_wstrb marking exactly the bytes written.
 
-Records of engine e use m_axi_awid e. Completion entries use m_axi_awid
-NUM_ENGINES. A write response of SLVERR or DECERR fails the write. Every write
+Records and save writes (section 10.8) of engine e use m_axi_awid e.
+Completion entries use m_axi_awid NUM_ENGINES. A write response of SLVERR or DECERR fails the write. Every write
 is checked against the window of its channel and a write outside it is not
 issued and counts as failed.
 
@@ -249,7 +249,7 @@ offsets, and address bits 1:0 are ignored.
 
 The register port handles one write and one read at a time, each through to
 its response. An access to an address outside the map (a global offset above
-0x01C, a channel offset above 0x064, a channel page at or above NUM_CHANNELS,
+0x020, a channel offset above 0x06C, a channel page at or above NUM_CHANNELS,
 or an offset at or above 0x100 + 0x80 x NUM_CHANNELS) gets SLVERR. Such a read
 returns zero and such a write changes nothing. A write to a read-only register
 gets OKAY and changes nothing.
@@ -275,25 +275,31 @@ The global page holds the registers below.
 
 .. table:: Global registers
 
-   ======  ==============  ======  ===========  ==================================
-   Offset  Name            Access  Reset        Fields
-   ======  ==============  ======  ===========  ==================================
-   0x000   ID              RO      0x4A4B4342   identification
-   0x004   VERSION         RO      0x00010000   interface version 1.0
-   0x008   PARAMS          RO      parameters   3:0 NUM_ENGINES, 12:8
-                                                NUM_CHANNELS, 29:16 MAX_WIDTH
-   0x00C   CONTROL         RW      0x00000000   0 RUN
-   0x010   IRQ_STATUS      W1C     0x00000000   15:0 COMPLETE of channel 0 to
-                                                15, 31:16 ERROR of channel 0
-                                                to 15
-   0x014   IRQ_ENABLE      RW      0x00000000   as IRQ_STATUS
-   0x018   WATCHDOG_LIMIT  RW      0x00010000   31:0 limit in cycles
-   0x01C   ENGINE_BUSY     RO      0x00000000   7:0 engine e owned by a gang
-   ======  ==============  ======  ===========  ==================================
+   ======  =================  ======  ===========  ==================================
+   Offset  Name               Access  Reset        Fields
+   ======  =================  ======  ===========  ==================================
+   0x000   ID                 RO      0x4A4B4342   identification
+   0x004   VERSION            RO      0x00010000   interface version 1.0
+   0x008   PARAMS             RO      parameters   3:0 NUM_ENGINES, 12:8
+                                                   NUM_CHANNELS, 29:16 MAX_WIDTH
+   0x00C   CONTROL            RW      0x00000000   0 RUN
+   0x010   IRQ_STATUS         W1C     0x00000000   15:0 COMPLETE of channel 0 to
+                                                   15, 31:16 ERROR of channel 0
+                                                   to 15
+   0x014   IRQ_ENABLE         RW      0x00000000   as IRQ_STATUS
+   0x018   WATCHDOG_LIMIT     RW      0x00010000   31:0 limit in cycles
+   0x01C   ENGINE_BUSY        RO      0x00000000   7:0 engine e owned by a gang
+   0x020   PREEMPT_THRESHOLD  RW      0x00100000   31:0 threshold T in engine-cycles
+   ======  =================  ======  ===========  ==================================
 
-PARAMS reads 0x20001008 in the default build. Frames are admitted only while
-CONTROL.RUN is 1. Clearing RUN stops admission and lets every frame in flight
-finish. Descriptor fetches go on while RUN is 0.
+PARAMS reads 0x20001008 in the default build. Frames are admitted and
+resumed only while CONTROL.RUN is 1. Clearing RUN stops admission and
+resumes, and lets every running frame finish or complete a suspension that
+was requested (section 10.11). Descriptor fetches go on while RUN is 0.
+
+PREEMPT_THRESHOLD holds the threshold T of the suspension policy (section
+10.9), an unsigned count of engine-cycles. A write applies from the next
+cycle. The reset value and its basis are given in section 10.13.
 
 WATCHDOG_LIMIT is given to each engine of a gang when its frame starts. An
 engine fires its dependency watchdog when it has had work and made no progress
@@ -313,7 +319,7 @@ Bits not listed read as zero and are ignored on write.
    ======  ==============  ======  ==========  ===================================
    Offset  Name            Access  Reset       Fields
    ======  ==============  ======  ==========  ===================================
-   0x00    CONTROL         RW      0x00000000  0 ENABLE
+   0x00    CONTROL         RW      0x00000000  0 ENABLE, 1 PREEMPT
    0x04    STATUS          RO/W1C  0x00000004  0 ENABLED, 1 BUSY, 2 IDLE,
                                                3 STOPPED (RO), 8 LOCKED,
                                                9 REFUSED, 10 WRITE_FAILED (W1C)
@@ -345,6 +351,9 @@ Bits not listed read as zero and are ignored on write.
    0x5C    CYCLES_HI       RO      0x00000000  bits 63:32 (latched)
    0x60    LAST_TAG        RO      0x00000000  tag of the last reported frame
    0x64    LAST_STATUS     RO      0x00000000  status word of that frame
+   0x68    SAVE_BASE       CFG     0x00000000  27:0 first 4 KB granule of the save
+                                               area (address bits 39:12)
+   0x6C    SUSPENDS        RO      0x00000000  31:0 completed suspensions
    ======  ==============  ======  ==========  ===================================
 
 The STATUS bits mean the following.
@@ -363,7 +372,7 @@ The STATUS bits mean the following.
                       channel is idle again
    8    LOCKED        a CFG write was ignored because the channel was enabled
                       or busy
-   9    REFUSED       a write of CONTROL.ENABLE = 1 was refused (section 5.4)
+   9    REFUSED       a write of CONTROL was refused (section 5.4)
    10   WRITE_FAILED  a completion write of the channel failed for good
    ===  ============  ==========================================================
 
@@ -381,7 +390,10 @@ ended, successfully or not. FAILED counts those of them whose status is not
 OK, WRITE included. BINS adds, every cycle, the bins decoded by every engine
 running a frame of the channel. CYCLES adds, every cycle, the number of
 engines that belong to gangs running frames of the channel, from admission to
-the cycle the gang is freed. The counters are cleared only by reset.
+the cycle the gang is freed, and from each resume to the cycle the gang is
+freed again. SUSPENDS counts the channel's completed suspensions (section
+10.9). It is a 32-bit count that wraps at 2^32 and is read without the
+high-word latch. The counters are cleared only by reset.
 
 5.4 Configuration and Enable
 ----------------------------
@@ -391,9 +403,10 @@ A CFG register can be written only while the channel is disabled
 time is ignored, gets OKAY, and sets STATUS.LOCKED. DESC_PRODUCER,
 OUT_CONSUMER, CONTROL, STATUS and the global registers are never locked.
 
-A write of 1 to CONTROL.ENABLE of a disabled channel checks the channel's
-configuration. The channel is enabled only if every check below holds.
-Otherwise ENABLE stays 0 and STATUS.REFUSED is set. The checks are:
+A write of CONTROL with ENABLE = 1 to a disabled channel checks the
+channel's configuration. When every check below holds, ENABLE and PREEMPT
+take the written values. Otherwise neither bit changes, so ENABLE stays 0
+and PREEMPT keeps its value, and STATUS.REFUSED is set. The checks are:
 
 * WINDOW_BASE is not above WINDOW_LIMIT;
 * the descriptor ring, bytes DESC_BASE to DESC_BASE + 32 x 2^n - 1, lies
@@ -401,14 +414,27 @@ Otherwise ENABLE stays 0 and STATUS.REFUSED is set. The checks are:
 * OUT_SIZE is 12 to 31;
 * the output ring, bytes OUT_BASE to OUT_BASE + 2^m - 1, lies inside the
   window;
-* STATUS.STOPPED is 0.
+* STATUS.STOPPED is 0;
+* when the written PREEMPT is 1, the save area lies inside the window.
 
 A byte address A lies inside the window when WINDOW_BASE x 4096 <= A <=
 WINDOW_LIMIT x 4096 + 4095. A range lies inside when its first and last bytes
-do and its end does not pass 2^40. The checks use the register values at the
-time of the write. A write of 1 to an enabled channel does nothing.
+do and its end does not pass 2^40. The save area is the three 4 KB granules
+SAVE_BASE to SAVE_BASE + 2 (section 10.10). It lies inside the window when
+WINDOW_BASE <= SAVE_BASE and SAVE_BASE + 2 <= WINDOW_LIMIT, so its end never
+passes 2^40. The checks use the register values at the time of the write.
 
-A write of 0 to CONTROL.ENABLE disables the channel (section 10.6).
+A write of CONTROL with ENABLE = 1 to an enabled channel leaves ENABLE at 1,
+and PREEMPT takes the written bit. A change of PREEMPT from 0 to 1 is taken
+only when the save-area check holds. Otherwise PREEMPT stays 0 and
+STATUS.REFUSED is set. The CFG registers cannot change while the channel is
+enabled, so the save area of an enabled channel with PREEMPT set always lies
+inside its window.
+
+A write of CONTROL with ENABLE = 0 disables the channel (section 10.6) and
+sets PREEMPT to the written bit without a check. Only frames of an enabled
+channel qualify for suspension (section 10.9), so such a PREEMPT bit allows
+no suspension.
 
 5.5 Doorbells and Counters
 --------------------------
@@ -598,8 +624,8 @@ the frame's reservation. Its words are given below.
            bits 31:16 of word 12 + k
    ======  ======================================================================
 
-Counts of slices at or above S are zero. For the statuses DESC, HEADER, WRITE
-and WATCHDOG every count is zero. For any other status the counts are those of
+Counts of slices at or above S are zero. For the statuses DESC, HEADER,
+WRITE, WATCHDOG and RESTORE every count is zero. For any other status the counts are those of
 the Bitstream Format, section 8.2.
 
 The data of a descriptor whose read returned a poisoned beat is undefined, so
@@ -638,13 +664,17 @@ Other bits are zero. The location fields are filled as follows.
    WINDOW to BINCAP    p         r, c      r mod S
    BUDGET              5         r, c      r mod S
    WRITE (record)      5         0, 0      the failing slice
+   WRITE (save)        5         0, 0      the failing slice
    WATCHDOG            5         0, 0      the failing slice
    WRITE (completion)  6         0, 0      0
+   RESTORE             6         0, 0      0
    ==================  ========  ========  ===================================
 
 Here (r, c) is the CTU and p the partition of the frame's first error in the
-order of the Bitstream Format, section 8.2. WRITE of a completion entry is
-reported only in LAST_STATUS, because that entry is never made visible.
+order of the Bitstream Format, section 8.2. The failing slice of a save write
+is the slice of the engine that issued it, which is slice 0 for the
+line-buffer block. WRITE of a completion entry is reported only in
+LAST_STATUS, because that entry is never made visible.
 
 9. Status Codes
 ===============
@@ -668,17 +698,19 @@ Bitstream Format, section 8.1.
    TERMINATE   7     Bitstream Format, section 3.5
    BINCAP      8     a partition exceeded BIN_CAP bins in one CTU
    BUDGET      9     a slice's records exceeded its region
-   WRITE       10    a record write of the frame failed
+   WRITE       10    a record write or save write of the frame failed
    WATCHDOG    11    an engine of the gang fired its dependency watchdog
+   RESTORE     12    a read of a resume failed or was refused (section 10.12)
    ==========  ====  ==========================================================
 
-WRITE and WATCHDOG come from a failing memory or an internal fault at times
-that the stream does not fix. They replace any other status of the frame, and
-the frame reports zero counts in every slice with the failing slice as the
-location, so that the result does not depend on timing and no count covers a
+WRITE, WATCHDOG and RESTORE come from a failing memory or an internal fault
+at times that the stream does not fix. They replace any other status of the
+frame, and the frame reports zero counts in every slice, with the failing
+slice as the location of WRITE and WATCHDOG and the frame as the location of
+RESTORE, so that the result does not depend on timing and no count covers a
 line whose write failed. When several slices fail, the lowest one is
-reported, and WRITE is reported ahead of WATCHDOG. HEADER replaces every
-stream error.
+reported. WRITE is reported ahead of RESTORE, and RESTORE ahead of WATCHDOG.
+HEADER replaces every stream error.
 
 10. Operation
 =============
@@ -804,9 +836,12 @@ engine-cycles spent in the window is within 5% (relative) of its weight
 divided by the total weight of the backlogged channels.
 
 The frame selected next is the head. When no aligned block of its size is
-free, the block reserves the aligned block of that size with the fewest busy
-engines (the lowest on a tie), among the blocks that lie wholly below
-NUM_ENGINES. At most one reservation exists at a time. The channel that holds
+free, the block reserves an aligned block of that size among the blocks that
+lie wholly below NUM_ENGINES. It takes the block with the fewest busy engines
+whose frames do not qualify for suspension (section 10.9), then the fewest
+busy engines, then the lowest index. When no frame qualifies, this is the
+block with the fewest busy engines, the lowest on a tie. The block is chosen
+when the reservation is made and does not move while it is held. At most one reservation exists at a time. The channel that holds
 it stays the head until its frame starts, the reservation is dropped or a
 wider head takes it over, and its frame starts whatever its deficit. No
 other frame is placed on a reserved engine, and other frames can still be
@@ -842,7 +877,9 @@ next head that finds no free block makes a new reservation. A stalled
 consumer therefore never holds engines idle, and a holder whose output ring
 is full holds no credit. The room of a holder's output ring can only shrink
 when the host moves OUT_CONSUMER back, so in normal operation only the other
-causes occur.
+causes occur. A holder whose head is a suspended frame keeps the reservation
+through the disable, stop, head and ring causes, unless a stop discards the
+frame (section 10.11).
 
 A takeover is made by a ready channel other than the holder that has a
 positive deficit and a head wider than the reserved block, when no aligned
@@ -928,8 +965,9 @@ head-of-line reservation holds for another channel. Slice s of the frame runs on
 engine kS + s. Engine e passes neighbor properties to engine e + 1 of its
 gang, and the gang's last engine passes them back to the first engine's line
 buffer. No engine belongs to two gangs. An engine is freed only after its
-slice has ended, all its reads have been delivered, and all its record writes
-have their responses, so late data never reaches the next frame.
+slice has ended or its frame has reached a suspension boundary, all its reads
+have been delivered, and all its record and save writes have their
+responses, so late data never reaches the next frame.
 
 10.4 Frame End and Retire Bound
 -------------------------------
@@ -1025,8 +1063,9 @@ A write of 0 to CONTROL.ENABLE stops admission on the channel at once. Both
 descriptor slots are emptied, and a descriptor read in flight is discarded
 when its data returns. The consumer index is not changed, so the
 same descriptor is fetched again when the channel is enabled. A head-of-line
-reservation held for the channel is dropped. Frames already admitted run to
-completion and become visible as usual. The channel reports IDLE once no frame
+reservation held for the channel is dropped, unless its head is a suspended
+frame. Frames already admitted run to completion and become visible as usual,
+a suspended frame after it has resumed (section 10.11). The channel reports IDLE once no frame
 is in flight, no fetch is in flight and both slots are empty.
 
 10.7 Completion Write Failure
@@ -1039,12 +1078,404 @@ the channel's ENABLE is cleared, STATUS.STOPPED and STATUS.WRITE_FAILED are
 set, LAST_TAG and LAST_STATUS report the frame with status WRITE, and
 IRQ_STATUS.ERROR of the channel is set. Older frames of the channel still
 become visible. Frames of the channel in flight run to completion, and those
-younger than the failed one are discarded without becoming visible, and both
+younger than the failed one are discarded without becoming visible (a
+suspended one without resuming, section 10.11), and both
 descriptor slots are emptied as at a disable. When none is left, the
 allocation point returns to OUT_PRODUCER, STOPPED is cleared and the channel
 reports IDLE. DESC_CONSUMER counts the discarded frames, so software rewrites
 it to submit them again. A head-of-line reservation held for the channel is
 dropped in the cycle after STOPPED is set (section 10.2).
+
+10.8 Suspension and Resume
+--------------------------
+
+A running frame of a channel whose CONTROL.PREEMPT is set can be suspended
+at a row-group boundary. Its gang saves the state of every slice to the
+channel's save area and is freed, and the frame is later resumed on any free
+aligned block of its width. The records, completion entry, status, counts
+and bins of a frame that was suspended and resumed are exactly those of an
+uninterrupted decode.
+
+Row group j of a frame of R rows in S slices holds rows jS to jS + S - 1, one
+row of each slice, and the frame has G = ceil(R / S) row groups. A
+suspension takes effect at the end of its target group j (section 10.9).
+Every partition of every engine of the gang ends its slice's row of group j,
+and none begins a CTU of group j + 1. The boundary is reached in the cycle in
+which the last engine of the gang has ended its row of group j.
+
+An engine that has ended its row waits until every record of its lane has
+been issued and then writes its slice's context block and state block
+(section 10.10) through its record lane. The final engine reaches the
+boundary last, so the first engine writes the line-buffer block only once
+the final engine's last neighbor property of row jS + S - 1 is in its line
+buffer. Save writes are combined into 64-byte lines like records (section
+4.2) and can be issued in any order. The gang is freed once every write of
+the frame has its response and every read of the gang has returned. The
+suspension is complete in the cycle in which the gang is freed. The frame is
+then suspended, and SUSPENDS of its channel is incremented. The frame keeps
+its frame slot and its output-ring reservation, so the order in which the
+channel's frames become visible does not change.
+
+A resume assigns a gang of S engines to the suspended frame, as a start
+does. The gang reads the frame header and length table again and loads the
+context image as at a start (section 10.5). Each engine reads its
+slice's context block and state block. It sets every context of its banks
+from the context block, with the adaptation shifts of the context image,
+sets every decoder from the state block without the initial 9-bit read, and
+continues every partition's substream at the bit count C of the state
+block. Its record lane continues at the slice's committed byte count. The
+first engine loads its line buffer from the line-buffer block. The engines
+then begin row group j + 1 on the normal wavefront.
+
+The gang of a frame charges S engine-cycles to its channel in every cycle
+from its admission or resume until it is freed, so the save and the restore
+are charged like decoding. A suspended frame charges nothing while it has no
+gang.
+
+10.9 Suspension Policy
+----------------------
+
+A channel is suspending from the cycle in which jk_sched requests the
+suspension of one of its frames until the request lapses, the suspension is
+dropped (section 10.12) or the suspension is complete. It is suspended from
+then until the frame's resume is taken or the frame is discarded. A save
+area holds one frame, so a channel has at most one frame suspending or
+suspended.
+
+T is the value of PREEMPT_THRESHOLD. A frame qualifies for suspension in a
+cycle when all of the following hold:
+
+* its channel's ENABLE and PREEMPT are 1;
+* its channel's deficit (section 10.2) is below -T;
+* no engine of its gang has flagged an error;
+* its channel has no frame suspending or suspended;
+* partition 0 of its first engine has begun a CTU since the frame's
+  admission or resume;
+* no earlier request for the frame has lapsed.
+
+In every cycle in which the head-of-line reservation exists and its holder
+holds credit (section 10.2), jk_sched requests the suspension of the
+qualifying frames whose gangs share an engine with the reserved block. It
+makes at most one request per channel, for the frame whose gang has the
+lowest first engine. Frames of several channels can be requested in the
+same cycle. The channel is suspending from the cycle of its request, so no
+other frame of it qualifies while the request stands.
+
+A request reaches the gang at most four cycles after it is made. The target
+group is the group of the row of the last CTU that partition 0 of the gang's
+first engine has begun when the request reaches the gang. The end of the
+target group j is used as the boundary only when both of the following
+hold:
+
+* at least two row groups follow it, that is j <= G - 3;
+* the frame's remaining declared bits exceed 60,000 x S.
+
+The remaining declared bits are the sum of 8 x L - C over every partition of
+every slice of the frame, where L is the partition's length from the length
+table and C its bit count (0 before its first read). The bit counts may be
+those of any cycle from the request to the decision. The decision is made
+before partition 0 of the first engine begins a CTU of group j + 1, and no
+later than the cycle in which that partition ends the last CTU of its row of
+group j, or the cycle in which the request reaches the gang if that is
+later, so that the engine never waits for it. The limit is what a gang can
+consume in the 2,000 cycles of the suspend bound (section 10.13) with each
+of its 5 x S decoders at its peak of six bits a cycle, which an LPS
+renormalization reads. A frame that is suspended would therefore otherwise
+run for longer than its suspend takes.
+
+When the boundary is not used, the request lapses. The frame runs on as if
+no request had been made and is not requested again, and its channel is no
+longer suspending from the cycle after the decision. A request that has not
+lapsed is carried out at the end of its target group, even when the
+reservation has since been dropped, moved or taken by its holder, and
+whatever the channel's ENABLE, PREEMPT and deficit or CONTROL.RUN have
+become. Only an error can then stop it (section 10.12).
+
+A frame that starts or resumes runs at least one whole row group before its
+first boundary, because its target group is a group in which partition 0 of
+its first engine has already begun a CTU. Every resume therefore makes
+progress, and two channels cannot pass a gang back and forth without
+decoding.
+
+A suspended frame is its channel's head, ahead of both descriptor slots,
+which wait until it has resumed. The rules of sections 10.1 and 10.2 treat
+it as given below, and otherwise like any head that uses engines.
+
+.. table:: A suspended frame as its channel's head
+
+   ==================  ========================================================
+   Rule                For a channel whose head is a suspended frame
+   ==================  ========================================================
+   ready               while CONTROL.RUN is 1, whatever ENABLE, STOPPED, the
+                       output ring, the frame slots and the frames in flight
+   backlogged          while CONTROL.RUN is 1
+   holds credit        while CONTROL.RUN is 1 and the deficit is positive,
+                       whether the frame waits for a free block, waits out
+                       another channel's reservation or holds the reservation
+   reservation drop    only by the run cause, or when a stop discards the
+                       frame (section 10.11)
+   ==================  ========================================================
+
+The suspended frame is selected by deficit like any head. It can take and
+hold the reservation and can take over a narrower one. Its resume takes the
+lowest free aligned block of its size outside another channel's reserved
+engines (section 10.3), and jk_sched shows it on head_valid, reserve_valid
+and their fields as it shows a start. A resume makes no output-ring check,
+takes no frame slot and leaves DESC_CONSUMER and the allocation point
+unchanged.
+
+SUSPENDS counts completed suspensions only. A request that lapses, a
+suspension dropped for an error and a save that ends its frame with status
+WRITE do not count.
+
+10.10 Save Area
+---------------
+
+The save area of a channel is the three 4 KB granules SAVE_BASE to
+SAVE_BASE + 2, from byte A = SAVE_BASE x 4096. Its blocks are given below.
+Every word is little-endian.
+
+.. table:: Save area blocks
+
+   ===========================  ===================================  ============
+   Block                        Bytes from A                         Written by
+   ===========================  ===================================  ============
+   context block of slice s     1024 s to 1024 s + 1023              engine of
+                                                                     slice s
+   state block of slice s       8192 + 64 s to 8192 + 64 s + 63      engine of
+                                                                     slice s
+   line-buffer block            8704 to 8704 + 8 x ceil(MAX_WIDTH /  first
+                                64) - 1                              engine
+   ===========================  ===================================  ============
+
+Here s is 0 to 7. The whole area takes 8704 + 8 x ceil(MAX_WIDTH / 64) bytes,
+which is 9,728 bytes at a MAX_WIDTH of 8192, within the three granules. A
+suspension writes the blocks of slices 0 to S - 1 only.
+
+Word i of a context block, at byte 4i, holds the context at image index i of
+the Bitstream Format, section 3.1, so context k of partition p lies at word
+base + k of that partition. The fields of the word are given below.
+
+.. table:: Context block word
+
+   =====  =====================================================================
+   Bits   Field
+   =====  =====================================================================
+   14:0   estimate p0
+   15     zero
+   30:16  estimate p1
+   31     zero
+   =====  =====================================================================
+
+All 256 words of the block are written, and a word of an index that no
+context uses is written as zero. The adaptation shifts are not saved,
+because the resume takes them from the context image again. The contexts of
+a partition of length zero hold the estimates that the slice's start gave
+them.
+
+The words of a state block are given below. Bits that are not listed are
+zero.
+
+.. table:: State block words
+
+   ======  =====  ================================================================
+   Word    Bits   Field
+   ======  =====  ================================================================
+   0       31:0   committed record bytes of the slice
+   1       15:0   committed CTUs of the slice
+   1       16     ended, set when the slice owns no row after the boundary
+   1       31:24  target group j, whose end is the boundary
+   2 + 2p  31:0   bit count C of partition p, from the start of its substream
+   3 + 2p  8:0    range R of partition p
+   3 + 2p  24:16  offset V of partition p
+   12-15          zero
+   ======  =====  ================================================================
+
+Here p is 0 to 4, and R, V and C are the decoder state of the Bitstream
+Format, section 3.2. The committed counts are those that the completion
+entry would report for the records written up to the boundary (section
+8.1). A partition of declared length zero, whose decoder never starts, is
+saved as R = 510, V = 0 and C = 0, and its decoder is not started at the
+resume.
+
+An ended slice has words 2 to 15 of its state block zero, and its context
+block is not written. A boundary that the rule of section 10.9 uses is
+followed by at least one whole row group, so every slice owns a row after it
+and every save that the block makes has ended at 0. The ended slice gives
+the layout at the boundaries that the rule does not use.
+
+The line-buffer block holds ceil(MAX_WIDTH / 64) 64-bit words. Byte b of the
+block, for b = 0 to ceil(MAX_WIDTH / 8) - 1, holds the neighbor property
+(Bitstream Format, section 4.3) of 8x8 column b of the bottom 8x8 row of row
+jS + S - 1. These are the top neighbors of the first row of group j + 1. For
+a frame of width W, only the first ceil(W / 64) words are written, and the
+bytes of the last of them at or past ceil(W / 8) are zero.
+
+Software must not write the save area, the frame or its context image while
+the frame is in flight. The resume does not check the saved values. A frame
+whose save area was changed while it was suspended has an undefined result,
+but every read and write of its gang is still checked against the window.
+
+10.11 Mode Changes
+------------------
+
+The effect of each mode change on preemption is given below. A disable and a
+stop keep their effects of sections 10.6 and 10.7 on the descriptor slots
+and on frames that are not suspending or suspended.
+
+.. table:: Mode changes with preemption
+
+   ============================  ==================================================
+   Change                        Outcome
+   ============================  ==================================================
+   PREEMPT cleared               No new request is made for the channel. A request
+                                 already made is carried out, and a suspended frame
+                                 resumes and finishes.
+   ENABLE cleared (section       No new request is made for the channel. A request
+   10.6)                         already made is carried out. The suspended frame
+                                 stays the channel's head and keeps a reservation
+                                 that it holds, resumes while RUN is 1 and
+                                 finishes, and the channel reports IDLE only after
+                                 it has retired.
+   RUN cleared                   No frame resumes, and the reservation is dropped,
+                                 so no new request is made. A request already made
+                                 is carried out, and the frame then stays
+                                 suspended until RUN is 1 again.
+   stop on a failed completion   No new request is made for the channel. A frame
+   write (section 10.7), with a  suspending or suspended that is older than the
+   frame suspending or           failed one completes its suspension, resumes while
+   suspended that is older       RUN is 1, finishes and becomes visible, and keeps
+                                 a reservation that it holds.
+   same, with a frame            A frame suspending completes its suspension. The
+   suspending or suspended that  suspended frame is then discarded without
+   is younger                    resuming, its frame slot is freed, and it counts
+                                 among the discarded frames. A reservation that it
+                                 holds is dropped in the cycle after STOPPED is
+                                 set.
+   reset                         Every frame is discarded, a suspended one too.
+                                 The save areas are left in memory and never read.
+                                 PREEMPT, SAVE_BASE, SUSPENDS and
+                                 PREEMPT_THRESHOLD take their reset values.
+   ============================  ==================================================
+
+While RUN is 0 a suspended frame neither resumes nor retires, so its channel
+stays busy. To let every frame in flight retire, software clears PREEMPT on
+every channel and keeps RUN at 1 until the channels are idle.
+
+10.12 Preemption Errors
+-----------------------
+
+An error flagged by any engine of the gang before the boundary is reached
+takes precedence over the suspension. The suspension is dropped, the frame
+ends as in section 10.4, and its channel is no longer suspending from the
+cycle in which the error becomes final. Save writes already issued complete
+before the gang is freed. An error in a CTU after the boundary is found
+after the resume.
+
+A save write that returns SLVERR or DECERR, or is refused by the window
+check, is a write failure of the frame (section 9), whether or not the
+suspension was dropped. The frame is not suspended. Its completion entry is
+written once every write of the gang has its response, and it retires with
+status WRITE.
+
+A read made for a resume fails when it returns SLVERR or DECERR or is
+refused by the window check. The reads of a resume are those of the frame
+header, the length table, the context image and the save area. A failed
+read ends the frame with status RESTORE, as does a header or length table
+that fails its checks at the resume (Bitstream Format, section 2.3). The
+frame reports zero counts in every slice, with the frame as the location
+(section 8.2), and its gang is freed as at any frame end.
+
+Both failures are detected at the failing response, or in the cycle of the
+refusal of a refused access, and the frame retires within 2,000 cycles of
+it, with a memory whose read and write latency is at most 400 cycles. The
+rules of section 5.4 keep the save area of every frame that qualifies inside
+the window, and the window cannot change while the channel is busy, so in
+normal operation only a failing response ends a frame this way.
+
+At a suspension, the dependency watchdog of an engine does not count from
+the cycle in which the engine ends its row of the target group until its
+gang is freed. At a resume it does not count until the engine has restored
+its state.
+
+10.13 Preemption Bounds
+-----------------------
+
+The bounds of preemption are given below. They hold for gangs of every size
+and are measured at the top level.
+
+.. table:: Preemption bounds
+
+   ==========  ==================================================================
+   Item        Bound
+   ==========  ==================================================================
+   Suspend     the gang is freed within 2,000 cycles of the boundary, with a
+               memory whose write latency is at most 400 cycles
+   Resume      within 4,000 cycles of the cycle in which engine_busy shows the
+               gang, every engine has restored its banks, decoders and line
+               buffer and filled its streams' prefetch buffers, and partition 0
+               of the first engine has decoded its first bin of group j + 1, at
+               a fixed 200-cycle read latency
+   Errors      a failed save write or resume read retires within 2,000 cycles
+               (section 10.12)
+   Throughput  at least 10 bins per cycle in the throughput scenario below with
+               PREEMPT set on every channel and PREEMPT_THRESHOLD at its reset
+               value
+   ==========  ==================================================================
+
+The reset value of PREEMPT_THRESHOLD is 0x00100000, or 1,048,576
+engine-cycles. It is chosen for the throughput scenario of sixteen
+backlogged channels of equal weight, each sending 3840x2160 frames in four
+slices, at a 200-cycle read latency with 20 % backpressure, which was
+measured at 13.53 bins per cycle without preemption. The figures of the
+choice are given below.
+
+.. table:: Cost of one suspension in the throughput scenario
+
+   =====================  ===================  ====================================
+   Item                   Figure               Basis
+   =====================  ===================  ====================================
+   frame                  2,040 CTUs, 9 row    60 x 34 CTUs of about 2,300 bins
+                          groups, 4.7 x 10^6
+                          bins
+   CTU-time               1,360 cycles         2,300 bins at 1.69 bins per
+                                               engine-cycle (13.53 over 8 engines)
+   frame cost             2.8 x 10^6           4.7 x 10^6 bins at 1.69 bins per
+                          engine-cycles        engine-cycle
+   suspend                8,000 engine-cycles  2,000 cycles on 4 engines
+   drain                  16,300               S(S - 1) = 12 CTU-engine-times, the
+                          engine-cycles        engines idle while the final one
+                                               ends its row
+   resume                 16,000               4,000 cycles on 4 engines
+                          engine-cycles
+   ramp                   16,300               12 CTU-engine-times, the engines
+                          engine-cycles        starting two CTUs apart
+   one suspension         56,600               sum of the four above
+                          engine-cycles
+   =====================  ===================  ====================================
+
+A frame starts or resumes only while its channel's deficit is positive, or
+as the holder of a reservation that it took with a positive deficit, and it
+qualifies only once that deficit is below -T. In between, more than T
+engine-cycles are charged to the channel, so every suspension follows at
+least T engine-cycles of the channel's own work. In this scenario a gang
+frees its four engines together, so a reservation charges its holder almost
+no idle engines. With a quantum of 512 engine-cycles, the refills give each
+of the sixteen channels 512 engine-cycles for every 8,192 that the eight
+engines spend, on average. A channel that runs one frame on four engines
+therefore loses 3.5 engine-cycles a cycle and falls below -T about 300,000
+cycles after its start or resume, and a 2160p frame is cut at most twice.
+
+The suspensions then cost at most 56,600 / 1,048,576 = 5.4 % of the
+engine-cycles, which leaves 13.53 x 0.946 = 12.8 bins per cycle. The target
+of 10 bins per cycle allows a loss of 26 % (1 - 10 / 13.53), so it holds for
+any T above about 217,000 engine-cycles. The reset value lies about five
+times above that and well below the cost of a whole frame. With it, the
+largest lag of a channel in a fairness window becomes T plus one row group
+(about 330,000 engine-cycles at 2160p in four slices) plus one suspension,
+about half of a whole frame. The shorter throughput run, with 3840x512
+frames of two row groups, has no usable boundary, so its 12.35 bins per
+cycle are not changed by preemption.
 
 11. Concurrent Requests
 =======================
@@ -1093,6 +1524,41 @@ resource is given below.
                                                value are from the same cycle
    register read and write in the same cycle   order free: the read returns the
    to one register                             old or the new value
+   suspension requested and an error flagged   the suspension is dropped, and the
+   before the boundary, in the same row group  frame ends with its error (section
+                                               10.12)
+   request while partition 0 of the first      order free: the target group is
+   engine begins the first CTU of the next     either group, and the boundary
+   row group                                   rule applies to the one taken
+   request as partition 0 of the first engine  the request lapses whichever group
+   ends the frame's second-to-last row group   is the target, because fewer than
+                                               two groups follow, and the frame
+                                               runs to its end
+   ENABLE or PREEMPT cleared in the cycle of   the request stands and is carried
+   a request                                   out, and the suspended frame
+                                               resumes and finishes
+   reservation dropped, or its holder          the request stands and is carried
+   started, after a request                    out
+   channel disabled while a frame is           the suspension completes, and the
+   suspending                                  frame resumes while RUN is 1 and
+                                               retires before the channel reports
+                                               IDLE
+   RUN cleared while a frame is suspending     the suspension completes, and the
+                                               frame resumes once RUN is 1 again
+   CONTROL written while a request is pending  the request is not affected,
+                                               PREEMPT is taken as in section
+                                               5.4, and no other frame of the
+                                               channel is requested until the
+                                               request ends
+   SAVE_BASE written while a frame is          ignored, OKAY, STATUS.LOCKED set,
+   suspending or suspended                     because the channel is busy
+   two qualifying frames of one channel on     only the frame whose gang has the
+   the reserved block                          lowest first engine is requested
+   completion write fails for good while a     the suspension completes, and the
+   younger frame of the channel is suspending  frame is then discarded without
+                                               resuming
+   save write fails after an error dropped     the frame ends with status WRITE
+   the suspension
    ==========================================  ==================================
 
 12. Internal Interfaces
@@ -1105,12 +1571,13 @@ units.
 ----------------------------
 
 jk_regs gives jk_sched every channel's configuration, the doorbell indices,
-CONTROL.RUN, each channel's ENABLE and WATCHDOG_LIMIT. jk_sched gives jk_regs
-the block-owned indices, each channel's BUSY and STOPPED, the owner table for
-ENGINE_BUSY, and the following one-cycle events: a frame retired (channel,
-failed), a frame became visible (channel, tag, status word), a completion
-write failed for good (channel, tag, status word), and per channel the bins
-and engine count of each cycle. A CFG write of DESC_CONSUMER or OUT_PRODUCER
+CONTROL.RUN, each channel's ENABLE and PREEMPT, WATCHDOG_LIMIT and
+PREEMPT_THRESHOLD. jk_sched gives jk_regs the block-owned indices, each
+channel's BUSY and STOPPED, the owner table for ENGINE_BUSY, and the
+following one-cycle events: a frame retired (channel, failed), a frame became
+visible (channel, tag, status word), a completion write failed for good
+(channel, tag, status word), a suspension completed (channel), and per
+channel the bins and engine count of each cycle. A CFG write of DESC_CONSUMER or OUT_PRODUCER
 is passed to jk_sched as a one-cycle write with its value.
 
 12.2 Scheduler and Record Writer
@@ -1123,4 +1590,7 @@ engine, that the lane has ended and every write has its response, and whether
 any failed. jk_sched hands each completion entry to jk_rec as 64 bytes with
 its channel and ring index, and jk_rec answers once the entry's write
 response has arrived, with its outcome. jk_rec may accept a new entry before
-an older one has been answered, and it answers in order.
+an older one has been answered, and it answers in order. At a suspension
+jk_sched gives jk_rec the save-area address of each engine's blocks, and
+jk_rec reports the end of the save writes and their outcome per engine as it
+does for records.
