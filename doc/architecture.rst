@@ -785,9 +785,10 @@ A channel that allows preemption has a save area at SAVE_BASE, inside its
 window. The area holds for each slice a 1 KB context block, with one 32-bit
 word per context at its image index, and a 64-byte state block. It also holds
 one line-buffer block of ceil(MAX_WIDTH / 64) 64-bit words, which is 1 KB at
-a MAX_WIDTH of 8192. At eight slices the area takes about 9.5 KB. The
-interface specification will fix its layout. A save area holds one frame, so
-a channel has at most one frame suspending or suspended.
+a MAX_WIDTH of 8192. At eight slices the area takes 9,728 bytes, within
+three 4 KB granules. Its layout is given in the interface specification,
+section 10.10. A save area holds one frame, so a channel has at most one
+frame suspending or suspended.
 
 To suspend, each engine waits until it has reached the boundary and its
 record lane has flushed. It then reads its banks out through their read
@@ -816,7 +817,8 @@ channel like decoding.
 9.4 Policy
 ----------
 
-Preemption adds the registers below.
+Preemption adds the registers below, which the interface specification,
+section 5, defines.
 
 .. table:: Preemption registers
 
@@ -830,14 +832,15 @@ Preemption adds the registers below.
    PREEMPT_THRESHOLD  global   threshold T in engine-cycles
    =================  =======  =================================================
 
-A frame qualifies for suspension when its channel has PREEMPT set with a
-valid save area, the channel's deficit is below -T, no error of the frame has
-been flagged, and the channel has no frame suspending or suspended. While a
-head with credit holds the head-of-line reservation, jk_sched requests the
-suspension of the qualifying frames on the reserved block. It makes at most
-one request per channel, for the frame on the lowest engine, and marks the
-channel as suspending from the request, so that two frames of one channel
-never share its save area.
+A frame qualifies for suspension when its channel is enabled with PREEMPT set,
+which the enable rules allow only with the save area inside the window, the
+channel's deficit is below -T, no error of the frame has been flagged, and the
+channel has no frame suspending or suspended. The interface specification,
+section 10.9, gives the full conditions. While a head with credit holds the
+head-of-line reservation, jk_sched requests the suspension of the qualifying
+frames on the reserved block. It makes at most one request per channel, for
+the frame on the lowest engine, and marks the channel as suspending from the
+request, so that two frames of one channel never share its save area.
 
 With preemption enabled, the reserved block is the aligned block of the
 head's size with the fewest busy engines whose frames do not qualify, then
@@ -847,15 +850,16 @@ cheaper frames on a lower block.
 
 A request, once made, is carried out at the end of the target group even if
 the reservation has gone in the meantime, unless an error intervenes or the
-frame is near its end. A boundary is used only when at least two row groups
-of the frame follow it and the frame's remaining declared substream bits
-(the partitions' lengths less their bit counts) exceed what the gang could
-decode at its peak rate within the suspend bound of section 9.5. Otherwise
-the request lapses and the frame runs on, so a suspension never ends later
-than the frame would have. The reservation is the one signal that a channel
-with credit is waiting for engines, so no other trigger is needed. T keeps
-frames of similar cost from being cut where deficit round robin already
-shares the engines well.
+frame is near its end. A boundary is used only when at least two row groups of
+the frame follow it and the frame's remaining declared substream bits (the
+partitions' lengths less their bit counts) exceed what the gang could decode
+at its peak rate within the suspend bound of section 9.5, which the interface
+specification, section 10.9, puts at 60,000 bits per engine. Otherwise the
+request lapses and the frame runs on, so a suspension never ends later than
+the frame would have. The reservation is the one signal that a channel with
+credit is waiting for engines, so no other trigger is needed. T keeps frames
+of similar cost from being cut where deficit round robin already shares the
+engines well.
 
 A suspended frame is its channel's head for selection, ahead of both
 descriptor slots. It needs no output-ring check, because its reservation is
@@ -880,8 +884,8 @@ holds starts, and a reset discards every suspended frame.
 An error flagged before the boundary takes precedence. The suspension is
 then dropped and the frame ends as section 4.4 describes. A save write that
 fails or is refused by the window check ends the frame with status WRITE. A
-restore read that fails or is refused ends it with a status code of its own,
-which the interface specification will assign. Both results are imprecise
+restore read that fails or is refused ends it with status RESTORE, code 12
+(interface specification, section 10.12). Both results are imprecise
 and report zero records, like WRITE, and both are detected at the failing
 response and retired within 2,000 cycles of it. The dependency watchdog
 counts only while the engine decodes, so a save or a restore cannot fire it.
@@ -895,7 +899,7 @@ level.
    Item        Bound
    ==========  ================================================================
    Suspend     gang free within 2,000 cycles of the last engine reaching the
-               boundary, at the testbench's write latency
+               boundary, with a write latency of at most 400 cycles
    Resume      every engine of an 8-slice gang restored with its streams
                filled, and the first engine decoding, within 4,000 cycles of
                the gang's allocation, at a 200-cycle read latency
@@ -904,13 +908,14 @@ level.
    ==========  ================================================================
 
 The resume bound covers about 1 KB of context and 64 bytes of state per slice,
-loaded one engine at a time, with the context image read once, the header
-read again and one line buffer. A suspension costs more than its save and
-restore. The engines that reach the boundary first stand idle while the final
-engine finishes its row, and at the resume the engines start two CTUs apart on
-the wavefront, which costs about S(S - 1) CTU-engine-times each way. The
-interface specification chooses the reset value of PREEMPT_THRESHOLD with
-these costs counted. The fairness target is measured with preemption enabled
-and the threshold that each test states. With preemption, the largest frame
-that a channel can be ahead or behind by in a window is replaced by the
-threshold plus one row group of that frame and its suspend and resume.
+loaded one engine at a time, with the context image read once, the header read
+again and one line buffer. A suspension costs more than its save and restore.
+The engines that reach the boundary first stand idle while the final engine
+finishes its row, and at the resume the engines start two CTUs apart on the
+wavefront, which costs about S(S - 1) CTU-engine-times each way. The reset
+value of PREEMPT_THRESHOLD, 1,048,576 engine-cycles, is chosen with these
+costs counted (interface specification, section 10.13). The fairness target is
+measured with preemption enabled and the threshold that each test states. With
+preemption, the largest frame that a channel can be ahead or behind by in a
+window is replaced by the threshold plus one row group of that frame and its
+suspend and resume.
