@@ -229,9 +229,9 @@ strobe set. A line that is only partly written is sent as single beats
 m_axi_wstrb marking exactly the bytes written.
 
 Records and save writes (section 10.8) of engine e use m_axi_awid e.
-Completion entries use m_axi_awid NUM_ENGINES. A write response of SLVERR or DECERR fails the write. Every write
-is checked against the window of its channel and a write outside it is not
-issued and counts as failed.
+Completion entries use m_axi_awid NUM_ENGINES. A write response of SLVERR or
+DECERR fails the write. Every write is checked against the window of its
+channel and a write outside it is not issued and counts as failed.
 
 The completion entry of a frame is written only after every record write of
 the frame has received its write response, and the frame becomes visible
@@ -624,9 +624,9 @@ the frame's reservation. Its words are given below.
            bits 31:16 of word 12 + k
    ======  ======================================================================
 
-Counts of slices at or above S are zero. For the statuses DESC, HEADER,
-WRITE, WATCHDOG and RESTORE every count is zero. For any other status the counts are those of
-the Bitstream Format, section 8.2.
+Counts of slices at or above S are zero. For the statuses DESC, HEADER, WRITE,
+WATCHDOG and RESTORE every count is zero. For any other status the counts are
+those of the Bitstream Format, section 8.2.
 
 The data of a descriptor whose read returned a poisoned beat is undefined, so
 its entry takes nothing from it: the tag is 0, the slices field of the status
@@ -841,11 +841,11 @@ lie wholly below NUM_ENGINES. It takes the block with the fewest busy engines
 whose frames do not qualify for suspension (section 10.9), then the fewest
 busy engines, then the lowest index. When no frame qualifies, this is the
 block with the fewest busy engines, the lowest on a tie. The block is chosen
-when the reservation is made and does not move while it is held. At most one reservation exists at a time. The channel that holds
-it stays the head until its frame starts, the reservation is dropped or a
-wider head takes it over, and its frame starts whatever its deficit. No
-other frame is placed on a reserved engine, and other frames can still be
-placed outside the block.
+when the reservation is made or taken over and does not otherwise move. At
+most one reservation exists at a time. The channel that holds it stays the
+head until its frame starts, the reservation is dropped or a wider head takes
+it over, and its frame starts whatever its deficit. No other frame is placed
+on a reserved engine, and other frames can still be placed outside the block.
 
 The reservation is dropped as soon as its holder can't start for a reason
 other than engines. The causes are given below. Each takes effect at the
@@ -1138,7 +1138,8 @@ gang.
 A channel is suspending from the cycle in which jk_sched requests the
 suspension of one of its frames until the request lapses, the suspension is
 dropped (section 10.12) or the suspension is complete. It is suspended from
-then until the frame's resume is taken or the frame is discarded. A save
+then until the frame is discarded or resumes, in the cycle in which
+engine_busy shows its new gang. A save
 area holds one frame, so a channel has at most one frame suspending or
 suspended.
 
