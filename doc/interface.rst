@@ -392,8 +392,8 @@ running a frame of the channel. CYCLES adds, every cycle, the number of
 engines that belong to gangs running frames of the channel, from admission to
 the cycle the gang is freed, and from each resume to the cycle the gang is
 freed again. SUSPENDS counts the channel's completed suspensions (section
-10.9). It is a 32-bit count that wraps at 2^32 and is read without the
-high-word latch. The counters are cleared only by reset.
+10.9). It is a 32-bit count that wraps at 2^32, and a read of it leaves the
+high-word latch (section 5.5) unchanged. The counters are cleared only by reset.
 
 5.4 Configuration and Enable
 ----------------------------
@@ -1114,7 +1114,9 @@ the frame has its response and every read of the gang has returned. The
 suspension is complete in the cycle in which the gang is freed. The frame is
 then suspended, and SUSPENDS of its channel is incremented. The frame keeps
 its frame slot and its output-ring reservation, so the order in which the
-channel's frames become visible does not change.
+channel's frames become visible does not change. A suspension and a resume
+change no index, interrupt or status bit of the channel, and no counter but
+SUSPENDS, BINS and CYCLES.
 
 A resume assigns a gang of S engines to the suspended frame, as a start
 does. The gang reads the frame header and length table again and loads the
@@ -1139,9 +1141,8 @@ A channel is suspending from the cycle in which jk_sched requests the
 suspension of one of its frames until the request lapses, the suspension is
 dropped (section 10.12) or the suspension is complete. It is suspended from
 then until the frame is discarded or resumes, in the cycle in which
-engine_busy shows its new gang. A save
-area holds one frame, so a channel has at most one frame suspending or
-suspended.
+engine_busy shows its new gang. A save area holds one frame, so a channel has
+at most one frame suspending or suspended.
 
 T is the value of PREEMPT_THRESHOLD. A frame qualifies for suspension in a
 cycle when all of the following hold:
@@ -1152,7 +1153,9 @@ cycle when all of the following hold:
 * its channel has no frame suspending or suspended;
 * partition 0 of its first engine has begun a CTU since the frame's
   admission or resume;
-* no earlier request for the frame has lapsed.
+* no earlier request for the frame has lapsed;
+* every partition of the frame has a length L below 2^29 bytes, so that its
+  bit count fits word 2 + 2p of the state block (section 10.10).
 
 In every cycle in which the head-of-line reservation exists and its holder
 holds credit (section 10.2), jk_sched requests the suspension of the
@@ -1160,7 +1163,11 @@ qualifying frames whose gangs share an engine with the reserved block. It
 makes at most one request per channel, for the frame whose gang has the
 lowest first engine. Frames of several channels can be requested in the
 same cycle. The channel is suspending from the cycle of its request, so no
-other frame of it qualifies while the request stands.
+other frame of it qualifies while the request stands. The reserved block is
+chosen, among the blocks that the head could take, with the fewest busy
+engines whose frames do not qualify (section 10.2), so a block that
+qualifying frames occupy is reserved ahead of one that other frames
+occupy.
 
 A request reaches the gang at most four cycles after it is made. The target
 group is the group of the row of the last CTU that partition 0 of the gang's
@@ -1181,14 +1188,14 @@ group j, or the cycle in which the request reaches the gang if that is
 later, so that the engine never waits for it. The limit is what a gang can
 consume in the 2,000 cycles of the suspend bound (section 10.13) with each
 of its 5 x S decoders at its peak of six bits a cycle, which an LPS
-renormalization reads. A frame that is suspended would therefore otherwise
-run for longer than its suspend takes.
+renormalization reads. A frame that is suspended would therefore have run
+for longer than its suspend takes.
 
 When the boundary is not used, the request lapses. The frame runs on as if
 no request had been made and is not requested again, and its channel is no
 longer suspending from the cycle after the decision. A request that has not
 lapsed is carried out at the end of its target group, even when the
-reservation has since been dropped, moved or taken by its holder, and
+reservation has since been dropped, taken over or used by its holder, and
 whatever the channel's ENABLE, PREEMPT and deficit or CONTROL.RUN have
 become. Only an error can then stop it (section 10.12).
 
@@ -1355,8 +1362,6 @@ and on frames that are not suspending or suspended.
                                  set.
    reset                         Every frame is discarded, a suspended one too.
                                  The save areas are left in memory and never read.
-                                 PREEMPT, SAVE_BASE, SUSPENDS and
-                                 PREEMPT_THRESHOLD take their reset values.
    ============================  ==================================================
 
 While RUN is 0 a suspended frame neither resumes nor retires, so its channel
