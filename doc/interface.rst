@@ -393,7 +393,8 @@ engines that belong to gangs running frames of the channel, from admission to
 the cycle the gang is freed, and from each resume to the cycle the gang is
 freed again. SUSPENDS counts the channel's completed suspensions (section
 10.9). It is a 32-bit count that wraps at 2^32, and a read of it leaves the
-high-word latch (section 5.5) unchanged. The counters are cleared only by reset.
+high-word latch (section 5.5) unchanged. The counters are cleared only by
+reset.
 
 5.4 Configuration and Enable
 ----------------------------
@@ -1061,12 +1062,13 @@ start to the request includes the header read and is reported separately.
 
 A write of 0 to CONTROL.ENABLE stops admission on the channel at once. Both
 descriptor slots are emptied, and a descriptor read in flight is discarded
-when its data returns. The consumer index is not changed, so the
-same descriptor is fetched again when the channel is enabled. A head-of-line
+when its data returns. The consumer index is not changed, so the same
+descriptor is fetched again when the channel is enabled. A head-of-line
 reservation held for the channel is dropped, unless its head is a suspended
 frame. Frames already admitted run to completion and become visible as usual,
-a suspended frame after it has resumed (section 10.11). The channel reports IDLE once no frame
-is in flight, no fetch is in flight and both slots are empty.
+a suspended frame after it has resumed (section 10.11). The channel reports
+IDLE once no frame is in flight, no fetch is in flight and both slots are
+empty.
 
 10.7 Completion Write Failure
 -----------------------------
@@ -1118,16 +1120,16 @@ channel's frames become visible does not change. A suspension and a resume
 change no index, interrupt or status bit of the channel, and no counter but
 SUSPENDS, BINS and CYCLES.
 
-A resume assigns a gang of S engines to the suspended frame, as a start
-does. The gang reads the frame header and length table again and loads the
-context image as at a start (section 10.5). Each engine reads its
-slice's context block and state block. It sets every context of its banks
-from the context block, with the adaptation shifts of the context image,
-sets every decoder from the state block without the initial 9-bit read, and
-continues every partition's substream at the bit count C of the state
-block. Its record lane continues at the slice's committed byte count. The
-first engine loads its line buffer from the line-buffer block. The engines
-then begin row group j + 1 on the normal wavefront.
+A resume assigns a gang of S engines to the suspended frame, as a start does.
+The gang reads the frame header and length table again and loads the context
+image as at a start (section 10.5). Each engine reads its slice's context
+block and state block. It sets every context of its banks from the context
+block, with the adaptation shifts of the context image, sets every decoder
+from the state block without the initial 9-bit read, and continues every
+partition's substream at the bit count C of the state block. Its record lane
+continues at the slice's committed byte count. The first engine loads its line
+buffer from the line-buffer block. The engines then begin row group j + 1 on
+the normal wavefront.
 
 The gang of a frame charges S engine-cycles to its channel in every cycle
 from its admission or resume until it is freed, so the save and the restore
