@@ -88,12 +88,16 @@ module jk_regs #(
       ((MAX_WIDTH & 32'h3FFF) << 16);
   localparam integer MAP_END_VALUE = 256 + 128 * NUM_CHANNELS;
   localparam [`JK_REG_ADDR_W-1:0] MAP_END = MAP_END_VALUE[`JK_REG_ADDR_W-1:0];
-  localparam [6:0] CHANNEL_LAST_OFFSET = `JK_CH_LAST_STATUS;
-  localparam [`JK_REG_ADDR_W-1:0] GLOBAL_LAST_OFFSET = `JK_REG_ENGINE_BUSY;
+  localparam [6:0] CHANNEL_LAST_OFFSET = `JK_CH_SUSPENDS;
+  localparam [`JK_REG_ADDR_W-1:0] GLOBAL_LAST_OFFSET = `JK_REG_PREEMPT_THRESHOLD;
   localparam [4:0] OUT_SIZE_MIN = 5'd12;
   localparam [4:0] OUT_SIZE_RESET = 5'd12;
   localparam [`JK_BIN_CAP_W-1:0] BIN_CAP_RESET = {`JK_BIN_CAP_W{1'b1}};
   localparam [`JK_WEIGHT_W-1:0] WEIGHT_RESET = 1;
+
+  // 4 KB granules of the address space
+  localparam integer GRANULE_W = `JK_ADDR_W - 12;
+  localparam [GRANULE_W:0] SAVE_SPAN = `JK_SAVE_GRANULES - 1;
 
   // Channel STATUS bits
   localparam STATUS_LOCKED = 8;
@@ -126,10 +130,14 @@ module jk_regs #(
   reg bvalid_reg;
   reg [1:0] bresp_reg;
 
-  // An enable write holds the port while its configuration is checked
+  // An enable write holds the port while its configuration is checked, as
+  // does a PREEMPT request on an enabled channel
   reg [3:0] check_stage_reg;
-  wire check_busy = |check_stage_reg;
+  reg [3:0] preempt_stage_reg;
+  wire check_busy = |check_stage_reg || |preempt_stage_reg;
   wire enable_start;
+  wire preempt_start;
+  wire check_start = enable_start || preempt_start;
   reg [`JK_CHANNEL_W-1:0] check_channel_reg;
   reg [27:0] check_window_base_reg;
   reg [27:0] check_window_limit_reg;
@@ -149,6 +157,12 @@ module jk_regs #(
   reg [40:0] check_desc_end_reg;
   reg [40:0] check_out_end_reg;
   reg [40:0] check_window_end_reg;
+  reg check_preempt_reg;
+  reg [GRANULE_W-1:0] check_save_base_reg;
+  reg check_save_low_reg;
+  reg [GRANULE_W:0] check_save_end_reg;
+  reg check_save_fits_reg;
+  reg check_save_ok_reg;
   reg check_ok_reg;
   wire write_fire = aw_held_reg && w_held_reg && !bvalid_reg && !check_busy;
   wire write_mapped = address_mapped(aw_address_reg);
@@ -184,9 +198,9 @@ module jk_regs #(
       if (write_fire) begin
         aw_held_reg <= 1'b0;
         w_held_reg  <= 1'b0;
-        bvalid_reg  <= !enable_start;
+        bvalid_reg  <= !check_start;
         bresp_reg   <= write_mapped ? RESPONSE_OKAY : RESPONSE_SLVERR;
-      end else if (check_stage_reg[3]) begin
+      end else if (check_stage_reg[3] || preempt_stage_reg[3]) begin
         bvalid_reg <= 1'b1;
       end else if (s_axil_bready) begin
         bvalid_reg <= 1'b0;
@@ -232,6 +246,7 @@ module jk_regs #(
   reg [31:0] irq_status_reg;
   reg [31:0] irq_enable_reg;
   reg [31:0] watchdog_limit_reg;
+  reg [31:0] preempt_threshold_reg;
   reg irq_reg;
 
   wire [`JK_MAX_CHANNELS-1:0] channel_exists;
@@ -255,11 +270,12 @@ module jk_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_reg            <= 1'b0;
-      irq_status_reg     <= 32'd0;
-      irq_enable_reg     <= 32'd0;
-      watchdog_limit_reg <= `JK_REG_WATCHDOG_RESET;
-      irq_reg            <= 1'b0;
+      run_reg               <= 1'b0;
+      irq_status_reg        <= 32'd0;
+      irq_enable_reg        <= 32'd0;
+      watchdog_limit_reg    <= `JK_REG_WATCHDOG_RESET;
+      preempt_threshold_reg <= `JK_REG_THRESHOLD_RESET;
+      irq_reg               <= 1'b0;
     end else begin
       if (write_global && write_global_offset == `JK_REG_CONTROL) begin
         run_reg <= w_data_reg[0];
@@ -269,6 +285,9 @@ module jk_regs #(
       end
       if (write_global && write_global_offset == `JK_REG_WATCHDOG_LIMIT) begin
         watchdog_limit_reg <= w_data_reg;
+      end
+      if (write_global && write_global_offset == `JK_REG_PREEMPT_THRESHOLD) begin
+        preempt_threshold_reg <= w_data_reg;
       end
       // A set in the same cycle as a clear keeps the bit
       if (write_global && write_global_offset == `JK_REG_IRQ_STATUS) begin
@@ -302,6 +321,9 @@ module jk_regs #(
   reg [31:0] last_tag_reg[0:NUM_CHANNELS-1];
   reg [31:0] last_status_reg[0:NUM_CHANNELS-1];
   reg [31:0] high_latch_reg[0:NUM_CHANNELS-1];
+  // Packed, so that the checker can see every channel
+  reg [NUM_CHANNELS-1:0] preempt_reg;
+  reg [NUM_CHANNELS*GRANULE_W-1:0] save_base_reg;
 
   // A low-word read captures the high half and its pending carry, which are
   // added in the next cycle, before any high-word read can follow
@@ -326,7 +348,8 @@ module jk_regs #(
       case (write_offset)
         `JK_CH_WEIGHT, `JK_CH_BIN_CAP, `JK_CH_WINDOW_BASE, `JK_CH_WINDOW_LIMIT,
         `JK_CH_DESC_BASE_LO, `JK_CH_DESC_BASE_HI, `JK_CH_DESC_SIZE, `JK_CH_DESC_CONSUMER,
-        `JK_CH_OUT_BASE_LO, `JK_CH_OUT_BASE_HI, `JK_CH_OUT_SIZE, `JK_CH_OUT_PRODUCER:
+        `JK_CH_OUT_BASE_LO, `JK_CH_OUT_BASE_HI, `JK_CH_OUT_SIZE, `JK_CH_OUT_PRODUCER,
+        `JK_CH_SAVE_BASE:
         config_write[c] = write_hit[c];
         default: config_write[c] = 1'b0;
       endcase
@@ -373,6 +396,10 @@ module jk_regs #(
             !(check_ok_reg && !channel_stopped[c]) && !stop_hit[c]) begin
           status_flags_reg[c][STATUS_REFUSED-8] <= 1'b1;
         end
+        if (preempt_stage_reg[3] && check_channel_reg == c[`JK_CHANNEL_W-1:0] &&
+            !check_save_ok_reg) begin
+          status_flags_reg[c][STATUS_REFUSED-8] <= 1'b1;
+        end
         if (stop_hit[c]) begin
           status_flags_reg[c][STATUS_WRITE_FAILED-8] <= 1'b1;
         end
@@ -414,6 +441,32 @@ module jk_regs #(
         // High-word latch on a low-word read
         if (latch_valid_reg && latch_channel_onehot[c]) begin
           high_latch_reg[c] <= latch_high_reg + {31'd0, latch_carry_reg};
+        end
+      end
+    end
+  end
+
+  // Preemption controls
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      preempt_reg   <= {NUM_CHANNELS{1'b0}};
+      save_base_reg <= {(NUM_CHANNELS * GRANULE_W) {1'b0}};
+    end else begin
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        // PREEMPT goes with the ENABLE written beside it. A rise on an
+        // enabled channel waits for the save-area check.
+        if (write_hit[c] && write_offset == `JK_CH_CONTROL && !check_start) begin
+          preempt_reg[c] <= w_data_reg[`JK_CONTROL_PREEMPT];
+        end else if (check_stage_reg[3] && check_channel_reg == c[`JK_CHANNEL_W-1:0] &&
+                     check_ok_reg && !channel_stopped[c] && !stop_hit[c]) begin
+          preempt_reg[c] <= check_preempt_reg;
+        end else if (preempt_stage_reg[3] && check_channel_reg == c[`JK_CHANNEL_W-1:0] &&
+                     check_save_ok_reg) begin
+          preempt_reg[c] <= 1'b1;
+        end
+
+        if (config_taken[c] && write_offset == `JK_CH_SAVE_BASE) begin
+          save_base_reg[c*GRANULE_W+:GRANULE_W] <= w_data_reg[GRANULE_W-1:0];
         end
       end
     end
@@ -506,17 +559,20 @@ module jk_regs #(
   end
 
   // ---------------------------------------------------------------------------
-  // Configuration check of an enable write, three stages
+  // Configuration check of an enable write or a PREEMPT request, three stages
   // ---------------------------------------------------------------------------
 
   // Configuration of the written channel
-  reg [27:0] selected_window_base;
-  reg [27:0] selected_window_limit;
-  reg [39:0] selected_desc_base;
-  reg [ 3:0] selected_desc_size;
-  reg [39:0] selected_out_base;
-  reg [ 4:0] selected_out_size;
-  reg        selected_enable;
+  reg [         27:0] selected_window_base;
+  reg [         27:0] selected_window_limit;
+  reg [         39:0] selected_desc_base;
+  reg [          3:0] selected_desc_size;
+  reg [         39:0] selected_out_base;
+  reg [          4:0] selected_out_size;
+  reg                 selected_enable;
+
+  reg [GRANULE_W-1:0] selected_save_base;
+  reg                 selected_preempt;
   always @(*) begin
     selected_window_base = 28'd0;
     selected_window_limit = 28'd0;
@@ -524,7 +580,9 @@ module jk_regs #(
     selected_desc_size = 4'd0;
     selected_out_base = 40'd0;
     selected_out_size = 5'd0;
+    selected_save_base = {GRANULE_W{1'b0}};
     selected_enable = 1'b0;
+    selected_preempt = 1'b0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (write_channel_onehot[c]) begin
         selected_window_base = window_base_reg[c];
@@ -533,7 +591,9 @@ module jk_regs #(
         selected_desc_size = desc_size_reg[c];
         selected_out_base = {out_base_reg[c], 6'd0};
         selected_out_size = out_size_reg[c];
+        selected_save_base = save_base_reg[c*GRANULE_W+:GRANULE_W];
         selected_enable = enable_reg[c];
+        selected_preempt = preempt_reg[c];
       end
     end
   end
@@ -543,10 +603,14 @@ module jk_regs #(
 
   assign enable_start = write_channel_page && write_offset == `JK_CH_CONTROL && w_data_reg[0] &&
       !selected_enable;
+  assign preempt_start = write_channel_page && write_offset == `JK_CH_CONTROL &&
+      w_data_reg[`JK_CONTROL_ENABLE] && w_data_reg[`JK_CONTROL_PREEMPT] && selected_enable &&
+      !selected_preempt;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       check_stage_reg        <= 4'd0;
+      preempt_stage_reg      <= 4'd0;
       check_bounds_late_reg  <= 1'b0;
       check_desc_low_reg     <= 21'd0;
       check_out_low_reg      <= 21'd0;
@@ -566,10 +630,17 @@ module jk_regs #(
       check_desc_end_reg     <= 41'd0;
       check_out_end_reg      <= 41'd0;
       check_window_end_reg   <= 41'd0;
+      check_preempt_reg      <= 1'b0;
+      check_save_base_reg    <= {GRANULE_W{1'b0}};
+      check_save_low_reg     <= 1'b0;
+      check_save_end_reg     <= {(GRANULE_W + 1) {1'b0}};
+      check_save_fits_reg    <= 1'b0;
+      check_save_ok_reg      <= 1'b0;
       check_ok_reg           <= 1'b0;
     end else begin
-      check_stage_reg <= {check_stage_reg[2:0], enable_start};
-      if (enable_start) begin
+      check_stage_reg   <= {check_stage_reg[2:0], enable_start};
+      preempt_stage_reg <= {preempt_stage_reg[2:0], preempt_start};
+      if (check_start) begin
         check_channel_reg      <= write_channel;
         check_window_base_reg  <= selected_window_base;
         check_window_limit_reg <= selected_window_limit;
@@ -577,6 +648,8 @@ module jk_regs #(
         check_desc_size_reg    <= selected_desc_size;
         check_out_base_reg     <= selected_out_base;
         check_out_size_reg     <= selected_out_size;
+        check_save_base_reg    <= selected_save_base;
+        check_preempt_reg      <= w_data_reg[`JK_CONTROL_PREEMPT];
       end
       // Ring ends, in two halves of 20 bits with the carry between them
       check_desc_low_reg <= {1'b0, check_desc_base_reg[19:0]} + {1'b0, desc_ring_bytes[19:0]};
@@ -600,8 +673,15 @@ module jk_regs #(
       };
       check_window_end_reg <= check_window_late_reg;
       check_bounds_reg <= check_bounds_late_reg;
+      // Save area, from its first granule to its last
+      check_save_low_reg <= check_save_base_reg >= check_window_base_reg;
+      check_save_end_reg <= {1'b0, check_save_base_reg} + SAVE_SPAN;
+      check_save_fits_reg <= check_save_low_reg &&
+          (check_save_end_reg <= {1'b0, check_window_limit_reg});
+      check_save_ok_reg <= check_save_fits_reg;
       check_ok_reg <= check_bounds_reg && (check_desc_end_reg <= check_window_end_reg) &&
-          (check_out_end_reg <= check_window_end_reg);
+          (check_out_end_reg <= check_window_end_reg) &&
+          (!check_preempt_reg || check_save_fits_reg);
     end
   end
 
@@ -613,15 +693,16 @@ module jk_regs #(
     case ({
       read_address_reg[`JK_REG_ADDR_W-1:2], 2'b00
     })
-      `JK_REG_ID:             global_read_data = `JK_REG_ID_VALUE;
-      `JK_REG_VERSION:        global_read_data = `JK_REG_VERSION_VALUE;
-      `JK_REG_PARAMS:         global_read_data = PARAMS_VALUE;
-      `JK_REG_CONTROL:        global_read_data = {31'd0, run_reg};
-      `JK_REG_IRQ_STATUS:     global_read_data = irq_status_reg;
-      `JK_REG_IRQ_ENABLE:     global_read_data = irq_enable_reg;
-      `JK_REG_WATCHDOG_LIMIT: global_read_data = watchdog_limit_reg;
-      `JK_REG_ENGINE_BUSY:    global_read_data = {{(32 - NUM_ENGINES) {1'b0}}, engine_busy};
-      default:                global_read_data = 32'd0;
+      `JK_REG_ID:                global_read_data = `JK_REG_ID_VALUE;
+      `JK_REG_VERSION:           global_read_data = `JK_REG_VERSION_VALUE;
+      `JK_REG_PARAMS:            global_read_data = PARAMS_VALUE;
+      `JK_REG_CONTROL:           global_read_data = {31'd0, run_reg};
+      `JK_REG_IRQ_STATUS:        global_read_data = irq_status_reg;
+      `JK_REG_IRQ_ENABLE:        global_read_data = irq_enable_reg;
+      `JK_REG_WATCHDOG_LIMIT:    global_read_data = watchdog_limit_reg;
+      `JK_REG_ENGINE_BUSY:       global_read_data = {{(32 - NUM_ENGINES) {1'b0}}, engine_busy};
+      `JK_REG_PREEMPT_THRESHOLD: global_read_data = preempt_threshold_reg;
+      default:                   global_read_data = 32'd0;
     endcase
   end
 
@@ -631,7 +712,10 @@ module jk_regs #(
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (read_channel_onehot[c]) begin
         case (read_offset)
-          `JK_CH_CONTROL: channel_read_data = {31'd0, enable_reg[c]};
+          `JK_CH_CONTROL: begin
+            channel_read_data[`JK_CONTROL_ENABLE]  = enable_reg[c];
+            channel_read_data[`JK_CONTROL_PREEMPT] = preempt_reg[c];
+          end
           `JK_CH_STATUS:
           channel_read_data = {
             21'd0,
@@ -664,6 +748,10 @@ module jk_regs #(
           channel_read_data = high_latch_reg[c];
           `JK_CH_LAST_TAG: channel_read_data = last_tag_reg[c];
           `JK_CH_LAST_STATUS: channel_read_data = last_status_reg[c];
+          `JK_CH_SAVE_BASE:
+          channel_read_data = {{(32 - GRANULE_W) {1'b0}}, save_base_reg[c*GRANULE_W+:GRANULE_W]};
+          // No frame can be suspended yet, so no suspension is counted
+          `JK_CH_SUSPENDS: channel_read_data = 32'd0;
           default: channel_read_data = 32'd0;
         endcase
       end
