@@ -1,9 +1,13 @@
 // =============================================================================
 // jk_regs_checker.sv
-// Assertions on the AXI4-Lite port and interrupt
+// Assertions on the AXI4-Lite port, interrupt and preemption
 // =============================================================================
 
-module jk_regs_checker (
+`include "jk_defs.vh"
+
+module jk_regs_checker #(
+    parameter NUM_CHANNELS = 16
+) (
     input wire        clk,
     input wire        unit_rst_n,
     input wire        s_axil_awready,
@@ -18,6 +22,18 @@ module jk_regs_checker (
     input wire [ 1:0] s_axil_rresp,
     input wire [31:0] irq_status_reg,
     input wire [31:0] irq_enable_reg,
+    input wire [NUM_CHANNELS-1:0] channel_enable,
+    input wire [NUM_CHANNELS-1:0] channel_busy,
+    input wire [NUM_CHANNELS-1:0] preempt_reg,
+    input wire [NUM_CHANNELS*(`JK_ADDR_W-12)-1:0] save_base_reg,
+    input wire [`JK_MAX_CHANNELS*(`JK_ADDR_W-12)-1:0] window_base,
+    input wire [`JK_MAX_CHANNELS*(`JK_ADDR_W-12)-1:0] window_limit,
+    input wire [3:0] preempt_stage_reg,
+    input wire [`JK_CHANNEL_W-1:0] check_channel_reg,
+    input wire check_save_ok_reg,
+    input wire read_fire,
+    input wire read_channel_page,
+    input wire [6:0] read_offset,
     input wire        irq
 );
 
@@ -71,9 +87,74 @@ module jk_regs_checker (
   )))
   else $error("interrupt differs from status and enable");
 
+  // ---------------------------------------------------------------------------
+  // Preemption controls
+  // ---------------------------------------------------------------------------
+  localparam integer GRANULE_W = `JK_ADDR_W - 12;
+  localparam [GRANULE_W:0] SAVE_SPAN = `JK_SAVE_GRANULES - 1;
+
+  // Save area of each channel against its window
+  reg [NUM_CHANNELS-1:0] save_outside;
+  integer c;
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      save_outside[c] = (save_base_reg[c*GRANULE_W+:GRANULE_W] <
+                         window_base[c*GRANULE_W+:GRANULE_W]) ||
+          ({1'b0, save_base_reg[c*GRANULE_W+:GRANULE_W]} + SAVE_SPAN >
+           {1'b0, window_limit[c*GRANULE_W+:GRANULE_W]});
+    end
+  end
+
+  // An enabled channel has PREEMPT only with its save area inside its window
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (channel_enable & preempt_reg & save_outside) == 0)
+  else $error("PREEMPT on enabled channels %b with the save area outside the window",
+              channel_enable & preempt_reg & save_outside);
+
+  // SAVE_BASE changes only after a cycle in which its channel was disabled
+  // and idle
+  reg [NUM_CHANNELS*GRANULE_W-1:0] save_base_last_reg;
+  reg [NUM_CHANNELS-1:0] save_locked_last_reg;
+  reg [NUM_CHANNELS-1:0] preempt_last_reg;
+  reg [NUM_CHANNELS-1:0] enable_last_reg;
+  always @(posedge clk) begin
+    save_base_last_reg   <= save_base_reg;
+    save_locked_last_reg <= channel_enable | channel_busy;
+    preempt_last_reg     <= preempt_reg;
+    enable_last_reg      <= channel_enable;
+  end
+  reg [NUM_CHANNELS-1:0] save_moved;
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      save_moved[c] = save_base_reg[c*GRANULE_W+:GRANULE_W] !=
+          save_base_last_reg[c*GRANULE_W+:GRANULE_W];
+    end
+  end
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ##1
+      (save_moved & save_locked_last_reg) == 0)
+  else $error("SAVE_BASE of channels %b changed while enabled or busy",
+              save_moved & save_locked_last_reg);
+
+  // PREEMPT rises on a channel enabled throughout only after a passed
+  // save-area check of that channel
+  wire [NUM_CHANNELS-1:0] preempt_rise = preempt_reg & ~preempt_last_reg & channel_enable &
+      enable_last_reg;
+  wire [`JK_MAX_CHANNELS-1:0] check_passed = (preempt_stage_reg[3] && check_save_ok_reg) ?
+      ({{(`JK_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << check_channel_reg) : {`JK_MAX_CHANNELS{1'b0}};
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ##1
+      (preempt_rise & ~$past(check_passed[NUM_CHANNELS-1:0])) == 0)
+  else $error("PREEMPT of enabled channels %b rose without a save-area check", preempt_rise);
+
+  // SUSPENDS reads zero until frames can be suspended
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      read_fire && read_channel_page && read_offset == `JK_CH_SUSPENDS |=> s_axil_rdata == 32'd0)
+  else $error("SUSPENDS read %h", s_axil_rdata);
+
 endmodule
 
-bind jk_regs jk_regs_checker assertions (
+bind jk_regs jk_regs_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) assertions (
     .clk           (clk),
     .unit_rst_n    (rst_n),
     .s_axil_awready(s_axil_awready),
@@ -88,5 +169,17 @@ bind jk_regs jk_regs_checker assertions (
     .s_axil_rresp  (s_axil_rresp),
     .irq_status_reg(irq_status_reg),
     .irq_enable_reg(irq_enable_reg),
+    .channel_enable(channel_enable),
+    .channel_busy  (channel_busy),
+    .preempt_reg   (preempt_reg),
+    .save_base_reg (save_base_reg),
+    .window_base   (window_base),
+    .window_limit  (window_limit),
+    .preempt_stage_reg(preempt_stage_reg),
+    .check_channel_reg(check_channel_reg),
+    .check_save_ok_reg(check_save_ok_reg),
+    .read_fire     (read_fire),
+    .read_channel_page(read_channel_page),
+    .read_offset(read_offset),
     .irq           (irq)
 );
