@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_jk_regs.sv
-// Register map, locks, enable checks, counters and interrupt
+// Register map, locks, enable checks, preemption, counters and interrupt
 // =============================================================================
 
 `include "jk_defs.vh"
@@ -148,7 +148,7 @@ module tb_jk_regs;
   // ---------------------------------------------------------------------------
   localparam [11:0] ID = 12'h000, VERSION = 12'h004, PARAMS = 12'h008, CONTROL = 12'h00C;
   localparam [11:0] IRQ_STATUS = 12'h010, IRQ_ENABLE = 12'h014, WATCHDOG_LIMIT = 12'h018;
-  localparam [11:0] ENGINE_BUSY = 12'h01C;
+  localparam [11:0] ENGINE_BUSY = 12'h01C, PREEMPT_THRESHOLD = 12'h020;
   localparam [6:0] CH_CONTROL = 7'h00, CH_STATUS = 7'h04, CH_WEIGHT = 7'h08, CH_BIN_CAP = 7'h0C;
   localparam [6:0] CH_WINDOW_BASE = 7'h10, CH_WINDOW_LIMIT = 7'h14, CH_DESC_BASE_LO = 7'h18;
   localparam [6:0] CH_DESC_BASE_HI = 7'h1C, CH_DESC_SIZE = 7'h20, CH_DESC_PRODUCER = 7'h24;
@@ -157,7 +157,7 @@ module tb_jk_regs;
   localparam [6:0] CH_FRAMES_LO = 7'h40, CH_FRAMES_HI = 7'h44, CH_FAILED_LO = 7'h48;
   localparam [6:0] CH_FAILED_HI = 7'h4C, CH_BINS_LO = 7'h50, CH_BINS_HI = 7'h54;
   localparam [6:0] CH_CYCLES_LO = 7'h58, CH_CYCLES_HI = 7'h5C, CH_LAST_TAG = 7'h60;
-  localparam [6:0] CH_LAST_STATUS = 7'h64;
+  localparam [6:0] CH_LAST_STATUS = 7'h64, CH_SAVE_BASE = 7'h68, CH_SUSPENDS = 7'h6C;
 
   function automatic [11:0] channel_address(int c, bit [6:0] offset);
     return 12'h100 + 12'h80 * c + offset;
@@ -321,6 +321,39 @@ module tb_jk_regs;
     end
   endtask
 
+  // One enable or PREEMPT case: the channel starts disabled with its
+  // configuration, is enabled if the case starts so, and takes the written
+  // CONTROL value
+  task automatic preempt_case(int line, bit [3:0] c, bit [27:0] window_base,
+                              bit [27:0] window_limit, bit [39:0] desc_base, bit [3:0] desc_size,
+                              bit [39:0] out_base, bit [4:0] out_size, bit [27:0] save_base,
+                              bit [1:0] start_control, bit [1:0] control,
+                              bit [1:0] expected_control, bit [31:0] expected_status);
+    string what;
+    what = $sformatf("preemption case %0d", line);
+    write_ok(channel_address(c, CH_CONTROL), {30'd0, start_control[1], 1'b0});
+    write_ok(channel_address(c, CH_WINDOW_BASE), window_base);
+    write_ok(channel_address(c, CH_WINDOW_LIMIT), window_limit);
+    write_ok(channel_address(c, CH_DESC_BASE_LO), desc_base[31:0]);
+    write_ok(channel_address(c, CH_DESC_BASE_HI), desc_base[39:32]);
+    write_ok(channel_address(c, CH_DESC_SIZE), desc_size);
+    write_ok(channel_address(c, CH_OUT_BASE_LO), out_base[31:0]);
+    write_ok(channel_address(c, CH_OUT_BASE_HI), out_base[39:32]);
+    write_ok(channel_address(c, CH_OUT_SIZE), out_size);
+    write_ok(channel_address(c, CH_SAVE_BASE), save_base);
+    if (start_control[0]) write_ok(channel_address(c, CH_CONTROL), start_control);
+    expect_read(channel_address(c, CH_CONTROL), start_control, {what, " start"});
+    write_ok(channel_address(c, CH_STATUS), 32'h0000_0700);
+    write_ok(channel_address(c, CH_CONTROL), ($urandom & 32'hFFFF_FFFC) | control);
+    expect_read(channel_address(c, CH_CONTROL), expected_control, {what, " CONTROL"});
+    expect_status(c, expected_status, {what, " STATUS"});
+    expect_read(channel_address(c, CH_SAVE_BASE), save_base, {what, " SAVE_BASE"});
+    if (channel_enable[c] != expected_control[0]) begin
+      $error("%s: channel %0d enable output %0d", what, c, channel_enable[c]);
+      errors++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -330,8 +363,15 @@ module tb_jk_regs;
   bit [31:0] data;
   bit [1:0] response;
   longint expected_bins;
-  bit [11:0] unmapped[7] = '{12'h020, 12'h0FC, 12'h168, 12'h17C, 12'h8E8, 12'h900, 12'hFFC};
   int checked_channels[2] = '{3, 15};
+  int map_file;
+  bit [31:0] map_address;
+  int map_mapped;
+  int mapped_words;
+  int unmapped_words;
+  int cases_file;
+  int case_line;
+  bit [63:0] case_field[12];
 
   initial begin
     awvalid = 0;
@@ -412,21 +452,38 @@ module tb_jk_regs;
     end
     $fclose(resets_file);
 
-    // Unmapped addresses
-    foreach (unmapped[i]) begin
+    // Every word of the register space against the table's map
+    map_file = $fopen("map.txt", "r");
+    if (map_file == 0) $fatal(1, "map.txt not found");
+    mapped_words   = 0;
+    unmapped_words = 0;
+    while ($fscanf(
+        map_file, "%h %d", map_address, map_mapped
+    ) == 2) begin
       bit [11:0] address;
-      address = unmapped[i];
+      address = map_address[11:0];
       read(address, data, response);
-      if (response != SLVERR || data != 0) begin
-        $error("unmapped read %h: %h response %0d", address, data, response);
-        errors++;
-      end
-      write(address, 32'hFFFF_FFFF, response);
-      if (response != SLVERR) begin
-        $error("unmapped write %h: response %0d", address, response);
-        errors++;
+      if (map_mapped != 0) begin
+        mapped_words++;
+        if (response != OKAY) begin
+          $error("mapped read %h: response %0d", address, response);
+          errors++;
+        end
+      end else begin
+        unmapped_words++;
+        if (response != SLVERR || data != 0) begin
+          $error("unmapped read %h: %h response %0d", address, data, response);
+          errors++;
+        end
+        write(address, 32'hFFFF_FFFF, response);
+        if (response != SLVERR) begin
+          $error("unmapped write %h: response %0d", address, response);
+          errors++;
+        end
       end
     end
+    $fclose(map_file);
+    if (mapped_words == 0 || unmapped_words == 0) $fatal(1, "map.txt holds no map");
     expect_read(ID, `JK_REG_ID_VALUE, "read-only ID after unmapped writes");
     write_ok(ID, 0);
     write_ok(PARAMS, 0);
@@ -447,6 +504,10 @@ module tb_jk_regs;
       $error("watchdog limit not passed on");
       errors++;
     end
+    write_ok(PREEMPT_THRESHOLD, 32'hA5C3_0F01);
+    expect_read(PREEMPT_THRESHOLD, 32'hA5C3_0F01, "PREEMPT_THRESHOLD");
+    write_ok(PREEMPT_THRESHOLD, 32'h0000_0000);
+    expect_read(PREEMPT_THRESHOLD, 32'h0000_0000, "PREEMPT_THRESHOLD cleared");
     response_delay = 0;
     foreach (checked_channels[i]) begin
       int c;
@@ -463,6 +524,20 @@ module tb_jk_regs;
       write_ok(channel_address(c, CH_OUT_BASE_HI), 32'hFFFF_FFFF);
       write_ok(channel_address(c, CH_OUT_SIZE), 32'hFFFF_FFFF);
       write_ok(channel_address(c, CH_OUT_CONSUMER), 32'hFFFF_FFFF);
+      write_ok(channel_address(c, CH_SAVE_BASE), 32'hFFFF_FFFF);
+      write_ok(channel_address(c, CH_SUSPENDS), 32'hFFFF_FFFF);
+      expect_read(channel_address(c, CH_SAVE_BASE), 32'h0FFF_FFFF, "SAVE_BASE");
+      expect_read(channel_address(c, CH_SUSPENDS), 32'h0000_0000, "SUSPENDS after a write");
+      write_ok(channel_address(c, CH_SAVE_BASE), 32'hA5A5_A5A5);
+      expect_read(channel_address(c, CH_SAVE_BASE), 32'h05A5_A5A5, "SAVE_BASE pattern");
+      write_ok(channel_address(c, CH_CONTROL), 32'hFFFF_FFFE);
+      expect_read(channel_address(c, CH_CONTROL), 32'h0000_0002, "CONTROL with PREEMPT alone");
+      if (channel_enable[c]) begin
+        $error("channel %0d enabled by a write of ENABLE 0", c);
+        errors++;
+      end
+      write_ok(channel_address(c, CH_CONTROL), 32'h0000_0000);
+      expect_read(channel_address(c, CH_CONTROL), 32'h0000_0000, "CONTROL cleared");
       expect_read(channel_address(c, CH_WEIGHT), 32'h0000_00FF, "WEIGHT");
       expect_read(channel_address(c, CH_BIN_CAP), 32'h000F_FFFF, "BIN_CAP");
       expect_read(channel_address(c, CH_WINDOW_BASE), 32'h0FFF_FFFF, "WINDOW_BASE");
@@ -534,6 +609,10 @@ module tb_jk_regs;
     join
     write_ok(channel_address(3, CH_STATUS), 32'h0000_0100);
     expect_status(3, 32'h0000_0002, "LOCKED cleared");
+    write_ok(channel_address(3, CH_SAVE_BASE), 32'h0000_0123);
+    expect_read(channel_address(3, CH_SAVE_BASE), 32'h05A5_A5A5, "SAVE_BASE written while busy");
+    expect_status(3, 32'h0000_0102, "LOCKED after a SAVE_BASE write while busy");
+    write_ok(channel_address(3, CH_STATUS), 32'h0000_0100);
     channel_busy[3] = 0;
 
     configure(3);
@@ -542,6 +621,10 @@ module tb_jk_regs;
     write_ok(channel_address(3, CH_OUT_SIZE), 12);
     expect_read(channel_address(3, CH_OUT_SIZE), 15, "OUT_SIZE written while enabled");
     expect_status(3, 32'h0000_0101, "LOCKED after a write while enabled");
+    write_ok(channel_address(3, CH_STATUS), 32'h0000_0100);
+    write_ok(channel_address(3, CH_SAVE_BASE), 32'h0000_0456);
+    expect_read(channel_address(3, CH_SAVE_BASE), 32'h05A5_A5A5, "SAVE_BASE written while enabled");
+    expect_status(3, 32'h0000_0101, "LOCKED after a SAVE_BASE write while enabled");
     write_ok(channel_address(3, CH_STATUS), 32'h0000_0700);
     write_ok(channel_address(3, CH_CONTROL), 0);
     expect_status(3, 32'h0000_0004, "disabled and idle");
@@ -583,6 +666,40 @@ module tb_jk_regs;
     channel_stopped[7] = 0;
     write_ok(channel_address(7, CH_STATUS), 32'h0000_0200);
     try_enable(7, 1, "channel after the stop");
+
+    // Enable and PREEMPT rules, from the generated cases
+    cases_file = $fopen("preempt.txt", "r");
+    if (cases_file == 0) $fatal(1, "preempt.txt not found");
+    case_line = 0;
+    while ($fscanf(
+        cases_file,
+        "%h %h %h %h %h %h %h %h %h %h %h %h",
+        case_field[0],
+        case_field[1],
+        case_field[2],
+        case_field[3],
+        case_field[4],
+        case_field[5],
+        case_field[6],
+        case_field[7],
+        case_field[8],
+        case_field[9],
+        case_field[10],
+        case_field[11]
+    ) == 12) begin
+      case_line++;
+      preempt_case(case_line, case_field[0][3:0], case_field[1][27:0], case_field[2][27:0],
+                   case_field[3][39:0], case_field[4][3:0], case_field[5][39:0], case_field[6][4:0],
+                   case_field[7][27:0], case_field[8][1:0], case_field[9][1:0], case_field[10][1:0],
+                   case_field[11][31:0]);
+    end
+    $fclose(cases_file);
+    if (case_line == 0) $fatal(1, "preempt.txt holds no case");
+    for (int c = 0; c < NC; c++) begin
+      write_ok(channel_address(c, CH_CONTROL), 0);
+      write_ok(channel_address(c, CH_STATUS), 32'h0000_0700);
+      expect_status(c, 32'h0000_0004, "channel after the preemption cases");
+    end
 
     // Interrupt status, enable and level
     write_ok(IRQ_ENABLE, 32'hFFFF_FFFF);
@@ -692,6 +809,8 @@ module tb_jk_regs;
     expect_read(channel_address(6, CH_FRAMES_LO), 8, "FRAMES low replaces the latch");
     expect_read(channel_address(6, CH_CYCLES_HI), 32'h0000_0000, "latch holds the last low read");
 
+    $display("%0d mapped and %0d unmapped words, %0d preemption cases, %0d cycles", mapped_words,
+             unmapped_words, case_line, cycle);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
