@@ -143,7 +143,7 @@ module jk_pe_significance (
   // ===========================================================================
   reg                            request_valid;
   reg  [     `JK_BIN_KIND_W-1:0] request_kind;
-  reg  [`JK_CONTEXT_INDEX_W-1:0] request_context;
+  wire [`JK_CONTEXT_INDEX_W-1:0] request_context;
   wire                           request_ready;
   wire                           result_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -342,37 +342,36 @@ module jk_pe_significance (
   end
 
   // CTU progress and bin cap
-  wire                           cap_spent = cap_headroom == 3'd0;
-  wire                           slot_free = slot_count != SLOTS;
-  wire [                   15:3] current_map = parity_reg ? map_reg[1][15:3] : map_reg[0][15:3];
+  wire                 cap_spent = cap_headroom == 3'd0;
+  wire                 slot_free = slot_count != SLOTS;
+  wire [         15:3] current_map = parity_reg ? map_reg[1][15:3] : map_reg[0][15:3];
 
   // ===========================================================================
   // Context modeler
   // ===========================================================================
-  reg  [                    3:0] eff_state;
-  reg  [                    5:0] eff_group;
-  reg  [                    2:0] eff_group_x;
-  reg  [                    2:0] eff_group_y;
-  reg                            eff_neighbor;
-  reg                            eff_last;
-  reg                            eff_zero;
-  reg  [                    3:0] eff_position;
-  reg                            eff_first;
-  reg                            coded_flag;
-  reg                            coded_set;
-  wire [`JK_CONTEXT_INDEX_W-1:0] significance_context;
+  reg  [          3:0] eff_state;
+  reg  [          5:0] eff_group;
+  reg  [          2:0] eff_group_x;
+  reg  [          2:0] eff_group_y;
+  reg                  eff_neighbor;
+  reg                  eff_last;
+  reg                  eff_zero;
+  reg  [          3:0] eff_position;
+  reg                  eff_first;
+  reg                  coded_flag;
+  reg                  coded_set;
 
-  reg                            request_wanted;
-  reg                            slot_needed;
-  reg  [                    3:0] issue_state;
-  reg                            tu_setup;
-  reg                            allocate;
-  reg  [                    1:0] allocate_kind;
-  reg                            allocate_complete;
-  reg  [          PAYLOAD_W-1:0] allocate_payload;
-  reg                            group_start;
-  reg  [                   15:0] map_initial;
-  reg                            raise_cap;
+  reg                  request_wanted;
+  reg                  slot_needed;
+  reg  [          3:0] issue_state;
+  reg                  tu_setup;
+  reg                  allocate;
+  reg  [          1:0] allocate_kind;
+  reg                  allocate_complete;
+  reg  [PAYLOAD_W-1:0] allocate_payload;
+  reg                  group_start;
+  reg  [         15:0] map_initial;
+  reg                  raise_cap;
 
   always @(*) begin
     // Resolve a coded-group flag
@@ -412,17 +411,6 @@ module jk_pe_significance (
     end
   end
 
-  // Context of the group's significance flags
-  jk_pe_significance_template template (
-      .set_base     (set_base_reg),
-      .neighbor     (eff_neighbor),
-      .group_zero   (eff_zero),
-      .first        (eff_first),
-      .flag_position(eff_position),
-      .group_map    (current_map),
-      .flag_context (significance_context)
-  );
-
   always @(*) begin
     coded_set = coded_flag;
     map_initial = eff_last ? (16'd1 << last_position_reg) : 16'd0;
@@ -430,7 +418,6 @@ module jk_pe_significance (
     // Request of the resolved state
     request_wanted = 1'b0;
     request_kind = `JK_BIN_CONTEXT;
-    request_context = 7'd0;
     tag_wait = 1'b0;
     tag_significance = 1'b0;
     tag_group_end = 1'b0;
@@ -476,15 +463,13 @@ module jk_pe_significance (
           allocate_payload = {eff_group, 16'd1};
           issue_state      = eff_zero ? STATE_TOKEN : STATE_GROUP;
         end else begin
-          request_wanted  = 1'b1;
-          request_context = {5'd0, tu_chroma_reg, eff_neighbor};
-          tag_wait        = 1'b1;
-          issue_state     = STATE_FLAG_WAIT;
+          request_wanted = 1'b1;
+          tag_wait       = 1'b1;
+          issue_state    = STATE_FLAG_WAIT;
         end
       end
       STATE_SIGNIFICANCE: begin
         request_wanted   = 1'b1;
-        request_context  = significance_context;
         tag_significance = 1'b1;
         tag_group_end    = eff_position == 4'd0;
         tag_nonempty     = !eff_last && !eff_zero;
@@ -555,6 +540,88 @@ module jk_pe_significance (
       coded_set  = 1'b0;
     end
   end
+
+  // ===========================================================================
+  // Request context
+  // ===========================================================================
+  // The context is formed from the registers alone, for the current group
+  // and for the group after it, and a coded-group flag returning this cycle
+  // only selects between the two. The flag result and the state resolution
+  // above are thus kept off the bank address, which feeds the bank's
+  // forwarding compare. The state decodes come from copies of their own, so
+  // that the FSM's state register does not load these selects.
+  (* dont_touch = "true" *)
+  reg significance_state_reg;
+  (* dont_touch = "true" *)
+  reg flag_wait_state_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || slice_start) begin
+      significance_state_reg <= 1'b0;
+      flag_wait_state_reg    <= 1'b0;
+    end else begin
+      significance_state_reg <= state_next == STATE_SIGNIFICANCE;
+      flag_wait_state_reg    <= state_next == STATE_FLAG_WAIT;
+    end
+  end
+
+  wire group_zero = group_reg == 6'd0;
+  wire next_zero = next_group_reg == 6'd0;
+
+  // Flag at the current position of the group
+  wire [`JK_CONTEXT_INDEX_W-1:0] position_context;
+
+  jk_pe_significance_template position_template (
+      .set_base     (set_base_reg),
+      .neighbor     (group_neighbor_reg),
+      .group_zero   (group_zero),
+      .first        (position_first_reg),
+      .flag_position(position_reg),
+      .group_map    (current_map),
+      .flag_context (position_context)
+  );
+
+  // First flag of the current group: the one below the last position in the
+  // last group, at position 15 in the others and after a flag of 1
+  wire entry_significance = (group_last_reg || group_zero) &&
+      !(group_last_reg && (last_position_reg == 4'd0));
+  wire [3:0] entry_position = (group_last_reg && !flag_wait_state_reg) ?
+      last_position_reg - 4'd1 : 4'd15;
+  wire [`JK_CONTEXT_INDEX_W-1:0] entry_context;
+
+  jk_pe_significance_template entry_template (
+      .set_base     (set_base_reg),
+      .neighbor     (group_neighbor_reg),
+      .group_zero   (group_zero),
+      .first        (1'b1),
+      .flag_position(entry_position),
+      .group_map    (current_map),
+      .flag_context (entry_context)
+  );
+
+  wire [`JK_CONTEXT_INDEX_W-1:0] current_context = significance_state_reg ? position_context :
+      (flag_wait_state_reg || entry_significance) ? entry_context :
+      {5'd0, tu_chroma_reg, group_neighbor_reg};
+
+  // Group after a flag of 0: its first flag when it is group 0, else its own
+  // coded-group flag
+  wire [`JK_CONTEXT_INDEX_W-1:0] next_significance;
+
+  jk_pe_significance_template next_template (
+      .set_base     (set_base_reg),
+      .neighbor     (next_neighbor_reg),
+      .group_zero   (1'b1),
+      .first        (1'b1),
+      .flag_position(4'd15),
+      .group_map    (current_map),
+      .flag_context (next_significance)
+  );
+
+  wire [`JK_CONTEXT_INDEX_W-1:0] next_context = next_zero ? next_significance :
+      {5'd0, tu_chroma_reg, next_neighbor_reg};
+
+  assign request_context = (flag_wait_state_reg && wait_result && !result_bin) ? next_context :
+      current_context;
 
   // A group's end passes to the group after it, or ends the TU
   wire group_end = allocate && (allocate_kind == SLOT_GROUP);

@@ -71,6 +71,11 @@ module jk_pe_significance_template (
   wire [`JK_CONTEXT_INDEX_W-1:0] region_offset =
       (group_zero && (flag_position >= 4'd3)) ? REGION_STEP : 7'd0;
 
-  assign flag_context = group_base + region_offset + {5'd0, count};
+  // The count only selects among the sums, which are formed beside it
+  wire [`JK_CONTEXT_INDEX_W-1:0] region_base = group_base + region_offset;
+  wire [`JK_CONTEXT_INDEX_W-1:0] region_one = region_base + 7'd1;
+  wire [`JK_CONTEXT_INDEX_W-1:0] region_two = region_base + 7'd2;
+
+  assign flag_context = count[1] ? region_two : count[0] ? region_one : region_base;
 
 endmodule

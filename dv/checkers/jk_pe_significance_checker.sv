@@ -33,6 +33,18 @@ module jk_pe_significance_checker (
     input wire                           ctu_finish,
     input wire [                    1:0] tu_size_reg,
     input wire [                    5:0] group_reg,
+    // State, its copies and the resolved state of the context modeler
+    input wire [                    3:0] state_reg,
+    input wire                           significance_state_reg,
+    input wire                           flag_wait_state_reg,
+    input wire [                    3:0] eff_state,
+    input wire                           eff_neighbor,
+    input wire                           eff_zero,
+    input wire                           eff_first,
+    input wire [                    3:0] eff_position,
+    input wire [`JK_CONTEXT_INDEX_W-1:0] set_base_reg,
+    input wire                           tu_chroma_reg,
+    input wire [                   15:3] current_map,
     input wire                           error_valid,
     input wire                           ctu_done_valid
 );
@@ -82,6 +94,34 @@ module jk_pe_significance_checker (
   a_context_range :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       request_valid && (request_kind == `JK_BIN_CONTEXT) |-> request_context < CONTEXTS);
+
+  // The context formed from the registers is that of the resolved state
+  localparam [3:0] STATE_FLAG_WAIT = 4'd4;
+  localparam [3:0] STATE_SIGNIFICANCE = 4'd5;
+
+  a_state_copies :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (significance_state_reg == (state_reg == STATE_SIGNIFICANCE)) &&
+      (flag_wait_state_reg == (state_reg == STATE_FLAG_WAIT)));
+
+  wire [`JK_CONTEXT_INDEX_W-1:0] resolved_significance;
+
+  jk_pe_significance_template resolved_template (
+      .set_base     (set_base_reg),
+      .neighbor     (eff_neighbor),
+      .group_zero   (eff_zero),
+      .first        (eff_first),
+      .flag_position(eff_position),
+      .group_map    (current_map),
+      .flag_context (resolved_significance)
+  );
+
+  wire [`JK_CONTEXT_INDEX_W-1:0] resolved_context = (eff_state == STATE_SIGNIFICANCE) ?
+      resolved_significance : {5'd0, tu_chroma_reg, eff_neighbor};
+
+  a_context_resolved :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      request_valid && (request_kind == `JK_BIN_CONTEXT) |-> request_context == resolved_context);
 
   a_no_bypass :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n))
@@ -240,6 +280,17 @@ bind jk_pe_significance jk_pe_significance_checker checker_instance (
     .ctu_finish     (ctu_finish),
     .tu_size_reg    (tu_size_reg),
     .group_reg      (group_reg),
+    .state_reg      (state_reg),
+    .significance_state_reg(significance_state_reg),
+    .flag_wait_state_reg(flag_wait_state_reg),
+    .eff_state      (eff_state),
+    .eff_neighbor   (eff_neighbor),
+    .eff_zero       (eff_zero),
+    .eff_first      (eff_first),
+    .eff_position   (eff_position),
+    .set_base_reg   (set_base_reg),
+    .tu_chroma_reg  (tu_chroma_reg),
+    .current_map    (current_map),
     .error_valid    (error_valid),
     .ctu_done_valid (ctu_done_valid)
 );
