@@ -1317,6 +1317,62 @@ module tb_jk_cabac;
   endtask
 
   // ===========================================================================
+  // Register script: accesses in order, each against the model
+  // ===========================================================================
+  // Each line of register_script.hex is {kind[87:84], response[81:80],
+  // offset[79:64], data[63:32], mask[31:0]}. A write sends data, a read
+  // compares the bits of mask with data, and a poll repeats the read until
+  // they agree, for state that settles some cycles after a write.
+  localparam int SCRIPT_WRITE = 0;
+  localparam int SCRIPT_READ = 1;
+  localparam int SCRIPT_POLL = 2;
+  localparam int SCRIPT_POLL_READS = 100;
+  localparam int SCRIPT_POLL_CYCLES = 20;
+
+  logic [87:0] script_lines[int];
+
+  task automatic register_script();
+    $readmemh("register_script.hex", script_lines);
+    expect_count("register_script.hex", script_lines.num(), int'(get("register_script")));
+    foreach (script_lines[k]) begin
+      int kind = int'(script_lines[k][87:84]);
+      logic [1:0] expected_response = script_lines[k][81:80];
+      int offset = int'(script_lines[k][79:64]);
+      logic [31:0] data = script_lines[k][63:32];
+      logic [31:0] mask = script_lines[k][31:0];
+      logic [31:0] value;
+      logic [1:0] response;
+      bit done;
+      int reads = 0;
+      case (kind)
+        SCRIPT_WRITE: begin
+          lite_write(offset, data, response, done);
+          if (!done || response !== expected_response) begin
+            report($sformatf("register script: line %0d, write %03h = %08h: response %b, expected %b",
+                             k, offset, data, response, expected_response));
+          end
+        end
+        SCRIPT_READ, SCRIPT_POLL: begin
+          forever begin
+            lite_read(offset, value, response, done);
+            reads++;
+            if (!done || kind == SCRIPT_READ || reads >= SCRIPT_POLL_READS) break;
+            if (response === expected_response && (value & mask) === (data & mask)) break;
+            repeat (SCRIPT_POLL_CYCLES) @(posedge clk);
+          end
+          if (!done || response !== expected_response || (value & mask) !== (data & mask)) begin
+            report($sformatf(
+                   "register script: line %0d, read %03h: %08h response %b, expected %08h (bits %08h) response %b",
+                   k, offset, value, response, data, mask, expected_response));
+          end
+        end
+        default: $fatal(1, "register_script.hex line %0d: kind %0d", k, kind);
+      endcase
+    end
+    $display("register script: %0d accesses done", script_lines.num());
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -1348,6 +1404,7 @@ module tb_jk_cabac;
     reset_block(int'(get("reset_cycles")));
     identity_checks();
     if (get("reset_first_access") != 0) reset_first_access();
+    if (get("register_script") != 0) register_script();
 
     // Reset in mid-traffic, then everything again from a fresh start
     if (get("reset_pulses") > 0) begin
