@@ -42,6 +42,10 @@ from dv.model.generate import generate_picture  # noqa: E402
 from dv.model.ring import (expected_registers, largest_gang, run_channel,  # noqa: E402
                            unpack_descriptor)
 from dv.model.syntax import Picture, ctu_columns  # noqa: E402
+from dv.model.casefile import MEMORY_BASE  # noqa: E402
+from dv.model.register_rules import (ENABLE, IDLE, LOCKED, PREEMPT, REFUSED,  # noqa: E402
+                                     SAVE_GRANULES, RegisterModel)
+from dv.model.ring import GRANULE  # noqa: E402
 
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
@@ -151,6 +155,8 @@ OPTIONS = {
     "rewind_attempts": 3,           # failed answers that stop the channel
     "rewind_in_flight_least": 1,    # its fetches in flight at the stop
     "rewind_idle_limit": 30000,     # cycles from the stop to IDLE
+    "register_script": 0,           # accesses of register_script.hex, made
+                                    # after the first reset and before traffic
 }
 
 
@@ -1066,6 +1072,267 @@ def test_throughput_full():
     return throughput_system(34, 1, 2), dict(THROUGHPUT_OPTIONS)
 
 
+# =============================================================================
+# Preemption registers
+# =============================================================================
+# Register script lines: {kind, response, offset, data, mask}, kinds as the
+# testbench's register_script task takes them
+SCRIPT_WRITE = 0
+SCRIPT_READ = 1
+SCRIPT_POLL = 2
+ALL_BITS = 0xFFFF_FFFF
+
+CH_CONTROL = 0x00
+CH_STATUS = 0x04
+CH_WINDOW_BASE = 0x10
+CH_WINDOW_LIMIT = 0x14
+CH_DESC_BASE_LO = 0x18
+CH_DESC_BASE_HI = 0x1C
+CH_DESC_SIZE = 0x20
+CH_OUT_BASE_LO = 0x2C
+CH_OUT_BASE_HI = 0x30
+CH_OUT_SIZE = 0x34
+CH_SAVE_BASE = 0x68
+CH_SUSPENDS = 0x6C
+CH_PAST_END = 0x70
+REG_PREEMPT_THRESHOLD = 0x020
+REG_PAST_END = 0x024
+
+
+def channel_register(channel, offset):
+    return 0x100 + 0x80 * channel + offset
+
+
+class RegisterScript:
+    """Register accesses with their expected results from the register model."""
+
+    def __init__(self, model):
+        self.model = model
+        self.lines = []
+
+    def add(self, kind, response, offset, data, mask):
+        self.lines.append(kind << 84 | response << 80 | offset << 64 | data << 32 | mask)
+
+    def write(self, offset, value):
+        self.add(SCRIPT_WRITE, self.model.write(offset, value), offset, value, 0)
+
+    def read(self, offset, poll=False):
+        value, response = self.model.read(offset)
+        self.add(SCRIPT_POLL if poll else SCRIPT_READ, response, offset, value, ALL_BITS)
+
+    def channel_write(self, channel, offset, value):
+        self.write(channel_register(channel, offset), value)
+
+    def channel_read(self, channel, offset, poll=False):
+        self.read(channel_register(channel, offset), poll)
+
+    def configure(self, channel, window_base, window_limit, save_base, out_log2=12):
+        """Window of the given granules, descriptor ring in its first granule
+        and output ring from its second."""
+        desc_base = window_base * GRANULE
+        out_base = (window_base + 1) * GRANULE
+        for offset, value in ((CH_WINDOW_BASE, window_base), (CH_WINDOW_LIMIT, window_limit),
+                              (CH_DESC_BASE_LO, desc_base & 0xFFFF_FFFF),
+                              (CH_DESC_BASE_HI, desc_base >> 32), (CH_DESC_SIZE, 4),
+                              (CH_OUT_BASE_LO, out_base & 0xFFFF_FFFF),
+                              (CH_OUT_BASE_HI, out_base >> 32), (CH_OUT_SIZE, out_log2),
+                              (CH_SAVE_BASE, save_base)):
+            self.channel_write(channel, offset, value)
+
+    def control(self, channel, value):
+        """CONTROL write, then CONTROL and STATUS read back."""
+        self.channel_write(channel, CH_CONTROL, value)
+        self.channel_read(channel, CH_CONTROL)
+        self.channel_read(channel, CH_STATUS, poll=not value & ENABLE)
+
+    def clear_status(self, channel):
+        self.channel_write(channel, CH_STATUS, LOCKED | REFUSED)
+        self.channel_read(channel, CH_STATUS, poll=True)
+
+
+def preempt_register_script(model, channels):
+    """Reset values, map ends, enable checks and PREEMPT changes on channels.
+
+    Every channel is left disabled with PREEMPT 0 and no sticky STATUS bit.
+    """
+    script = RegisterScript(model)
+
+    # Reset values
+    script.read(REG_PREEMPT_THRESHOLD)
+    script.read(0x008)
+    for channel in range(model.num_channels):
+        for offset in (CH_CONTROL, CH_STATUS, CH_SAVE_BASE, CH_SUSPENDS):
+            script.channel_read(channel, offset)
+
+    # Threshold, and the ends of both pages
+    for value in (ALL_BITS, 0x8000_0001, 0x0000_1000, 0):
+        script.write(REG_PREEMPT_THRESHOLD, value)
+        script.read(REG_PREEMPT_THRESHOLD)
+    script.write(REG_PAST_END, ALL_BITS)
+    script.read(REG_PAST_END)
+    script.read(0x0FC)
+    script.read(REG_PREEMPT_THRESHOLD)
+    last = model.num_channels - 1
+    for channel in (channels[0], last):
+        script.channel_read(channel, CH_SUSPENDS)
+        script.channel_write(channel, CH_PAST_END, ALL_BITS)
+        script.channel_read(channel, CH_PAST_END)
+        script.channel_read(channel, 0x7C)
+    script.channel_write(channels[0], CH_SUSPENDS, ALL_BITS)
+    script.channel_read(channels[0], CH_SUSPENDS)
+
+    # Enable with PREEMPT against the save area: inside, at both edges, below
+    # and above the window
+    first = 0x0200_0000
+    cases = [(5, ALL_BITS), (0, ENABLE | PREEMPT), (13, ENABLE | PREEMPT), (-1, ENABLE | PREEMPT),
+             (14, ENABLE | PREEMPT), (16, ENABLE | PREEMPT)]
+    for channel, (place, value) in zip(channels, cases):
+        base = first + 0x100 * channel
+        script.configure(channel, base, base + 15, base + place)
+        script.channel_read(channel, CH_SAVE_BASE)
+        script.control(channel, value)
+    spare = channels[len(cases):]
+
+    # A refused enable keeps the old PREEMPT bit, and a good area is then taken
+    channel = spare[0]
+    base = first + 0x100 * channel
+    script.configure(channel, base, base + 15, base - 3)
+    script.control(channel, PREEMPT)
+    script.control(channel, ENABLE | PREEMPT)
+    script.clear_status(channel)
+    script.channel_write(channel, CH_SAVE_BASE, base)
+    script.control(channel, ENABLE | PREEMPT)
+
+    # Enabled without PREEMPT beside a bad area, then PREEMPT refused
+    channel = spare[1]
+    base = first + 0x100 * channel
+    script.configure(channel, base, base + 15, base + 15)
+    script.control(channel, ENABLE)
+    script.control(channel, ENABLE | PREEMPT)
+    script.clear_status(channel)
+    script.control(channel, ENABLE | PREEMPT)
+    script.clear_status(channel)
+
+    # PREEMPT set and cleared while enabled, CFG writes locked, and a disable
+    # that takes the written PREEMPT bit
+    channel = spare[2]
+    base = first + 0x100 * channel
+    script.configure(channel, base, base + 15, base + 13)
+    script.control(channel, ENABLE)
+    script.control(channel, ENABLE | PREEMPT)
+    script.control(channel, ENABLE)
+    script.control(channel, ENABLE | PREEMPT)
+    script.channel_write(channel, CH_SAVE_BASE, base + 7)
+    script.channel_read(channel, CH_SAVE_BASE)
+    script.channel_read(channel, CH_STATUS)
+    script.channel_write(channel, CH_WINDOW_LIMIT, base + 1)
+    script.channel_read(channel, CH_WINDOW_LIMIT)
+    script.control(channel, ENABLE)
+    script.control(channel, ENABLE | PREEMPT)
+    script.control(channel, PREEMPT)
+    script.clear_status(channel)
+    script.control(channel, 0)
+
+    # The other checks still refuse when the area is good
+    channel = spare[3]
+    base = first + 0x100 * channel
+    script.configure(channel, base, base + 15, base + 2, out_log2=11)
+    script.control(channel, ENABLE | PREEMPT)
+    script.clear_status(channel)
+    script.configure(channel, base + 15, base, base + 2)
+    script.control(channel, PREEMPT)
+    script.control(channel, ENABLE | PREEMPT)
+    script.clear_status(channel)
+
+    # The top of the address space, where SAVE_BASE + 2 passes 28 bits
+    channel = spare[4]
+    top = 0x0FFF_FFFF
+    for save_base in (top - 2, top - 1, top, ALL_BITS):
+        script.configure(channel, top - 15, top, save_base)
+        script.channel_read(channel, CH_SAVE_BASE)
+        script.control(channel, ENABLE | PREEMPT)
+        script.control(channel, 0)
+        script.clear_status(channel)
+
+    # Leave every channel disabled, with PREEMPT 0 and no sticky bit
+    for channel in channels:
+        script.control(channel, 0)
+        script.clear_status(channel)
+    for channel in channels:
+        if model.read(channel_register(channel, CH_STATUS))[0] != IDLE:
+            raise AssertionError(f"channel {channel} is not left idle")
+    return script.lines
+
+
+def test_preempt_registers():
+    """Preemption registers and enable rules, then frames on channels with
+    PREEMPT set at PREEMPT_THRESHOLD 0 beside channels without it.
+
+    Channels 0 and 3 run with PREEMPT, their save areas at the lower edge of
+    channel 0's window and the upper edge of channel 3's, outside the other
+    channels' data. Channel 1's SAVE_BASE lies outside its window, which
+    does not matter without PREEMPT. The register script runs on channels 4
+    to 15 first.
+    """
+    sizes = [[(320, 256, 2), (256, 320, 1), (192, 512, 4)],
+             [(256, 256, 2), (320, 192, 1)],
+             [(384, 256, 4), (192, 192, 1)],
+             [(256, 384, 2), (192, 256, 1), (128, 576, 8)]]
+    jobs = [ChannelJob([FrameJob(picture(w, h, s, 6100 + 10 * c + k))
+                        for k, (w, h, s) in enumerate(frames)])
+            for c, frames in enumerate(sizes)]
+    system = build_system(jobs, seed=61, memory_base=MEMORY_BASE + SAVE_GRANULES * GRANULE,
+                          fast=True)
+
+    # Widen the outer windows over the save areas and run the model on them
+    channels = list(system.channels)
+    channels[0] = dataclasses.replace(channels[0],
+                                      window_base=channels[0].window_base - SAVE_GRANULES)
+    channels[3] = dataclasses.replace(channels[3],
+                                      window_limit=channels[3].window_limit + SAVE_GRANULES)
+    save_bases = {0: channels[0].window_base, 1: channels[0].window_base,
+                  3: system.channels[3].window_limit + 1}
+    preempt = {0, 3}
+    for c in (0, 3):
+        system.outcomes[c] = run_channel(system.memory, channels[c], len(jobs[c].frames),
+                                         system.num_engines, system.max_width)
+        assert all(o.status == OK for o in system.outcomes[c]), statuses(system, c)
+    system.channels = channels
+    system.memory_end += SAVE_GRANULES * GRANULE
+
+    # Set-up writes in the usual order, with SAVE_BASE, the threshold and PREEMPT
+    doorbells = [(o, v) for o, v in system.register_writes if o >= 0x100 and o % 0x80 == 0x24]
+    writes = [(0x014, 0)]
+    for channel in channels:
+        writes.extend(channel.register_writes())
+        if channel.index in save_bases:
+            writes.append((channel_register(channel.index, CH_SAVE_BASE),
+                           save_bases[channel.index]))
+    writes.append((REG_PREEMPT_THRESHOLD, 0))
+    writes.append((0x014, 0xFFFF_FFFF))
+    for channel in channels:
+        writes.append((channel_register(channel.index, CH_CONTROL),
+                       ENABLE | (PREEMPT if channel.index in preempt else 0)))
+    writes.append((0x00C, 1))
+    system.register_writes = writes + doorbells
+
+    # Expected registers of the frame channels, from the model after the set-up
+    model = RegisterModel(16, system.num_engines, system.max_width)
+    for offset, value in writes:
+        model.write(offset, value)
+    overrides = {REG_PREEMPT_THRESHOLD: model.read(REG_PREEMPT_THRESHOLD)[0]}
+    for channel in channels:
+        assert model.read(channel_register(channel.index, CH_STATUS))[0] == ENABLE
+        for offset in (CH_CONTROL, CH_WINDOW_BASE, CH_WINDOW_LIMIT, CH_SAVE_BASE, CH_SUSPENDS):
+            overrides[channel_register(channel.index, offset)] = model.read(
+                channel_register(channel.index, offset))[0]
+    system.register_overrides = overrides
+
+    script = preempt_register_script(RegisterModel(16, system.num_engines, system.max_width),
+                                     list(range(4, 16)))
+    return system, {"register_script_lines": script, "backpressure": 10}
+
+
 TESTS = {
     "top_e1_frames": test_e1_frames,
     "top_e8_frames": test_e8_frames,
@@ -1113,6 +1380,7 @@ TESTS = {
     "top_rewind_stopped": test_rewind_stopped,
     "top_throughput": test_throughput,
     "top_throughput_full": test_throughput_full,
+    "top_preempt_registers": test_preempt_registers,
 }
 
 
@@ -1167,11 +1435,15 @@ def main(argv):
         raise SystemExit(f"gen.py: unknown test {name}; known: {', '.join(TESTS)}")
     system, options = TESTS[name]()
     reference = options.pop("reference_system", None)
+    script = options.pop("register_script_lines", None)
 
     folder.mkdir(parents=True, exist_ok=True)
     write_case_files(system, folder)
     if reference is not None:
         write_case_files(reference, folder, REFERENCE_PREFIX)
+    if script is not None:
+        write_hex(folder / "register_script.hex", script, 22)
+        options["register_script"] = len(script)
 
     values = dict(OPTIONS)
     values["engines"] = system.num_engines
