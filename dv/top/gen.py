@@ -1180,6 +1180,11 @@ def preempt_register_script(model, channels):
         script.channel_read(channel, 0x7C)
     script.channel_write(channels[0], CH_SUSPENDS, ALL_BITS)
     script.channel_read(channels[0], CH_SUSPENDS)
+    # Address bits 1:0 are ignored
+    script.read(REG_PREEMPT_THRESHOLD + 3)
+    script.read(REG_PAST_END + 1)
+    script.channel_read(channels[0], CH_SUSPENDS + 2)
+    script.channel_read(channels[0], CH_PAST_END + 3)
 
     # Enable with PREEMPT against the save area: inside, at both edges, below
     # and above the window
@@ -1250,6 +1255,14 @@ def preempt_register_script(model, channels):
     for save_base in (top - 2, top - 1, top, ALL_BITS):
         script.configure(channel, top - 15, top, save_base)
         script.channel_read(channel, CH_SAVE_BASE)
+        script.control(channel, ENABLE | PREEMPT)
+        script.control(channel, 0)
+        script.clear_status(channel)
+
+    # The bottom of the address space, where SAVE_BASE + 2 wraps past 28 bits
+    channel = spare[5]
+    for save_base in (0, 13, 14, top - 1, top):
+        script.configure(channel, 0, 15, save_base)
         script.control(channel, ENABLE | PREEMPT)
         script.control(channel, 0)
         script.clear_status(channel)
