@@ -1080,6 +1080,7 @@ def test_throughput_full():
 SCRIPT_WRITE = 0
 SCRIPT_READ = 1
 SCRIPT_POLL = 2
+SCRIPT_RESET = 3
 ALL_BITS = 0xFFFF_FFFF
 
 CH_CONTROL = 0x00
@@ -1120,6 +1121,16 @@ class RegisterScript:
         value, response = self.model.read(offset)
         self.add(SCRIPT_POLL if poll else SCRIPT_READ, response, offset, value, ALL_BITS)
 
+    def reset(self):
+        self.model.reset()
+        self.add(SCRIPT_RESET, 0, 0, 0, 0)
+
+    def reset_values(self):
+        self.read(REG_PREEMPT_THRESHOLD)
+        for channel in range(self.model.num_channels):
+            for offset in (CH_CONTROL, CH_STATUS, CH_SAVE_BASE, CH_SUSPENDS):
+                self.channel_read(channel, offset)
+
     def channel_write(self, channel, offset, value):
         self.write(channel_register(channel, offset), value)
 
@@ -1158,11 +1169,8 @@ def preempt_register_script(model, channels):
     script = RegisterScript(model)
 
     # Reset values
-    script.read(REG_PREEMPT_THRESHOLD)
     script.read(0x008)
-    for channel in range(model.num_channels):
-        for offset in (CH_CONTROL, CH_STATUS, CH_SAVE_BASE, CH_SUSPENDS):
-            script.channel_read(channel, offset)
+    script.reset_values()
 
     # Threshold, and the ends of both pages
     for value in (ALL_BITS, 0x8000_0001, 0x0000_1000, 0):
@@ -1266,6 +1274,15 @@ def preempt_register_script(model, channels):
         script.control(channel, ENABLE | PREEMPT)
         script.control(channel, 0)
         script.clear_status(channel)
+
+    # A reset clears what the script wrote: an enabled channel with PREEMPT,
+    # disabled ones with PREEMPT and with REFUSED, SAVE_BASE and the threshold
+    script.write(REG_PREEMPT_THRESHOLD, 0x0BAD_F00D)
+    script.control(spare[0], ENABLE | PREEMPT)
+    script.control(spare[1], PREEMPT)
+    script.control(spare[2], ENABLE | PREEMPT)
+    script.reset()
+    script.reset_values()
 
     # Leave every channel disabled, with PREEMPT 0 and no sticky bit
     for channel in channels:

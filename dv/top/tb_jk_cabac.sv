@@ -1322,10 +1322,12 @@ module tb_jk_cabac;
   // Each line of register_script.hex is {kind[87:84], response[81:80],
   // offset[79:64], data[63:32], mask[31:0]}. A write sends data, a read
   // compares the bits of mask with data, and a poll repeats the read until
-  // they agree, for state that settles some cycles after a write.
+  // they agree, for state that settles some cycles after a write. A reset
+  // line resets the block as at the start of the test.
   localparam int SCRIPT_WRITE = 0;
   localparam int SCRIPT_READ = 1;
   localparam int SCRIPT_POLL = 2;
+  localparam int SCRIPT_RESET = 3;
   localparam int SCRIPT_POLL_READS = 100;
   localparam int SCRIPT_POLL_CYCLES = 20;
 
@@ -1365,6 +1367,10 @@ module tb_jk_cabac;
                    "register script: line %0d, read %03h: %08h response %b, expected %08h (bits %08h) response %b",
                    k, offset, value, response, data, mask, expected_response));
           end
+        end
+        SCRIPT_RESET: begin
+          reset_block(int'(get("reset_cycles")));
+          identity_checks();
         end
         default: $fatal(1, "register_script.hex line %0d: kind %0d", k, kind);
       endcase
