@@ -1360,7 +1360,8 @@ def test_preempt_registers():
 
     script = preempt_register_script(RegisterModel(16, system.num_engines, system.max_width),
                                      list(range(4, 16)))
-    return system, {"register_script_lines": script, "backpressure": 10}
+    return system, {"register_script_lines": script, "backpressure": 10,
+                    "lite_backpressure": 30}
 
 
 TESTS = {
