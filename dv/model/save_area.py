@@ -76,7 +76,8 @@ def _words_to_bytes(words):
 
 
 def _bytes_to_words(data):
-    return [int.from_bytes(data[k:k + WORD_BYTES], "little") for k in range(0, len(data), WORD_BYTES)]
+    return [int.from_bytes(data[k:k + WORD_BYTES], "little")
+            for k in range(0, len(data), WORD_BYTES)]
 
 
 # =============================================================================
