@@ -7,7 +7,7 @@
 The model keeps the global RW registers and each channel's CONTROL, STATUS
 and CFG registers as software sees them while no frame runs, so BUSY is
 always 0 and the counters keep their reset values. Offsets, access types and
-reset values come from the register table (doc/registers.csv).
+reset values come from the register table.
 """
 
 import csv
