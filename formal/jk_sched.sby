@@ -64,6 +64,7 @@ jk_sched_formal.sv
 
 [files]
 include/jk_defs.vh ../rtl/include/jk_defs.vh
+include/jk_descriptor.vh ../rtl/include/jk_descriptor.vh
 checkers/jk_sched_reference.svh ../dv/checkers/jk_sched_reference.svh
 ../rtl/jk_sched_check.v
 ../rtl/jk_sched_fetch.v

@@ -66,20 +66,12 @@ module jk_sched_check #(
   reg [28:0] capture_window_end_reg;
   reg [`JK_RING_SIZE_LOG2_W-1:0] capture_ring_reg;
 
-  wire [`JK_DESC_WORD_W-1:0] return_address_low =
-      return_data[`JK_DESC_WORD_ADDR_LO*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_DESC_WORD_W-1:0] return_address_high =
-      return_data[`JK_DESC_WORD_ADDR_HI*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_DESC_WORD_W-1:0] return_length =
-      return_data[`JK_DESC_WORD_LENGTH*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_DESC_WORD_W-1:0] return_format =
-      return_data[`JK_DESC_WORD_FORMAT*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_DESC_WORD_W-1:0] return_budget =
-      return_data[`JK_DESC_WORD_BUDGET*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_ADDR_W-1:0] return_address = {
-    return_address_high[`JK_DESC_ADDR_HI_MSB:`JK_DESC_ADDR_HI_LSB],
-    return_address_low[`JK_DESC_ADDR_LO_MSB:`JK_DESC_ADDR_LO_LSB]
-  };
+  `include "jk_descriptor.vh"
+
+  wire [`JK_DESC_WORD_W-1:0] return_length = descriptor_word(return_data, `JK_DESC_WORD_LENGTH);
+  wire [`JK_DESC_WORD_W-1:0] return_format = descriptor_word(return_data, `JK_DESC_WORD_FORMAT);
+  wire [`JK_DESC_WORD_W-1:0] return_budget = descriptor_word(return_data, `JK_DESC_WORD_BUDGET);
+  wire [`JK_ADDR_W-1:0] return_address = descriptor_address(return_data);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -517,7 +509,6 @@ module jk_sched_check #(
   wire unused_fields = &{
     1'b0,
     return_data[`JK_AXI_DATA_W-1:(`JK_DESC_WORD_BUDGET+1)*`JK_DESC_WORD_W],
-    return_address_high[`JK_DESC_WORD_W-1:`JK_DESC_ADDR_HI_MSB+1],
     return_format[`JK_DESC_WORD_W-1:`JK_DESC_ROWS_MSB+1],
     return_format[`JK_DESC_ROWS_LSB-1:`JK_DESC_SLICES_MSB+1],
     total_bytes_reg[36:`JK_REGION_BYTES_W],

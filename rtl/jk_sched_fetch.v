@@ -325,23 +325,15 @@ module jk_sched_fetch #(
   // ---------------------------------------------------------------------------
   // Slot memories
   // ---------------------------------------------------------------------------
+  `include "jk_descriptor.vh"
+
   // Raw fields are written when the beat returns, into the entry claimed for
   // the fetch, which no full slot holds. A poisoned beat gives no tag,
   // because its data is undefined.
-  wire [`JK_DESC_WORD_W-1:0] return_address_low =
-      return_data[`JK_DESC_WORD_ADDR_LO*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_DESC_WORD_W-1:0] return_address_high =
-      return_data[`JK_DESC_WORD_ADDR_HI*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_DESC_WORD_W-1:0] return_length =
-      return_data[`JK_DESC_WORD_LENGTH*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_DESC_WORD_W-1:0] return_format =
-      return_data[`JK_DESC_WORD_FORMAT*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_DESC_WORD_W-1:0] return_tag =
-      return_data[`JK_DESC_WORD_TAG*`JK_DESC_WORD_W+:`JK_DESC_WORD_W];
-  wire [`JK_ADDR_W-1:0] return_address = {
-    return_address_high[`JK_DESC_ADDR_HI_MSB:`JK_DESC_ADDR_HI_LSB],
-    return_address_low[`JK_DESC_ADDR_LO_MSB:`JK_DESC_ADDR_LO_LSB]
-  };
+  wire [`JK_DESC_WORD_W-1:0] return_length = descriptor_word(return_data, `JK_DESC_WORD_LENGTH);
+  wire [`JK_DESC_WORD_W-1:0] return_format = descriptor_word(return_data, `JK_DESC_WORD_FORMAT);
+  wire [`JK_DESC_WORD_W-1:0] return_tag = descriptor_word(return_data, `JK_DESC_WORD_TAG);
+  wire [`JK_ADDR_W-1:0] return_address = descriptor_address(return_data);
   wire [RAW_W-1:0] raw_write_data = {
     return_address,
     return_length[`JK_DESC_LENGTH_MSB:`JK_DESC_LENGTH_LSB],
@@ -523,7 +515,6 @@ module jk_sched_fetch #(
     1'b0,
     order_m_valid,
     config_write_value[31:`JK_RING_INDEX_W],
-    return_address_high[`JK_DESC_WORD_W-1:`JK_DESC_ADDR_HI_MSB+1],
     return_format[`JK_DESC_WORD_W-1:`JK_DESC_ROWS_MSB+1],
     return_format[`JK_DESC_ROWS_LSB-1:0]
   };
