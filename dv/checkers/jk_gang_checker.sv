@@ -33,6 +33,7 @@ module jk_gang_checker #(
   // reads the live net there already sees the unit's reset copy released
   // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
+  default disable iff (!$sampled(rst_n));
 
   // The routes follow the owner table one cycle later
   `define JK_GANG_SETTLED(e) \
@@ -52,24 +53,24 @@ module jk_gang_checker #(
       wire [2:0] next_count = queue_count[next*3+:3];
 
       // A sender's ready comes from its receiver's queue alone
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      assert property (@(posedge clk)
       `JK_GANG_SETTLED(e)
       |-> s_neighbor_ready[e] == (next_count <= 3'd1))
       else $error("engine %0d sees a ready that is not its receiver's queue room", e);
 
       // A lone row end needs no handshake, so it must always find room
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      assert property (@(posedge clk)
       `JK_GANG_SETTLED(e)
       && s_neighbor_row_end[previous] && !s_neighbor_valid[previous] |-> count < 3'd4)
       else $error("lone row end from engine %0d finds the queue of engine %0d full", previous, e);
 
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      assert property (@(posedge clk)
       `JK_GANG_SETTLED(e)
       |-> m_neighbor_to_line_buffer[e] == (e == base))
       else $error("line buffer flag of engine %0d is wrong", e);
 
       // Properties arriving at an engine are held and stable until taken
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      assert property (@(posedge clk)
       `JK_GANG_SETTLED(e)
       && m_neighbor_valid[e] &&
           !m_neighbor_ready[e] |=> !engine_owned[e] || (m_neighbor_valid[e] && $stable(

@@ -48,6 +48,7 @@ module jk_pe_significance_checker (
   // reads the live net there already sees the unit's reset copy released
   // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
+  default disable iff (!$sampled(rst_n));
 
   localparam [2:0] SLOTS = 3'd4;
   localparam [6:0] CONTEXTS = `JK_CONTEXTS_3;
@@ -80,18 +81,18 @@ module jk_pe_significance_checker (
   // Requests and results
   // ===========================================================================
   a_context_range :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       request_valid && (request_kind == `JK_BIN_CONTEXT) |-> request_context < CONTEXTS);
 
   a_no_bypass :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       request_valid |-> request_kind != `JK_BIN_BYPASS);
 
   a_tag_room :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) request_valid |-> tag_push_ready);
+  assert property (@(posedge clk) request_valid |-> tag_push_ready);
 
   a_result_tagged :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) result_valid |-> tag_valid);
+  assert property (@(posedge clk) result_valid |-> tag_valid);
 
   // Bins of the current CTU, counted apart from the design's own count
   reg [20:0] ctu_bins_reg;
@@ -121,18 +122,18 @@ module jk_pe_significance_checker (
   wire [4:0] in_last_y = s_token_data[`JK_TU_LAST_Y_MSB:`JK_TU_LAST_Y_LSB];
 
   a_input_kind :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       s_token_valid |-> (in_kind == `JK_TOKEN_TU) || (in_kind == `JK_TOKEN_CTU_END));
 
   a_input_last_inside :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       s_token_valid && (in_kind == `JK_TOKEN_TU) |->
       ({1'b0, in_last_x} < in_side) && ({1'b0, in_last_y} < in_side));
 
   // The current group lies in the TU
   wire [6:0] group_count = 7'd1 << {tu_size_reg, 1'b0};
   a_group_inside :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       request_valid && (request_kind == `JK_BIN_CONTEXT) |-> {1'b0, group_reg} < group_count);
 
   // Every group token lies below the group count of the TU passed before it
@@ -163,7 +164,7 @@ module jk_pe_significance_checker (
   end
 
   a_group_token :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       m_token_valid && (out_kind == `JK_TOKEN_GROUP) |->
       out_in_tu_reg && ({1'b0, out_group} < out_group_count_reg) &&
       (out_first_reg || (out_group < out_previous_group_reg)) &&
@@ -171,26 +172,26 @@ module jk_pe_significance_checker (
 
   // Only group 0 may carry an empty map
   a_group_nonempty :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       m_token_valid && (out_kind == `JK_TOKEN_GROUP) && (out_group != 6'd0) |->
       out_map != 16'd0);
 
   a_tu_closed :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       m_token_valid && (out_kind != `JK_TOKEN_GROUP) |-> !out_in_tu_reg);
 
   // ===========================================================================
   // Token slots and progress
   // ===========================================================================
   a_slot_bound :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) slot_count_reg <= SLOTS);
+  assert property (@(posedge clk) slot_count_reg <= SLOTS);
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       allocate |-> (slot_count_reg < SLOTS) && allowed);
 
   a_finish_allowed :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ctu_finish |-> allowed);
+  assert property (@(posedge clk) ctu_finish |-> allowed);
 
   reg [13:0] ctus_done_reg;
   reg        error_seen_reg;

@@ -48,6 +48,7 @@ module jk_pe_transform_checker (
   // reads the live net there already sees the unit's reset copy released
   // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
+  default disable iff (!$sampled(rst_n));
 
   localparam [2:0] SLOTS = 3'd4;
   localparam [6:0] CONTEXTS = `JK_CONTEXTS_2;
@@ -83,19 +84,19 @@ module jk_pe_transform_checker (
   // Requests and results
   // ===========================================================================
   a_context_range :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       request_valid && (request_kind == `JK_BIN_CONTEXT) |-> request_context < CONTEXTS);
 
   a_bypass_count :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       request_valid && (request_kind == `JK_BIN_BYPASS) |->
       (request_count >= 3'd1) && (request_count <= 3'd4));
 
   a_tag_room :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) request_valid |-> tag_push_ready);
+  assert property (@(posedge clk) request_valid |-> tag_push_ready);
 
   a_result_tagged :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) result_valid |-> tag_valid);
+  assert property (@(posedge clk) result_valid |-> tag_valid);
 
   // Bins of the current CTU, counted apart from the design's own count
   reg [20:0] ctu_bins_reg;
@@ -119,10 +120,10 @@ module jk_pe_transform_checker (
   // Token slots and TU records
   // ===========================================================================
   a_slot_bound :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) slot_count_reg <= SLOTS);
+  assert property (@(posedge clk) slot_count_reg <= SLOTS);
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       allocate |-> (slot_count_reg < SLOTS) && allowed);
 
   wire [1:0] token_kind = m_token_data[`JK_TOKEN_KIND_MSB:`JK_TOKEN_KIND_LSB];
@@ -133,11 +134,11 @@ module jk_pe_transform_checker (
   wire [4:0] tu_last_y = m_token_data[`JK_TU_LAST_Y_MSB:`JK_TU_LAST_Y_LSB];
 
   a_token_kind :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       m_token_valid |-> (token_kind == `JK_TOKEN_TU) || (token_kind == `JK_TOKEN_CTU_END));
 
   a_tu_record :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       m_token_valid && (token_kind == `JK_TOKEN_TU) |->
       (m_token_data[`JK_RECORD_TYPE_MSB:`JK_RECORD_TYPE_LSB] == `JK_RECORD_TU) &&
       (tu_component <= `JK_COMPONENT_CR) && ({1'b0, tu_last_x} < tu_side) &&
@@ -147,7 +148,7 @@ module jk_pe_transform_checker (
   // Progress and errors
   // ===========================================================================
   a_finish_allowed :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ctu_finish |-> allowed);
+  assert property (@(posedge clk) ctu_finish |-> allowed);
 
   reg [13:0] ctus_done_reg;
   reg        error_seen_reg;

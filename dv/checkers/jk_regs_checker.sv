@@ -32,24 +32,25 @@ module jk_regs_checker (
   // reads the live net there already sees the unit's reset copy released
   // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
+  default disable iff (!$sampled(rst_n));
 
   // No transfer is accepted in reset. These two take the unit's own reset,
-  // which is asserted at the edge they check from.
-  assert property (@(posedge clk) !unit_rst_n |-> !s_axil_awready && !s_axil_wready &&
-                   !s_axil_arready)
+  // which is asserted at the edge they check from, so they are never disabled.
+  assert property (@(posedge clk) disable iff (1'b0)
+      !unit_rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("register port ready in reset");
   // Written from the reset cycle forward, because $past of the first clock
   // would read the start state before any reset edge
-  assert property (@(posedge clk) !unit_rst_n |=> !s_axil_bvalid && !s_axil_rvalid)
+  assert property (@(posedge clk) disable iff (1'b0) !unit_rst_n |=> !s_axil_bvalid && !s_axil_rvalid)
   else $error("register response valid after a reset cycle");
 
   // Responses are held, with stable payload, until taken
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("write response dropped or changed before ready");
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -58,13 +59,13 @@ module jk_regs_checker (
   else $error("read data dropped or changed before ready");
 
   // One transaction in each direction: no new address while a response waits
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_bvalid |-> !s_axil_awready)
+  assert property (@(posedge clk) s_axil_bvalid |-> !s_axil_awready)
   else $error("write address accepted with a response pending");
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_rvalid |-> !s_axil_arready)
+  assert property (@(posedge clk) s_axil_rvalid |-> !s_axil_arready)
   else $error("read address accepted with data pending");
 
   // Level interrupt follows status and enable one cycle later
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ##1 irq == |($past(
+  assert property (@(posedge clk) ##1 irq == |($past(
       irq_status_reg
   ) & $past(
       irq_enable_reg

@@ -83,6 +83,7 @@ module jk_sched_checker #(
   // reads the live net there already sees the unit's reset copy released
   // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
+  default disable iff (!$sampled(rst_n));
 
   localparam QUANTUM = 512;
   // A grant, a step of a takeover's moved idle charge and a cycle's charges
@@ -93,10 +94,10 @@ module jk_sched_checker #(
 
   // Descriptor reads
   property request_held;
-    @(posedge clk) disable iff (!$sampled(rst_n)) m_read_valid && !m_read_ready |=> m_read_valid;
+    @(posedge clk) m_read_valid && !m_read_ready |=> m_read_valid;
   endproperty
   property request_stable;
-    @(posedge clk) disable iff (!$sampled(rst_n)) m_read_valid && !m_read_ready |=> $stable(
+    @(posedge clk) m_read_valid && !m_read_ready |=> $stable(
         {m_read_address, m_read_beats, m_read_channel}
     );
   endproperty
@@ -104,15 +105,15 @@ module jk_sched_checker #(
   else $error("descriptor read dropped before ready");
   assert property (request_stable)
   else $error("descriptor read changed before ready");
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_read_valid |-> m_read_address[4:0] == 5'd0)
+  assert property (@(posedge clk) m_read_valid |-> m_read_address[4:0] == 5'd0)
   else $error("descriptor read not 32-byte aligned");
 
   // Completion entries
   property completion_held;
-    @(posedge clk) disable iff (!$sampled(rst_n)) completion_valid && !completion_ready |=> completion_valid;
+    @(posedge clk) completion_valid && !completion_ready |=> completion_valid;
   endproperty
   property completion_stable;
-    @(posedge clk) disable iff (!$sampled(rst_n)) completion_valid && !completion_ready |=> $stable(
+    @(posedge clk) completion_valid && !completion_ready |=> $stable(
         {completion_channel, completion_offset, completion_data}
     );
   endproperty
@@ -120,7 +121,7 @@ module jk_sched_checker #(
   else $error("completion entry dropped before ready");
   assert property (completion_stable)
   else $error("completion entry changed before ready");
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       completion_valid |-> completion_offset[5:0] == 6'd0)
   else $error("completion entry not 64-byte aligned");
 
@@ -131,17 +132,17 @@ module jk_sched_checker #(
       wire [2:0] base = engine_gang_base[e*3+:3];
       wire [1:0] size = engine_gang_size_log2[e*2+:2];
       // A gang is aligned to its size and contains the engine
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      assert property (@(posedge clk)
           engine_owned[e] |-> ((base & ((3'd1 << size) - 3'd1)) == 3'd0) &&
           (e >= base) && (e < base + (1 << size)))
       else $error("engine %0d owned by a misaligned gang", e);
       // Every engine of a gang agrees on it, so no engine is in two gangs
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      assert property (@(posedge clk)
           engine_owned[e] |-> engine_owned[base] && engine_gang_base[base*3+:3] == base &&
           engine_gang_size_log2[base*2+:2] == size)
       else $error("engine %0d disagrees with its gang base", e);
       // Gang routes hold while the engine is owned
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) engine_owned[e] && $past(
+      assert property (@(posedge clk) engine_owned[e] && $past(
           engine_owned[e]
       ) |-> $stable(
           engine_gang_base[e*3+:3]
@@ -150,11 +151,11 @@ module jk_sched_checker #(
       ))
       else $error("gang of engine %0d changed while owned", e);
       // Engines start only when owned, together with their record region
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) start_valid[e] |-> engine_owned[e])
+      assert property (@(posedge clk) start_valid[e] |-> engine_owned[e])
       else $error("engine %0d started while free", e);
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) start_valid[e] == region_valid[e])
+      assert property (@(posedge clk) start_valid[e] == region_valid[e])
       else $error("engine %0d start and region out of step", e);
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      assert property (@(posedge clk)
           start_valid[e] |-> start_gang_mask[e*NUM_ENGINES+:NUM_ENGINES] == (start_valid & engine_owned))
       else $error("engine %0d started apart from its gang", e);
     end
@@ -170,21 +171,21 @@ module jk_sched_checker #(
   generate
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_formal_engine
       formal_gang_whole :
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_gang_whole[e])
+      assert property (@(posedge clk) rule_gang_whole[e])
       else $error("engine %0d is in a gang that is not whole", e);
     end
   endgenerate
 
   formal_placed_on_free :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_placed_on_free)
+  assert property (@(posedge clk) rule_placed_on_free)
   else $error("frame of channel %0d placed on owned engines", slot_allocate_channel);
 
   // One aligned block below NUM_ENGINES held by a channel below
   // NUM_CHANNELS, present exactly while reserved
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) reserve_valid == (reserve_mask != 8'd0))
+  assert property (@(posedge clk) reserve_valid == (reserve_mask != 8'd0))
   else $error("reservation mask and valid disagree");
   formal_reserve_holder :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_reserve_block)
+  assert property (@(posedge clk) rule_reserve_block)
   else
     $error(
         "reservation %b of channel %0d is not one aligned block of engines",
@@ -193,18 +194,18 @@ module jk_sched_checker #(
     );
 
   formal_reserve_single :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_reserve_single)
+  assert property (@(posedge clk) rule_reserve_single)
   else $error("reservation replaced while it stands");
 
   // No other frame is placed on a reserved engine
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_reserve_kept)
+  assert property (@(posedge clk) rule_reserve_kept)
   else
     $error(
         "frame of channel %0d placed on reserved engines %b", slot_allocate_channel, reserve_mask
     );
 
   formal_reserve_progress :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_reserve_progress)
+  assert property (@(posedge clk) rule_reserve_progress)
   else $error("reserved head of channel %0d waits on a free block", reserve_channel);
 
   // ---------------------------------------------------------------------------
@@ -237,19 +238,19 @@ module jk_sched_checker #(
       end
     end
   end
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) wait_count_reg <= START_LIMIT)
+  assert property (@(posedge clk) wait_count_reg <= START_LIMIT)
   else $error("reserved head of channel %0d waits on a free block", reserve_channel);
 
   // A reservation ends only when its head is placed or its holder can't
   // start for a reason other than engines, and then in the next cycle
   formal_reserve_release :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_reserve_release)
+  assert property (@(posedge clk) rule_reserve_release)
   else $error("reservation of channel %0d dropped", reserve_channel_last);
   formal_reserve_drop :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_reserve_drop)
+  assert property (@(posedge clk) rule_reserve_drop)
   else $error("reservation of channel %0d kept by a holder that can't start", reserve_channel);
   formal_reserve_release_bound :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rule_reserve_release_bound)
+  assert property (@(posedge clk) rule_reserve_release_bound)
   else $error("reservation of channel %0d outlives its holder's cause", reserve_channel);
 
   // A DESC take shows in the cycle after its admission
@@ -259,7 +260,7 @@ module jk_sched_checker #(
     desc_allocate_last <= rst_n && slot_allocate && slot_allocate_desc;
     desc_allocate_channel_last <= slot_allocate_channel;
   end
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       desc_take_valid == desc_allocate_last &&
       (!desc_take_valid || desc_take_channel == desc_allocate_channel_last))
   else $error("DESC take of channel %0d out of step with its admission", desc_take_channel);
@@ -268,7 +269,7 @@ module jk_sched_checker #(
   wire [31:0] allocate_consumer = out_consumer[slot_allocate_channel*32+:32];
   wire [ 4:0] allocate_ring_log2 = ring_size_log2[slot_allocate_channel*5+:5];
   wire [31:0] allocate_used = slot_allocate_end - allocate_consumer;
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       slot_allocate |-> {1'b0, allocate_used} <= (33'd1 << allocate_ring_log2))
   else
     $error(
@@ -325,10 +326,10 @@ module jk_sched_checker #(
           amount == desc_expected(value_last, weight_last[c*8+:8]) &&
           (amount == 10'd0 || value_last - signed'({1'b0, amount}) >= desc_floor))
       else $error("DESC charge of channel %0d was %0d at deficit %0d", c, amount, value_last);
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) value != DEFICIT_FLOOR)
+      assert property (@(posedge clk) value != DEFICIT_FLOOR)
       else $error("deficit of channel %0d reached the floor of its range", c);
       // A channel without backlog keeps at most one quantum
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !backlogged[c] && $past(
+      assert property (@(posedge clk) !backlogged[c] && $past(
           !backlogged[c]
       ) && $past(
           !backlogged[c], 2
@@ -347,7 +348,7 @@ module jk_sched_checker #(
   // Takeover move step, registered with the amount left: at most 65,535
   // refunded to the old holder and the same charged to the taker
   wire [15:0] move_step_expected = (|move_left[DEFICIT_W-1:16]) ? 16'hffff : move_left[15:0];
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       move_refund == move_step_expected && move_charge == 17'(-{1'b0, move_step_expected}))
   else $error("move step %0d, charge %0d, with %0d engine-cycles left", move_refund,
               $signed(move_charge), move_left);

@@ -49,24 +49,25 @@ module jk_sched_fetch_checker #(
   // reads the live net there already sees the unit's reset copy released
   // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
+  default disable iff (!$sampled(rst_n));
 
   // ---------------------------------------------------------------------------
   // Order FIFO
   // ---------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) descriptor_return |-> order_m_valid)
+  assert property (@(posedge clk) descriptor_return |-> order_m_valid)
   else $error("descriptor returned with no read outstanding");
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) claim_valid |-> order_s_ready)
+  assert property (@(posedge clk) claim_valid |-> order_s_ready)
   else $error("descriptor read claimed with the order FIFO full");
 
   // ---------------------------------------------------------------------------
   // Slots
   // ---------------------------------------------------------------------------
   // Only a ready head is taken
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) head_take |-> head_ready[head_take_channel])
+  assert property (@(posedge clk) head_take |-> head_ready[head_take_channel])
   else $error("head slot of channel %0d taken while not ready", head_take_channel);
 
   // The next slot is full only behind a full head
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (next_valid_reg & ~head_valid_reg) == 0)
+  assert property (@(posedge clk) (next_valid_reg & ~head_valid_reg) == 0)
   else $error("next slot full with the head slot empty: %b %b", next_valid_reg, head_valid_reg);
 
   // A take with the next slot full makes it the head in the following cycle,
@@ -99,7 +100,7 @@ module jk_sched_fetch_checker #(
     read_channel_reg <= head_read_channel;
   end
 
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) took_next_reg |->
+  assert property (@(posedge clk) took_next_reg |->
       head_valid_reg[took_channel_reg] && !head_ready[took_channel_reg] &&
       head_entry_reg[took_channel_reg] != took_entry_reg &&
       head_error[took_channel_reg] == took_error_reg &&
@@ -108,12 +109,12 @@ module jk_sched_fetch_checker #(
   else $error("next slot of channel %0d not promoted after the take", took_channel_reg);
 
   // A take with the next slot empty leaves the head empty unless a fill lands
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) took_empty_reg |->
+  assert property (@(posedge clk) took_empty_reg |->
       !head_valid_reg[took_channel_reg])
   else $error("head of channel %0d still full after its take", took_channel_reg);
 
   // A fill lands in the entry that the slot it fills lives in
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) check_fill |->
+  assert property (@(posedge clk) check_fill |->
       check_entry == (head_entry_reg[check_channel] ^
                       (head_take && head_take_channel == check_channel) ^ !take_fill_head))
   else
@@ -122,7 +123,7 @@ module jk_sched_fetch_checker #(
     );
 
   // The head read at admission holds the descriptor at the consumer index
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) read_check_reg |->
+  assert property (@(posedge clk) read_check_reg |->
       !head_ready[read_channel_reg] ||
       head_read_index == desc_consumer[read_channel_reg*16+:16])
   else
@@ -172,7 +173,7 @@ module jk_sched_fetch_checker #(
 
   // No slot is filled by a fetch claimed before a flush of its channel, and
   // every other fetch fills one
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) check_valid |->
+  assert property (@(posedge clk) check_valid |->
       shadow_live_reg[shadow_read_reg] && shadow_channel_reg[shadow_read_reg] == check_channel &&
       check_fill == !(shadow_dropped_reg[shadow_read_reg] || flush[check_channel]))
   else
@@ -205,10 +206,10 @@ module jk_sched_fetch_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (shadow_busy & ~fetch_busy) == 0)
+  assert property (@(posedge clk) (shadow_busy & ~fetch_busy) == 0)
   else $error("channel idle with a fetch outstanding: %b", shadow_busy & ~fetch_busy);
 
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) shadow_over == 0)
+  assert property (@(posedge clk) shadow_over == 0)
   else $error("channel with more than two descriptors held or in flight: %b", shadow_over);
 
 endmodule

@@ -28,27 +28,28 @@ module jk_sched_frame_checker #(
   // reads the live net there already sees the unit's reset copy released
   // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
+  default disable iff (!$sampled(rst_n));
 
   genvar e;
   generate
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_engine
       // Only engines of a live gang are released, aborted or stopped
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) engine_release[e] |-> engine_owned[e])
+      assert property (@(posedge clk) engine_release[e] |-> engine_owned[e])
       else $error("engine %0d released while free", e);
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) frame_abort[e] |-> $past(
+      assert property (@(posedge clk) frame_abort[e] |-> $past(
           engine_owned[e]
       ))
       else $error("engine %0d aborted while free", e);
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) frame_stop_valid[e] |-> $past(
+      assert property (@(posedge clk) frame_stop_valid[e] |-> $past(
           engine_owned[e]
       ))
       else $error("stop broadcast to free engine %0d", e);
 
       // A gang is ready only once its first engine has stopped
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) gang_ready[e] |-> $past(slice_done[e]))
+      assert property (@(posedge clk) gang_ready[e] |-> $past(slice_done[e]))
       else $error("gang at engine %0d ready before its engines stopped", e);
       // and is released only after it was ready
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) gang_ready[e] |=> !engine_release[e])
+      assert property (@(posedge clk) gang_ready[e] |=> !engine_release[e])
       else $error("gang at engine %0d released in the cycle after it was ready", e);
     end
   endgenerate
