@@ -86,16 +86,15 @@ module jk_memif_read #(
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam NE = NUM_ENGINES;
-  localparam STREAMS = `JK_PARTITIONS * NE;
+  localparam STREAMS = `JK_PARTITIONS * NUM_ENGINES;
   localparam HEADER_BASE = 1;
-  localparam CONTEXT_BASE = 1 + NE;
-  localparam STREAM_BASE = 1 + 2 * NE;
+  localparam CONTEXT_BASE = 1 + NUM_ENGINES;
+  localparam STREAM_BASE = 1 + 2 * NUM_ENGINES;
   localparam REQUESTERS = STREAM_BASE + STREAMS;
-  localparam HEADER_CLASS = 1 + NE;
+  localparam HEADER_CLASS = 1 + NUM_ENGINES;
 
   // Order groups: every context load shares group 0, the descriptor is group
-  // 1, header e is group 2 + e and stream i is group 2 + NE + i
+  // 1, header e is group 2 + e and stream i is group 2 + NUM_ENGINES + i
   localparam GROUPS = 1 + HEADER_CLASS + STREAMS;
 
   localparam SLOTS = READ_SLOTS;
@@ -121,7 +120,7 @@ module jk_memif_read #(
   localparam [AR_COUNT_W-1:0] AR_CREDIT = AR_DEPTH - 1;
 
   localparam [1:0] RESP_ERROR_BIT = 2'b10;
-  localparam [NE-1:0] ENGINE_ONE = 1;
+  localparam [NUM_ENGINES-1:0] ENGINE_ONE = 1;
   localparam [31:0] STREAM_KIND_0 = {{(32 - KIND_W) {1'b0}}, `JK_READ_STREAM_0};
 
   // ===========================================================================
@@ -133,7 +132,7 @@ module jk_memif_read #(
   wire [    REQUESTERS-1:0] request_beats;
   wire [ `JK_CHANNEL_W-1:0] request_channel  [0:REQUESTERS-1];
   wire [        KIND_W-1:0] requester_kind   [0:REQUESTERS-1];
-  wire [            NE-1:0] requester_engines[0:REQUESTERS-1];
+  wire [   NUM_ENGINES-1:0] requester_engines[0:REQUESTERS-1];
 
   genvar r;
   generate
@@ -144,7 +143,7 @@ module jk_memif_read #(
         assign request_beats[r]      = descriptor_read_beats;
         assign request_channel[r]    = descriptor_read_channel;
         assign requester_kind[r]     = `JK_READ_DESCRIPTOR;
-        assign requester_engines[r]  = {NE{1'b0}};
+        assign requester_engines[r]  = {NUM_ENGINES{1'b0}};
         assign descriptor_read_ready = request_ready[r];
       end else if (r < CONTEXT_BASE) begin : g_header
         localparam E = r - HEADER_BASE;
@@ -167,8 +166,8 @@ module jk_memif_read #(
       end else begin : g_stream
         localparam I = r - STREAM_BASE;
         localparam E = I / `JK_PARTITIONS;
-        localparam P = I % `JK_PARTITIONS;
-        localparam [31:0] KIND_VALUE = STREAM_KIND_0 + P;
+        localparam PARTITION = I % `JK_PARTITIONS;
+        localparam [31:0] KIND_VALUE = STREAM_KIND_0 + PARTITION;
         localparam [KIND_W-1:0] KIND = KIND_VALUE[KIND_W-1:0];
         assign request_valid[r] = stream_read_valid[I];
         assign request_address[r] = stream_read_address[I*`JK_ADDR_W+BEAT_OFFSET_W+:BEAT_ADDRESS_W];
@@ -187,10 +186,10 @@ module jk_memif_read #(
   // Each port lands in its own register, so that its ready depends only on
   // state and never on a valid
   reg  [    REQUESTERS-1:0] held_valid_reg;
-  reg  [BEAT_ADDRESS_W-1:0] held_address_reg                             [0:REQUESTERS-1];
+  reg  [BEAT_ADDRESS_W-1:0] held_address_reg                             [ 0:REQUESTERS-1];
   reg  [    REQUESTERS-1:0] held_beats_reg;
-  reg  [ `JK_CHANNEL_W-1:0] held_channel_reg                             [0:REQUESTERS-1];
-  reg  [            NE-1:0] held_mask_reg                                [        0:NE-1];
+  reg  [ `JK_CHANNEL_W-1:0] held_channel_reg                             [ 0:REQUESTERS-1];
+  reg  [   NUM_ENGINES-1:0] held_mask_reg                                [0:NUM_ENGINES-1];
 
   wire [    REQUESTERS-1:0] grant_onehot;
   wire [    REQUESTERS-1:0] request_take = request_valid & request_ready;
@@ -214,9 +213,9 @@ module jk_memif_read #(
         held_channel_reg[i] <= request_channel[i];
       end
     end
-    for (i = 0; i < NE; i = i + 1) begin
+    for (i = 0; i < NUM_ENGINES; i = i + 1) begin
       if (request_take[CONTEXT_BASE+i]) begin
-        held_mask_reg[i] <= context_read_mask[i*NE+:NE];
+        held_mask_reg[i] <= context_read_mask[i*NUM_ENGINES+:NUM_ENGINES];
       end
     end
   end
@@ -232,7 +231,7 @@ module jk_memif_read #(
   reg [2*SLOTS-1:0] slot_poison_reg;
   reg [SLOT_W-1:0] slot_waiting_on_reg[0:SLOTS-1];
   reg [KIND_W-1:0] slot_kind_reg[0:SLOTS-1];
-  reg [NE-1:0] slot_mask_reg[0:SLOTS-1];
+  reg [NUM_ENGINES-1:0] slot_mask_reg[0:SLOTS-1];
 
   // Order groups
   reg [GROUPS-1:0] tail_valid_reg;
@@ -245,7 +244,7 @@ module jk_memif_read #(
   reg request_beats_reg;
   reg [`JK_CHANNEL_W-1:0] request_channel_reg;
   reg [KIND_W-1:0] request_kind_reg;
-  reg [NE-1:0] request_mask_reg;
+  reg [NUM_ENGINES-1:0] request_mask_reg;
   reg [GROUPS-1:0] request_group_reg;
 
   // Drain
@@ -259,12 +258,12 @@ module jk_memif_read #(
   // ===========================================================================
   // Context loads are served one at a time, the lowest engine first
   reg load_active_reg;
-  reg [NE-1:0] load_engine_reg;
+  reg [NUM_ENGINES-1:0] load_engine_reg;
   reg [LOAD_COUNT_W-1:0] load_count_reg;
 
-  wire [NE-1:0] context_held = held_valid_reg[CONTEXT_BASE+:NE];
-  wire [NE-1:0] context_lowest = context_held & (~context_held + 1'b1);
-  wire [NE-1:0] context_pick = load_active_reg ? (context_held & load_engine_reg) : context_lowest;
+  wire [NUM_ENGINES-1:0] context_held = held_valid_reg[CONTEXT_BASE+:NUM_ENGINES];
+  wire [NUM_ENGINES-1:0] context_lowest = context_held & (~context_held + 1'b1);
+  wire [NUM_ENGINES-1:0] context_pick = load_active_reg ? (context_held & load_engine_reg) : context_lowest;
 
   // Round robin among the header and descriptor requesters
   reg [HEADER_CLASS-1:0] header_mask_reg;
@@ -298,7 +297,7 @@ module jk_memif_read #(
 
   assign grant_onehot = {
     stream_pick & {STREAMS{grant_stream}},
-    context_pick & {NE{grant_context}},
+    context_pick & {NUM_ENGINES{grant_context}},
     header_pick & {HEADER_CLASS{grant_header}}
   };
 
@@ -315,7 +314,7 @@ module jk_memif_read #(
   reg grant_beats;
   reg [`JK_CHANNEL_W-1:0] grant_channel;
   reg [KIND_W-1:0] grant_kind;
-  reg [NE-1:0] grant_mask;
+  reg [NUM_ENGINES-1:0] grant_mask;
   reg [SLOT_W-1:0] grant_slot;
 
   always @* begin
@@ -323,7 +322,7 @@ module jk_memif_read #(
     grant_beats   = 1'b0;
     grant_channel = {`JK_CHANNEL_W{1'b0}};
     grant_kind    = {KIND_W{1'b0}};
-    grant_mask    = {NE{1'b0}};
+    grant_mask    = {NUM_ENGINES{1'b0}};
     for (i = 0; i < REQUESTERS; i = i + 1) begin
       if (grant_onehot[i]) begin
         grant_address = grant_address | held_address_reg[i];
@@ -334,8 +333,8 @@ module jk_memif_read #(
       end
     end
     if (grant_context) begin
-      grant_mask = {NE{1'b0}};
-      for (i = 0; i < NE; i = i + 1) begin
+      grant_mask = {NUM_ENGINES{1'b0}};
+      for (i = 0; i < NUM_ENGINES; i = i + 1) begin
         if (context_pick[i]) begin
           grant_mask = grant_mask | held_mask_reg[i];
         end
@@ -371,7 +370,7 @@ module jk_memif_read #(
   always @(posedge clk) begin
     if (!rst_n) begin
       load_active_reg <= 1'b0;
-      load_engine_reg <= {NE{1'b0}};
+      load_engine_reg <= {NUM_ENGINES{1'b0}};
       load_count_reg  <= {LOAD_COUNT_W{1'b0}};
       header_mask_reg <= {HEADER_CLASS{1'b0}};
       stream_mask_reg <= {STREAMS{1'b0}};
@@ -638,11 +637,11 @@ module jk_memif_read #(
   end
 
   // Return bus registers beside the buffer's read register
-  reg              return_valid_reg;
-  reg [KIND_W-1:0] return_kind_reg;
-  reg [    NE-1:0] return_mask_reg;
-  reg              return_poison_reg;
-  reg              return_window_reg;
+  reg                   return_valid_reg;
+  reg [     KIND_W-1:0] return_kind_reg;
+  reg [NUM_ENGINES-1:0] return_mask_reg;
+  reg                   return_poison_reg;
+  reg                   return_window_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -655,7 +654,7 @@ module jk_memif_read #(
   always @(posedge clk) begin
     if (!rst_n) begin
       return_kind_reg   <= {KIND_W{1'b0}};
-      return_mask_reg   <= {NE{1'b0}};
+      return_mask_reg   <= {NUM_ENGINES{1'b0}};
       return_poison_reg <= 1'b0;
       return_window_reg <= 1'b0;
     end else if (read_enable) begin
@@ -748,13 +747,13 @@ module jk_memif_read #(
       request_slot_reg   <= {SLOT_W{1'b0}};
       request_beats_reg  <= 1'b0;
       request_kind_reg   <= {KIND_W{1'b0}};
-      request_mask_reg   <= {NE{1'b0}};
+      request_mask_reg   <= {NUM_ENGINES{1'b0}};
       request_group_reg  <= {GROUPS{1'b0}};
       slot_two_beats_reg <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         slot_waiting_on_reg[i] <= {SLOT_W{1'b0}};
         slot_kind_reg[i]       <= {KIND_W{1'b0}};
-        slot_mask_reg[i]       <= {NE{1'b0}};
+        slot_mask_reg[i]       <= {NUM_ENGINES{1'b0}};
       end
       for (i = 0; i < GROUPS; i = i + 1) begin
         tail_slot_reg[i] <= {SLOT_W{1'b0}};
@@ -792,10 +791,10 @@ module jk_memif_read #(
   // ===========================================================================
   // Engine idle
   // ===========================================================================
-  reg [NE-1:0] engines_busy;
+  reg [NUM_ENGINES-1:0] engines_busy;
   always @* begin
-    engines_busy = (return_valid_reg ? return_mask_reg : {NE{1'b0}}) |
-        (request_valid_reg ? request_mask_reg : {NE{1'b0}});
+    engines_busy = (return_valid_reg ? return_mask_reg : {NUM_ENGINES{1'b0}}) |
+        (request_valid_reg ? request_mask_reg : {NUM_ENGINES{1'b0}});
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (slot_busy_reg[i]) begin
         engines_busy = engines_busy | slot_mask_reg[i];
@@ -806,12 +805,12 @@ module jk_memif_read #(
         engines_busy = engines_busy | requester_engines[i];
       end
     end
-    for (i = 0; i < NE; i = i + 1) begin
+    for (i = 0; i < NUM_ENGINES; i = i + 1) begin
       if (held_valid_reg[CONTEXT_BASE+i]) begin
         engines_busy = engines_busy | held_mask_reg[i];
       end
       if (context_read_valid[i]) begin
-        engines_busy = engines_busy | context_read_mask[i*NE+:NE];
+        engines_busy = engines_busy | context_read_mask[i*NUM_ENGINES+:NUM_ENGINES];
       end
     end
   end

@@ -116,7 +116,7 @@ module jk_se #(
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam P = `JK_PARTITIONS;
+  localparam PARTITIONS = `JK_PARTITIONS;
   localparam CU_FIFO_DEPTH = 256;
   localparam TOKEN_FIFO_DEPTH = 16;
   localparam PREDICTION_FIFO_DEPTH = 8;
@@ -151,7 +151,7 @@ module jk_se #(
   // The partitions, their decoders and the FIFOs between them restart from
   // reset with every frame, so a request that a stopped slice left waiting
   // for bits never reaches the next slice
-  reg partition_reset_reg;
+  reg  partition_reset_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       partition_reset_reg <= 1'b1;
@@ -165,31 +165,31 @@ module jk_se #(
   // ===========================================================================
   // Partition signals, partition p in field p
   // ===========================================================================
-  wire [P-1:0] part_ctu_done_valid;
-  wire [P*`JK_ROW_W-1:0] part_ctu_done_row;
-  wire [P*`JK_COLUMN_W-1:0] part_ctu_done_column;
-  wire [P-1:0] part_error_valid;
-  wire [P*`JK_STATUS_W-1:0] part_error_status;
-  wire [P*`JK_ROW_W-1:0] part_error_row;
-  wire [P*`JK_COLUMN_W-1:0] part_error_column;
-  wire [P-1:0] part_slice_done;
-  wire [P*3-1:0] part_bins;
+  wire [PARTITIONS-1:0] part_ctu_done_valid;
+  wire [PARTITIONS*`JK_ROW_W-1:0] part_ctu_done_row;
+  wire [PARTITIONS*`JK_COLUMN_W-1:0] part_ctu_done_column;
+  wire [PARTITIONS-1:0] part_error_valid;
+  wire [PARTITIONS*`JK_STATUS_W-1:0] part_error_status;
+  wire [PARTITIONS*`JK_ROW_W-1:0] part_error_row;
+  wire [PARTITIONS*`JK_COLUMN_W-1:0] part_error_column;
+  wire [PARTITIONS-1:0] part_slice_done;
+  wire [PARTITIONS*3-1:0] part_bins;
 
-  wire [P-1:0] bank_read_enable;
-  wire [P*`JK_CONTEXT_INDEX_W-1:0] bank_read_address;
-  wire [P*`JK_CONTEXT_STATE_W-1:0] bank_read_data;
-  wire [P-1:0] bank_write_enable;
-  wire [P*`JK_CONTEXT_INDEX_W-1:0] bank_write_address;
-  wire [P*`JK_CONTEXT_STATE_W-1:0] bank_write_data;
+  wire [PARTITIONS-1:0] bank_read_enable;
+  wire [PARTITIONS*`JK_CONTEXT_INDEX_W-1:0] bank_read_address;
+  wire [PARTITIONS*`JK_CONTEXT_STATE_W-1:0] bank_read_data;
+  wire [PARTITIONS-1:0] bank_write_enable;
+  wire [PARTITIONS*`JK_CONTEXT_INDEX_W-1:0] bank_write_address;
+  wire [PARTITIONS*`JK_CONTEXT_STATE_W-1:0] bank_write_data;
 
-  wire [P*`JK_WINDOW_BITS-1:0] bits_window;
-  wire [P*6-1:0] bits_valid;
-  wire [P*`JK_WINDOW_BITS-1:0] bits_past_end;
-  wire [P*`JK_WINDOW_BITS-1:0] bits_poison_window;
-  wire [P*`JK_WINDOW_BITS-1:0] bits_poison_read;
-  wire [P-1:0] bits_length_zero;
-  wire [P-1:0] bits_at_end;
-  wire [P*6-1:0] bits_consume;
+  wire [PARTITIONS*`JK_WINDOW_BITS-1:0] bits_window;
+  wire [PARTITIONS*6-1:0] bits_valid;
+  wire [PARTITIONS*`JK_WINDOW_BITS-1:0] bits_past_end;
+  wire [PARTITIONS*`JK_WINDOW_BITS-1:0] bits_poison_window;
+  wire [PARTITIONS*`JK_WINDOW_BITS-1:0] bits_poison_read;
+  wire [PARTITIONS-1:0] bits_length_zero;
+  wire [PARTITIONS-1:0] bits_at_end;
+  wire [PARTITIONS*6-1:0] bits_consume;
 
   // ===========================================================================
   // Control
@@ -244,7 +244,7 @@ module jk_se #(
   wire neighbor_progress;
   wire partition_fifos_empty;
 
-  wire engine_progress = (part_bins != {(P * 3) {1'b0}}) || (|part_ctu_done_valid) ||
+  wire engine_progress = (part_bins != {(PARTITIONS * 3) {1'b0}}) || (|part_ctu_done_valid) ||
       assembler_progress || neighbor_progress || (return_valid && return_mine);
 
   jk_se_control control (
@@ -881,11 +881,11 @@ module jk_se #(
   // Statistics
   // ===========================================================================
   reg [5:0] bins_decoded_reg;
-  reg [P*3-1:0] partition_bins_reg;
+  reg [PARTITIONS*3-1:0] partition_bins_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       bins_decoded_reg   <= 6'd0;
-      partition_bins_reg <= {(P * 3) {1'b0}};
+      partition_bins_reg <= {(PARTITIONS * 3) {1'b0}};
     end else begin
       bins_decoded_reg <= {3'd0, part_bins[0+:3]} + {3'd0, part_bins[3+:3]} +
           {3'd0, part_bins[6+:3]} + {3'd0, part_bins[9+:3]} + {3'd0, part_bins[12+:3]};

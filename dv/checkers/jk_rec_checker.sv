@@ -45,7 +45,6 @@ module jk_rec_checker #(
   // while the unit's outputs still hold their values from before the reset.
   wire rst_n = unit_rst_n && reset_seen_reg;
 
-  localparam int NE = NUM_ENGINES;
   localparam int Outstanding = `JK_COMPLETION_OUTSTANDING;
 
   default clocking @(posedge clk);
@@ -63,7 +62,7 @@ module jk_rec_checker #(
 
   genvar g;
   generate
-    for (g = 0; g < NE; g = g + 1) begin : g_engine
+    for (g = 0; g < NUM_ENGINES; g = g + 1) begin : g_engine
       lane_held :
       assert property (s_lane_valid[g] && !s_lane_ready[g] |=> s_lane_valid[g] && $stable(
           s_lane_data[g*64+:64]
@@ -71,7 +70,7 @@ module jk_rec_checker #(
       else $error("jk_rec: record of lane %0d withdrawn or changed while waiting", g);
     end
 
-    for (g = 0; g <= NE; g = g + 1) begin : g_write
+    for (g = 0; g <= NUM_ENGINES; g = g + 1) begin : g_write
       write_held :
       assert property (m_write_valid[g] && !m_write_ready[g] |=> m_write_valid[g] && $stable(
           {m_write_address[g*40+:40], m_write_data[g*64+:64],
@@ -88,17 +87,17 @@ module jk_rec_checker #(
   // ===========================================================================
   // Regions: no record past the region, nothing after the lane is done
   // ===========================================================================
-  longint region_left[NE];
-  bit end_seen[NE];
+  longint region_left[NUM_ENGINES];
+  bit end_seen[NUM_ENGINES];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int e = 0; e < NE; e++) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
         region_left[e] = 0;
         end_seen[e] = 1'b0;
       end
     end else begin
-      for (int e = 0; e < NE; e++) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
         if (s_lane_valid[e] && s_lane_ready[e]) begin
           if (region_left[e] < 8) begin
             $error("jk_rec: record of lane %0d past its region", e);
@@ -161,18 +160,18 @@ module jk_rec_checker #(
       answered_total = 0;
       entry_words = 0;
     end else begin
-      if (m_write_valid[NE] && m_write_ready[NE]) begin
+      if (m_write_valid[NUM_ENGINES] && m_write_ready[NUM_ENGINES]) begin
         if (taken_data.size() == 0) begin
           $error("jk_rec: completion write with no entry taken");
         end else begin
-          if (m_write_address[NE*40+:6] != 6'(8 * entry_words)) begin
-            $error("jk_rec: completion word %0d at %h", entry_words, m_write_address[NE*40+:40]);
+          if (m_write_address[NUM_ENGINES*40+:6] != 6'(8 * entry_words)) begin
+            $error("jk_rec: completion word %0d at %h", entry_words, m_write_address[NUM_ENGINES*40+:40]);
           end
-          if (m_write_flush[NE] != (entry_words == 7)) begin
-            $error("jk_rec: completion word %0d with flush %b", entry_words, m_write_flush[NE]);
+          if (m_write_flush[NUM_ENGINES] != (entry_words == 7)) begin
+            $error("jk_rec: completion word %0d with flush %b", entry_words, m_write_flush[NUM_ENGINES]);
           end
-          if (m_write_data[NE*64+:64] !== taken_data[0][64*entry_words+:64] ||
-              m_write_channel[NE*4+:4] !== taken_channel[0]) begin
+          if (m_write_data[NUM_ENGINES*64+:64] !== taken_data[0][64*entry_words+:64] ||
+              m_write_channel[NUM_ENGINES*4+:4] !== taken_channel[0]) begin
             $error("jk_rec: completion word %0d is not that of the oldest entry taken",
                    entry_words);
           end

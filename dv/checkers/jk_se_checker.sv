@@ -87,7 +87,7 @@ module jk_se_checker (
   endclocking
   default disable iff (!$sampled(rst_n));
 
-  localparam P = `JK_PARTITIONS;
+  localparam PARTITIONS = `JK_PARTITIONS;
 
   // ===========================================================================
   // Handshakes
@@ -132,9 +132,9 @@ module jk_se_checker (
   // ===========================================================================
   // CTU order of every partition, and of the commits
   // ===========================================================================
-  reg [`JK_ROW_W-1:0] done_row[P];
-  reg [`JK_COLUMN_W-1:0] done_column[P];
-  reg [13:0] done_count[P];
+  reg [`JK_ROW_W-1:0] done_row[PARTITIONS];
+  reg [`JK_COLUMN_W-1:0] done_column[PARTITIONS];
+  reg [13:0] done_count[PARTITIONS];
   reg [`JK_ROW_W-1:0] next_row;
   reg [`JK_COLUMN_W-1:0] next_column;
   reg [13:0] committed;
@@ -147,7 +147,7 @@ module jk_se_checker (
 
   always @(posedge clk) begin
     if (!rst_n || slice_start) begin
-      for (int p = 0; p < P; p++) begin
+      for (int p = 0; p < PARTITIONS; p++) begin
         done_row[p] <= slice_first_row;
         done_column[p] <= '0;
         done_count[p] <= '0;
@@ -158,7 +158,7 @@ module jk_se_checker (
       commits_out <= '0;
       slice_on <= rst_n && slice_start;
     end else begin
-      for (int p = 0; p < P; p++) begin
+      for (int p = 0; p < PARTITIONS; p++) begin
         if (part_ctu_done_valid[p]) begin
           done_count[p] <= done_count[p] + 14'd1;
           if (last_column(done_column[p])) begin
@@ -183,7 +183,7 @@ module jk_se_checker (
     end
   end
 
-  for (genvar p = 0; p < P; p++) begin : g_partition
+  for (genvar p = 0; p < PARTITIONS; p++) begin : g_partition
     ctu_done_order :
     assert property (slice_on && part_ctu_done_valid[p] |->
                      part_ctu_done_row[p*`JK_ROW_W+:`JK_ROW_W] == done_row[p] &&
