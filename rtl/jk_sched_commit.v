@@ -123,6 +123,14 @@ module jk_sched_commit #(
   localparam integer CREDIT_STAGES = `JK_CREDIT_STAGES;
   localparam integer CREDIT_USED_STAGE = 3;
 
+  // A shorter check is refused through a module that does not exist, so
+  // every tool that elaborates the RTL stops there
+  generate
+    if (CREDIT_STAGES < CREDIT_USED_STAGE) begin : gen_credit_stages_too_few
+      jk_sched_credit_stages_below_three credit_stages_too_few ();
+    end
+  endgenerate
+
   // Channel index width
   localparam integer CHANNEL_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 

@@ -338,13 +338,6 @@ module jk_sched_checker #(
     end
   endgenerate
 
-  // The admission's credit check works out the used space over its first
-  // three stages, so the define can't be set below that
-  initial begin
-    if (`JK_CREDIT_STAGES < 3)
-      $fatal(1, "JK_CREDIT_STAGES is %0d, at least 3 needed", `JK_CREDIT_STAGES);
-  end
-
   // Takeover move step, registered with the amount left: at most 65,535
   // refunded to the old holder and the same charged to the taker
   wire [15:0] move_step_expected = (|move_left[DEFICIT_W-1:16]) ? 16'hffff : move_left[15:0];
