@@ -57,19 +57,19 @@ module jk_pe_significance_checker (
   // Handshakes
   // ===========================================================================
   a_token_held :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       m_token_valid && !m_token_ready |=> m_token_valid && $stable(
       m_token_data
   ));
 
   a_input_held :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       s_token_valid && !s_token_ready |=> s_token_valid && $stable(
       s_token_data
   ));
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       request_valid && !request_ready |=> !issue_ok ||
       (request_valid && $stable(
       request_kind
@@ -109,7 +109,7 @@ module jk_pe_significance_checker (
   end
 
   a_cap_respected :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       request_valid && request_ready && (request_kind != `JK_BIN_INIT) |-> ctu_bins_reg + 21'd1 <= {1'b0, cap_reg});
 
   // ===========================================================================
@@ -206,11 +206,11 @@ module jk_pe_significance_checker (
   end
 
   a_ctus_bound :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       ctu_done_valid |-> ctus_done_reg < slice_ctus);
 
   a_one_error :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       error_valid |-> !error_seen_reg);
 
 endmodule

@@ -73,7 +73,7 @@ module jk_pe_slot_ring_checker #(
 
   // The slot given back is the newest one
   a_trim_newest :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       slot_trim && !token_pop |=> slot_tail_reg == $past(
       slot_tail_reg
   ) - 1'b1);

@@ -57,20 +57,20 @@ module jk_pe_transform_checker (
   // Handshakes
   // ===========================================================================
   a_token_held :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       m_token_valid && !m_token_ready |=> m_token_valid && $stable(
       m_token_data
   ));
 
   a_cu_held :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       s_cu_valid && !s_cu_ready |=> s_cu_valid && $stable(
       s_cu_data
   ));
 
   // A request may only be withdrawn when the partition halts
   a_request_held :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       request_valid && !request_ready |=> !issue_ok ||
       (request_valid && $stable(
       request_kind
@@ -113,7 +113,7 @@ module jk_pe_transform_checker (
   end
 
   a_cap_respected :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       request_valid && request_ready |-> ctu_bins_reg + {18'd0, request_bins} <= {1'b0, cap_reg});
 
   // ===========================================================================
@@ -163,11 +163,11 @@ module jk_pe_transform_checker (
   end
 
   a_ctus_bound :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       ctu_done_valid |-> ctus_done_reg < slice_ctus);
 
   a_one_error :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || slice_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || $sampled(slice_start))
       error_valid |-> !error_seen_reg);
 
 endmodule

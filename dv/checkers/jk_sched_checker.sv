@@ -314,14 +314,14 @@ module jk_sched_checker #(
           {{2{value_last[DEFICIT_W-1]}}, value_last};
       // Saturation: a step never wraps round the range, and only the cap of
       // an idle channel takes away more than one cycle's charge
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !deficit_last_valid)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !$sampled(deficit_last_valid))
           step <= STEP_MAX && (step >= -STEP_MAX || value <= QUANTUM))
       else $error("deficit of channel %0d jumped from %0d to %0d", c, value_last, value);
       // DESC charges stop at -(WEIGHT x 512), and the counter's own floor
       // is never reached
       wire [9:0] amount = desc_amount[c*10+:10];
       wire signed [DEFICIT_W+1:0] desc_floor = -(signed'({1'b0, weight_last[c*8+:8]}) * QUANTUM);
-      assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !deficit_last_valid)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !$sampled(deficit_last_valid))
           desc_take_valid && desc_take_channel == c |->
           amount == desc_expected(value_last, weight_last[c*8+:8]) &&
           (amount == 10'd0 || value_last - signed'({1'b0, amount}) >= desc_floor))

@@ -292,7 +292,7 @@ module jk_se_checker (
   wire [16:0] error_key = {error_row, error_column, error_rank};
 
   stop_only_earlier :
-  assert property (disable iff (!$sampled(rst_n) || start_valid) $past(
+  assert property (disable iff (!$sampled(rst_n) || $sampled(start_valid)) $past(
       stop_valid
   ) && !$past(
       start_valid
@@ -306,7 +306,7 @@ module jk_se_checker (
   else $error("jk_se: halt without a stop at the first CTU");
 
   error_only_earlier :
-  assert property (disable iff (!$sampled(rst_n) || start_valid) $past(
+  assert property (disable iff (!$sampled(rst_n) || $sampled(start_valid)) $past(
       error_valid
   ) && !$past(
       start_valid
