@@ -101,7 +101,7 @@ module jk_pe_significance_checker (
   localparam [3:0] STATE_SIGNIFICANCE = 4'd5;
 
   a_state_copies :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       (significance_state_reg == (state_reg == STATE_SIGNIFICANCE)) &&
       (flag_wait_state_reg == (state_reg == STATE_FLAG_WAIT)));
 
@@ -121,7 +121,7 @@ module jk_pe_significance_checker (
       resolved_significance : {5'd0, tu_chroma_reg, eff_neighbor};
 
   a_context_resolved :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       request_valid && (request_kind == `JK_BIN_CONTEXT) |-> request_context == resolved_context);
 
   a_no_bypass :

@@ -107,7 +107,7 @@ module jk_regs_checker #(
   end
 
   // An enabled channel has PREEMPT only with its save area inside its window
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       (channel_enable & preempt_reg & save_outside) == 0)
   else $error("PREEMPT on enabled channels %b with the save area outside the window",
               channel_enable & preempt_reg & save_outside);
@@ -131,7 +131,7 @@ module jk_regs_checker #(
           save_base_last_reg[c*GRANULE_W+:GRANULE_W];
     end
   end
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ##1
+  assert property (@(posedge clk) ##1
       (save_moved & save_locked_last_reg) == 0)
   else $error("SAVE_BASE of channels %b changed while enabled or busy",
               save_moved & save_locked_last_reg);
@@ -142,12 +142,12 @@ module jk_regs_checker #(
       enable_last_reg;
   wire [`JK_MAX_CHANNELS-1:0] check_passed = (preempt_stage_reg[3] && check_save_ok_reg) ?
       ({{(`JK_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << check_channel_reg) : {`JK_MAX_CHANNELS{1'b0}};
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ##1
+  assert property (@(posedge clk) ##1
       (preempt_rise & ~$past(check_passed[NUM_CHANNELS-1:0])) == 0)
   else $error("PREEMPT of enabled channels %b rose without a save-area check", preempt_rise);
 
   // SUSPENDS reads zero until frames can be suspended
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  assert property (@(posedge clk)
       read_fire && read_channel_page && read_offset == `JK_CH_SUSPENDS |=> s_axil_rdata == 32'd0)
   else $error("SUSPENDS read %h", s_axil_rdata);
 
