@@ -352,17 +352,17 @@ Item  Kind            Reason
                       the first register and by the copy of the unit behind each
                       port. The copies are kept apart only by a dont_touch
                       attribute. The bound checkers start once they have seen their
-                      unit's reset, and their disables read the unit's reset copy as
-                      sampled at the clock edge, so both simulators keep them off at
-                      the edges that sample it low and check from the next one.
-                      Other terms of some disables (slice_start, start_valid,
-                      deficit_last_valid) are still read as live nets. The cover
-                      points are not gated in that way, so a random start state can
-                      count a cover before the first reset. irq is not gated by the
-                      first register and falls two edges after rst_n is sampled low.
-                      The port gates' term of the unit's own copy is redundant
-                      today, because jk_regs and jk_memif already hold their ports
-                      closed in reset, so no test can catch its removal.
+                      unit's reset. Each checker has one default disable that reads
+                      the unit's reset copy as sampled at the clock edge, and the
+                      disables that add a term (slice_start, start_valid,
+                      deficit_last_valid) read that term as sampled too, so both
+                      simulators keep them off at the same edges. The cover points
+                      are not gated in that way, so a random start state can count a
+                      cover before the first reset. irq is not gated by the first
+                      register and falls two edges after rst_n is sampled low. The
+                      port gates' term of the unit's own copy is redundant today,
+                      because jk_regs and jk_memif already hold their ports closed
+                      in reset, so no test can catch its removal.
 22    weakness        top_e2c4_frames, top_reset_first_access, top_reset_pulses and
                       the gate-level runs use the testbench's ports-only mode, which
                       does not check the CYCLES counters, the retire bound, gang
@@ -410,36 +410,45 @@ Item  Kind            Reason
                       slot and the next descriptor's fetch in flight at the stop,
                       whose margin was 1,400 to 2,600 cycles in the runs made and
                       depends on timing.
-28    weakness        Short local names of build parameters remain in jk_memif_read
-                      (NE and P), jk_se (P) and the checkers of jk_se and jk_rec.
-                      The change that named the scheduler's and the top's widths and
+28    weakness        The change that named the scheduler's and the top's widths and
                       descriptor fields in jk_defs.vh was tested (lint, elaboration,
                       the three scheduler unit tests and top_e1_frames,
                       top_e2c4_frames and top_e4c16w8192 in both simulators) but not
                       proved unchanged: a Yosys equivalence run of jk_sched before
                       and after did not decide within 15 minutes, and a generic
                       synthesis of both gave the same registers and 0.11 % more
-                      gates after. The credit check's depth JK_CREDIT_STAGES must be
-                      at least 3, which only the scheduler checker enforces, so
-                      synthesis and the proofs would accept a smaller value.
+                      gates after. The shared descriptor decode of jk_sched_check
+                      and jk_sched_fetch gave a netlist identical to the one before
+                      it, but ``make equiv-unit UNIT=jk_sched`` did not pass on it:
+                      its proof was equivalent in 404 s, and the run of its planted
+                      difference had no answer within a 900 s budget on two threads
+                      of a loaded machine, which counts as a failure. The target was
+                      not run again with its default four threads and 1,800 s. Short
+                      local names E and I (engine and stream index) remain in the
+                      requester blocks of jk_memif_read.
 29    not built       Preemption at row-group boundaries, the first later feature,
-                      is built only in the reference model and described in section
-                      9 of the architecture. The model gives each slice's state at
-                      every row-group boundary (both estimates of every context, the
-                      range, offset and bit count of each decoder, the committed
-                      byte and CTU counts and the ended flag) and the first engine's
-                      line-buffer properties, and decodes a frame resumed from that
-                      state, and its tests (``model/pytest``) require the resumed
-                      output to equal the uninterrupted decode. The RTL has no
-                      suspend or resume and the scheduler no suspension policy. The
-                      registers (CONTROL.PREEMPT, SAVE_BASE, SUSPENDS and
-                      PREEMPT_THRESHOLD), the save-area layout, the status code of a
-                      failed restore read and the threshold's reset value are not
-                      yet in the interface specification, which must also say what
-                      is saved for a partition of zero length, whose decoder never
-                      starts. No testbench compares a save area with the model's
-                      state, and the suspend, resume, fairness and throughput
-                      figures with preemption are not measured.
+                      is built only in its programming interface and the reference
+                      model. jk_regs holds CONTROL.PREEMPT, SAVE_BASE and
+                      PREEMPT_THRESHOLD, checks the save area against the window
+                      when PREEMPT is set, and answers SUSPENDS with zero, because
+                      no frame can be suspended. Nothing outside jk_regs reads these
+                      registers yet: the scheduler requests no suspension, and the
+                      engines have no save or restore, so a channel with PREEMPT set
+                      decodes exactly as one without it. VERSION stays 1.0 until the
+                      mechanism works. The interface specification gives the
+                      registers, the save-area layout, status RESTORE (12), the
+                      policy, the mode changes, the concurrent cases and the bounds,
+                      with the reset threshold of 1,048,576 engine-cycles computed
+                      in its section 10.13. The reference model gives each slice's
+                      state at every row-group boundary, writes it in the save-area
+                      layout and reads it back, and its tests require a frame
+                      resumed from the parsed state to equal the uninterrupted
+                      decode. top_preempt_registers checks the registers and enable
+                      rules in both simulators and runs frames with PREEMPT set at a
+                      threshold of 0. No testbench compares a save area written by
+                      the RTL with the model's, because nothing is saved yet, and
+                      the suspend, resume, fairness and throughput figures with
+                      preemption are not measured.
 30    weakness        The scheduler checker's own count of the wait on a busy block
                       ends only at a frame of the holder placed on engines, as the
                       shared reference count does, but it does not require the
