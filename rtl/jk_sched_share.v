@@ -53,13 +53,57 @@ module jk_sched_share #(
   localparam MOVE_W = 16;
   localparam MOVE_HIGH_W = DEFICIT_W - MOVE_W;
   localparam LOW_W = 20;
-  localparam HIGH_W = DEFICIT_W + 1 - LOW_W;
+  localparam HIGH_W = DEFICIT_W - LOW_W;
 
-  localparam [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
-  localparam [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
   localparam [DEFICIT_W-1:0] QUANTUM = {{(DEFICIT_W - 1) {1'b0}}, 1'b1} << QUANTUM_LOG2;
   localparam [MOVE_W-1:0] MOVE_FULL = {MOVE_W{1'b1}};
-  localparam [MOVE_W:0] MOVE_FULL_BACK = {1'b1, {(MOVE_W - 1) {1'b0}}, 1'b1};
+
+  // ---------------------------------------------------------------------------
+  // Prefix networks of the split sums
+  // ---------------------------------------------------------------------------
+  // The lower adds and the upper increments and decrements are written as
+  // parallel prefix networks, because synthesis built them as ripple chains
+  // from + and - and then missed the clock on them.
+
+  // Bit i is set where every bit of value below i is set
+  function automatic [HIGH_W-1:0] ones_below;
+    input [HIGH_W-1:0] value;
+    reg [HIGH_W-1:0] span;
+    integer distance;
+    integer bit_index;
+    begin
+      span = value;
+      for (distance = 1; distance < HIGH_W; distance = distance * 2) begin
+        for (bit_index = HIGH_W - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+          span[bit_index] = span[bit_index] & span[bit_index-distance];
+        end
+      end
+      ones_below = {span[HIGH_W-2:0], 1'b1};
+    end
+  endfunction
+
+  // Lower sum with its carry out
+  function automatic [LOW_W:0] low_add;
+    input [LOW_W-1:0] left;
+    input [LOW_W-1:0] right;
+    reg [LOW_W-1:0] generate_span;
+    reg [LOW_W-1:0] propagate_span;
+    integer distance;
+    integer bit_index;
+    begin
+      generate_span  = left & right;
+      propagate_span = left ^ right;
+      for (distance = 1; distance < LOW_W; distance = distance * 2) begin
+        for (bit_index = LOW_W - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+          generate_span[bit_index] = generate_span[bit_index] |
+              (propagate_span[bit_index] & generate_span[bit_index-distance]);
+          propagate_span[bit_index] = propagate_span[bit_index] &
+              propagate_span[bit_index-distance];
+        end
+      end
+      low_add = {generate_span[LOW_W-1], (left ^ right) ^ {generate_span[LOW_W-2:0], 1'b0}};
+    end
+  endfunction
 
   // A grant reaches the deficits three cycles after its decision, so the
   // next decision waits until the positive flags show it
@@ -134,6 +178,14 @@ module jk_sched_share #(
   wire move_start = takeover && block_kept;
   wire [DEFICIT_W-1:0] idle_step = {{(DEFICIT_W - `JK_ENGINE_W - 1) {1'b0}}, idle_count_reg};
   wire idle_sum_more = |idle_sum_reg[DEFICIT_W-1:MOVE_W];
+
+  // Idle sum as a lower add and an upper increment on its carry
+  wire [LOW_W:0] idle_low_sum = low_add(idle_sum_reg[LOW_W-1:0], idle_step[LOW_W-1:0]);
+  wire [HIGH_W-1:0] idle_high = idle_sum_reg[DEFICIT_W-1:LOW_W];
+  wire [HIGH_W-1:0] idle_high_up = idle_high ^ ones_below(idle_high);
+  wire [DEFICIT_W-1:0] idle_sum_next = {
+    idle_low_sum[LOW_W] ? idle_high_up : idle_high, idle_low_sum[LOW_W-1:0]
+  };
   wire [MOVE_HIGH_W-1:0] move_high = move_left_reg[DEFICIT_W-1:MOVE_W];
   wire [MOVE_W-1:0] move_low = move_left_reg[MOVE_W-1:0];
   wire move_more = |move_high;
@@ -142,35 +194,22 @@ module jk_sched_share #(
   // Next amount and step
   reg [DEFICIT_W-1:0] move_left_next;
   reg [MOVE_W-1:0] move_refund_next;
-  reg [MOVE_W:0] move_charge_next;
   always @(*) begin
     move_left_next   = {DEFICIT_W{1'b0}};
     move_refund_next = {MOVE_W{1'b0}};
-    move_charge_next = {(MOVE_W + 1) {1'b0}};
     if (move_start) begin
-      move_left_next = idle_sum_reg;
-      if (idle_sum_more) begin
-        move_refund_next = MOVE_FULL;
-        move_charge_next = MOVE_FULL_BACK;
-      end else begin
-        move_refund_next = idle_sum_reg[MOVE_W-1:0];
-        move_charge_next = -{1'b0, idle_sum_reg[MOVE_W-1:0]};
-      end
+      move_left_next   = idle_sum_reg;
+      move_refund_next = idle_sum_more ? MOVE_FULL : idle_sum_reg[MOVE_W-1:0];
     end else if (move_more && move_low == MOVE_FULL) begin
       move_left_next   = {move_high, {MOVE_W{1'b0}}};
       move_refund_next = MOVE_FULL;
-      move_charge_next = MOVE_FULL_BACK;
     end else if (move_more) begin
-      move_left_next = {move_high - 1'b1, move_low + 1'b1};
-      if (move_more_after) begin
-        move_refund_next = MOVE_FULL;
-        move_charge_next = MOVE_FULL_BACK;
-      end else begin
-        move_refund_next = move_low + 1'b1;
-        move_charge_next = {1'b1, ~move_low};
-      end
+      move_left_next   = {move_high - 1'b1, move_low + 1'b1};
+      move_refund_next = move_more_after ? MOVE_FULL : move_low + 1'b1;
     end
   end
+
+  wire [MOVE_W:0] move_charge_next = -{1'b0, move_refund_next};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -190,7 +229,7 @@ module jk_sched_share #(
       if (!idle_valid_reg || (takeover && !block_kept)) begin
         idle_sum_reg <= idle_valid_reg ? idle_step : {DEFICIT_W{1'b0}};
       end else begin
-        idle_sum_reg <= idle_sum_reg + idle_step;
+        idle_sum_reg <= idle_sum_next;
       end
 
       move_left_reg   <= move_left_next;
@@ -206,21 +245,27 @@ module jk_sched_share #(
   end
 
   // ---------------------------------------------------------------------------
+  // Flags of each deficit
+  // ---------------------------------------------------------------------------
+  // Loaded with the deficit from the same next value (see Deficits below), so
+  // that no reader and no cap or saturation decision loads deficit_reg.
+  // near_low_reg holds the lower part only while the deficit is within 2^20
+  // below zero, where a DESC charge can stop at its floor, and is 0 elsewhere.
+  reg [NUM_CHANNELS-1:0] positive_reg;
+  reg [NUM_CHANNELS-1:0] over_quantum_reg;
+  reg [NUM_CHANNELS-1:0] top_reg;
+  reg [NUM_CHANNELS-1:0] bottom_reg;
+  reg [NUM_CHANNELS-1:0] far_reg;
+  reg [NUM_CHANNELS*LOW_W-1:0] near_low_reg;
+
+  // ---------------------------------------------------------------------------
   // Replenishment decision
   // ---------------------------------------------------------------------------
-  reg [DEFICIT_W-1:0] deficit_reg[0:NUM_CHANNELS-1];
-  reg [NUM_CHANNELS-1:0] positive;
-  always @(*) begin
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      positive[c] = !deficit_reg[c][DEFICIT_W-1] && (|deficit_reg[c][DEFICIT_W-2:0]);
-    end
-  end
-
   // Both holding terms are registered in the same cycle, so that a head taken
   // for admission passes from one to the other without a gap
   reg replenish_reg;
   reg [1:0] cooldown_reg;
-  wire [NUM_CHANNELS-1:0] holding = (fetching_reg | credit_hold_reg) & positive;
+  wire [NUM_CHANNELS-1:0] holding = (fetching_reg | credit_hold_reg) & positive_reg;
   wire replenish_now = (|credit_request) && !(|holding) && (cooldown_reg == 2'd0);
 
   always @(posedge clk) begin
@@ -245,23 +290,26 @@ module jk_sched_share #(
   localparam [AMOUNT_W-1:0] AMOUNT_FULL = QUANTUM[AMOUNT_W-1:0];
 
   function automatic [AMOUNT_W-1:0] desc_amount;
-    input [DEFICIT_W-1:0] value;
+    input far;
+    input [LOW_W-1:0] near_low;
     input [`JK_WEIGHT_W-1:0] channel_weight;
-    reg near;
     reg [LOW_W:0] room;
     begin
-      near = &value[DEFICIT_W-1:LOW_W-1];
-      room = {value[LOW_W-1], value[LOW_W-1:0]} +
+      room = {near_low[LOW_W-1], near_low} +
           {{(LOW_W + 1 - `JK_WEIGHT_W - QUANTUM_LOG2) {1'b0}}, channel_weight,
            {QUANTUM_LOG2{1'b0}}};
-      if (!value[DEFICIT_W-1]) begin
-        desc_amount = AMOUNT_FULL;
-      end else if (!near || room[LOW_W]) begin
+      if (near_low[LOW_W-1]) begin
+        if (room[LOW_W]) begin
+          desc_amount = {AMOUNT_W{1'b0}};
+        end else if (|room[LOW_W-1:QUANTUM_LOG2]) begin
+          desc_amount = AMOUNT_FULL;
+        end else begin
+          desc_amount = {1'b0, room[QUANTUM_LOG2-1:0]};
+        end
+      end else if (far) begin
         desc_amount = {AMOUNT_W{1'b0}};
-      end else if (|room[LOW_W-1:QUANTUM_LOG2]) begin
-        desc_amount = AMOUNT_FULL;
       end else begin
-        desc_amount = {1'b0, room[QUANTUM_LOG2-1:0]};
+        desc_amount = AMOUNT_FULL;
       end
     end
   endfunction
@@ -272,8 +320,8 @@ module jk_sched_share #(
       if (!rst_n) begin
         desc_amount_reg[c*AMOUNT_W+:AMOUNT_W] <= {AMOUNT_W{1'b0}};
       end else begin
-        desc_amount_reg[c*AMOUNT_W+:AMOUNT_W] <=
-            desc_amount(deficit_reg[c], weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W]);
+        desc_amount_reg[c*AMOUNT_W+:AMOUNT_W] <= desc_amount(
+            far_reg[c], near_low_reg[c*LOW_W+:LOW_W], weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W]);
       end
     end
   end
@@ -327,85 +375,192 @@ module jk_sched_share #(
   // ---------------------------------------------------------------------------
   // Deficits
   // ---------------------------------------------------------------------------
-  // The upper part moves only by the lower add's carry and the addend's sign,
-  // so it is formed as an increment and a decrement beside the lower add. A
-  // ripple add of the whole width misses the clock.
-  function automatic [DEFICIT_W+1:0] split_sum;
-    input [DEFICIT_W-1:0] value;
-    input [ADDEND_W-1:0] addend;
-    reg [DEFICIT_W:0] a;
-    reg [LOW_W-1:0] b;
-    reg [LOW_W:0] low;
-    reg [HIGH_W-1:0] high_up;
-    reg [HIGH_W-1:0] high_down;
-    reg [HIGH_W-1:0] high;
-    begin
-      a = {value[DEFICIT_W-1], value};
-      b = {{(LOW_W - ADDEND_W) {addend[ADDEND_W-1]}}, addend};
-      low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
-      high_up = a[DEFICIT_W:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
-      high_down = a[DEFICIT_W:LOW_W] - {{(HIGH_W - 1) {1'b0}}, 1'b1};
-      case ({
-        addend[ADDEND_W-1], low[LOW_W]
-      })
-        2'b01:   high = high_up;
-        2'b10:   high = high_down;
-        default: high = a[DEFICIT_W:LOW_W];
-      endcase
-      split_sum = {low[LOW_W], high, low[LOW_W-1:0]};
-    end
-  endfunction
+  // The lower part is added in full. The upper part is chosen by the lower
+  // add's carry between two candidates that are formed beside the add, each
+  // with the cap and the saturation already applied from registered flags.
+  // The flags of the next value are chosen by the same carry, so that the
+  // loop holds only the lower add, the upper increment or decrement and the
+  // final select.
+  reg  [   DEFICIT_W-1:0] deficit_reg                     [0:NUM_CHANNELS-1];
+  reg  [   DEFICIT_W-1:0] capped                          [0:NUM_CHANNELS-1];
+  wire [NUM_CHANNELS-1:0] over_quantum = over_quantum_reg;
 
-  reg [DEFICIT_W+1:0] sum[0:NUM_CHANNELS-1];
-  reg [DEFICIT_W-1:0] capped[0:NUM_CHANNELS-1];
-  reg [NUM_CHANNELS-1:0] over_quantum;
-  reg [NUM_CHANNELS-1:0] over_top;
-  reg [NUM_CHANNELS-1:0] over_bottom;
-
-  // Overflow is taken from the registered deficit and the carry, because only
-  // the top and bottom values of the upper part can wrap
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      sum[c] = split_sum(deficit_reg[c], addend_reg[c]);
       capped[c] = QUANTUM + {{(DEFICIT_W - ADDEND_W) {addend_reg[c][ADDEND_W-1]}}, addend_reg[c]};
-      over_quantum[c] = !deficit_reg[c][DEFICIT_W-1] &&
-          (deficit_reg[c][DEFICIT_W-2:0] > QUANTUM[DEFICIT_W-2:0]);
-      over_top[c] = !deficit_reg[c][DEFICIT_W-1] && (&deficit_reg[c][DEFICIT_W-2:LOW_W]) &&
-          !addend_reg[c][ADDEND_W-1] && sum[c][DEFICIT_W+1];
-      over_bottom[c] = deficit_reg[c][DEFICIT_W-1] && !(|deficit_reg[c][DEFICIT_W-2:LOW_W]) &&
-          addend_reg[c][ADDEND_W-1] && !sum[c][DEFICIT_W+1];
     end
   end
 
-  // Cap and saturation
+  // Flag bundles: upper part negative, bits below its sign all ones, all zeros
+  localparam FLAG_NEGATIVE = 2;
+  localparam FLAG_ONES = 1;
+  localparam FLAG_ZEROS = 0;
+  // Lower part nonzero, above one quantum
+  localparam LOW_NONZERO = 1;
+  localparam LOW_OVER = 0;
+
+  // Flags of a next value: positive, above one quantum, at the top of the
+  // range, at the bottom, negative out of the DESC floor's reach, and within
+  // 2^20 below zero
+  localparam NEXT_POSITIVE = 5;
+  localparam NEXT_OVER = 4;
+  localparam NEXT_TOP = 3;
+  localparam NEXT_BOTTOM = 2;
+  localparam NEXT_FAR = 1;
+  localparam NEXT_NEAR = 0;
+
+  function automatic [5:0] value_flags;
+    input [2:0] high_flags;
+    input [1:0] low_flags;
+    input low_top;
+    reg negative;
+    reg upper_ones;
+    reg upper_zeros;
+    begin
+      negative = high_flags[FLAG_NEGATIVE];
+      upper_ones = high_flags[FLAG_ONES];
+      upper_zeros = high_flags[FLAG_ZEROS];
+      value_flags[NEXT_POSITIVE] = !negative && (!upper_zeros || low_flags[LOW_NONZERO]);
+      value_flags[NEXT_OVER] = !negative && (!upper_zeros || low_flags[LOW_OVER]);
+      value_flags[NEXT_TOP] = !negative && upper_ones;
+      value_flags[NEXT_BOTTOM] = negative && upper_zeros;
+      value_flags[NEXT_FAR] = negative && !(upper_ones && low_top);
+      value_flags[NEXT_NEAR] = negative && upper_ones;
+    end
+  endfunction
+
+  wire [NUM_CHANNELS*DEFICIT_W-1:0] deficit_next;
+  wire [    NUM_CHANNELS*LOW_W-1:0] near_low_next;
+  wire [          NUM_CHANNELS-1:0] positive_next;
+  wire [          NUM_CHANNELS-1:0] over_quantum_next;
+  wire [          NUM_CHANNELS-1:0] top_next;
+  wire [          NUM_CHANNELS-1:0] bottom_next;
+  wire [          NUM_CHANNELS-1:0] far_next;
+
+  genvar h;
+  generate
+    for (h = 0; h < NUM_CHANNELS; h = h + 1) begin : gen_deficit
+      // Lower add
+      wire [ADDEND_W-1:0] addend = addend_reg[h];
+      wire addend_negative = addend[ADDEND_W-1];
+      wire [LOW_W-1:0] addend_low = {{(LOW_W - ADDEND_W) {addend_negative}}, addend};
+      wire [LOW_W-1:0] value_low = deficit_reg[h][LOW_W-1:0];
+      wire [LOW_W:0] low_sum = low_add(value_low, addend_low);
+      wire carry = low_sum[LOW_W];
+
+      // Lower sum tests, the zero test without the carries
+      wire low_sum_zero = (value_low ^ addend_low) ==
+          {value_low[LOW_W-2:0] | addend_low[LOW_W-2:0], 1'b0};
+      wire low_sum_over = (|low_sum[LOW_W-1:QUANTUM_LOG2+1]) ||
+          (low_sum[QUANTUM_LOG2] && (|low_sum[QUANTUM_LOG2-1:0]));
+
+      // Upper part and its neighbours
+      wire [HIGH_W-1:0] high = deficit_reg[h][DEFICIT_W-1:LOW_W];
+      wire [HIGH_W-1:0] high_up = high ^ ones_below(high);
+      wire [HIGH_W-1:0] high_down = high ^ ones_below(~high);
+      wire middle_ones = &high[HIGH_W-2:1];
+      wire middle_zeros = ~|high[HIGH_W-2:1];
+      wire [2:0] high_flags = {high[HIGH_W-1], middle_ones && high[0], middle_zeros && !high[0]};
+      wire [2:0] up_flags = {
+        high[HIGH_W-1] ^ (middle_ones && high[0]), middle_ones && !high[0], middle_ones && high[0]
+      };
+      wire [2:0] down_flags = {
+        high[HIGH_W-1] ^ (middle_zeros && !high[0]),
+        middle_zeros && !high[0],
+        middle_zeros && high[0]
+      };
+
+      // Cap and saturation
+      wire cap = !backlogged_reg[h] && over_quantum[h];
+      wire rise = top_reg[h] && !addend_negative;
+      wire fall = bottom_reg[h] && addend_negative;
+      wire [HIGH_W-1:0] capped_high = capped[h][DEFICIT_W-1:LOW_W];
+      wire [LOW_W-1:0] capped_low = capped[h][LOW_W-1:0];
+      wire capped_negative = capped[h][DEFICIT_W-1];
+      wire [2:0] capped_flags = {capped_negative, capped_negative, !capped_negative};
+      wire [1:0] capped_low_flags = {
+        |capped_low,
+        (|capped_low[LOW_W-1:QUANTUM_LOG2+1]) ||
+            (capped_low[QUANTUM_LOG2] && (|capped_low[QUANTUM_LOG2-1:0]))
+      };
+      wire [1:0] sum_low_flags = {!low_sum_zero, low_sum_over};
+
+      // Candidate with a carry out of the lower part
+      wire [HIGH_W-1:0] carry_high =
+          cap ? capped_high : (addend_negative || top_reg[h]) ? high : high_up;
+      wire [LOW_W-1:0] carry_low = cap ? capped_low : rise ? {LOW_W{1'b1}} : low_sum[LOW_W-1:0];
+      wire [2:0] carry_high_flags =
+          cap ? capped_flags : (addend_negative || top_reg[h]) ? high_flags : up_flags;
+      wire [1:0] carry_low_flags = cap ? capped_low_flags : rise ? 2'b11 : sum_low_flags;
+
+      // Candidate without
+      wire [HIGH_W-1:0] plain_high =
+          cap ? capped_high : (!addend_negative || bottom_reg[h]) ? high : high_down;
+      wire [LOW_W-1:0] plain_low = cap ? capped_low : fall ? {LOW_W{1'b0}} : low_sum[LOW_W-1:0];
+      wire [2:0] plain_high_flags =
+          cap ? capped_flags : (!addend_negative || bottom_reg[h]) ? high_flags : down_flags;
+      wire [1:0] plain_low_flags = cap ? capped_low_flags : fall ? 2'b00 : sum_low_flags;
+
+      // Final select
+      wire [5:0] carry_flags = value_flags(carry_high_flags, carry_low_flags, carry_low[LOW_W-1]);
+      wire [5:0] plain_flags = value_flags(plain_high_flags, plain_low_flags, plain_low[LOW_W-1]);
+      wire [LOW_W-1:0] carry_near_low = carry_flags[NEXT_NEAR] ? carry_low : {LOW_W{1'b0}};
+      wire [LOW_W-1:0] plain_near_low = plain_flags[NEXT_NEAR] ? plain_low : {LOW_W{1'b0}};
+      wire [5:0] flags_next = carry ? carry_flags : plain_flags;
+
+      assign deficit_next[h*DEFICIT_W+:DEFICIT_W] =
+          carry ? {carry_high, carry_low} : {plain_high, plain_low};
+      assign near_low_next[h*LOW_W+:LOW_W] = carry ? carry_near_low : plain_near_low;
+      assign positive_next[h] = flags_next[NEXT_POSITIVE];
+      assign over_quantum_next[h] = flags_next[NEXT_OVER];
+      assign top_next[h] = flags_next[NEXT_TOP];
+      assign bottom_next[h] = flags_next[NEXT_BOTTOM];
+      assign far_next[h] = flags_next[NEXT_FAR];
+    end
+  endgenerate
+
   always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (!rst_n) begin
         deficit_reg[c] <= {DEFICIT_W{1'b0}};
-      end else if (!backlogged_reg[c] && over_quantum[c]) begin
-        deficit_reg[c] <= capped[c];
-      end else if (over_top[c]) begin
-        deficit_reg[c] <= DEFICIT_MAX;
-      end else if (over_bottom[c]) begin
-        deficit_reg[c] <= DEFICIT_MIN;
       end else begin
-        deficit_reg[c] <= sum[c][DEFICIT_W-1:0];
+        deficit_reg[c] <= deficit_next[c*DEFICIT_W+:DEFICIT_W];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      positive_reg     <= {NUM_CHANNELS{1'b0}};
+      over_quantum_reg <= {NUM_CHANNELS{1'b0}};
+      top_reg          <= {NUM_CHANNELS{1'b0}};
+      bottom_reg       <= {NUM_CHANNELS{1'b0}};
+      far_reg          <= {NUM_CHANNELS{1'b0}};
+      near_low_reg     <= {(NUM_CHANNELS * LOW_W) {1'b0}};
+    end else begin
+      positive_reg     <= positive_next;
+      over_quantum_reg <= over_quantum_next;
+      top_reg          <= top_next;
+      bottom_reg       <= bottom_next;
+      far_reg          <= far_next;
+      near_low_reg     <= near_low_next;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  // The deficits go out for the testbench only, and jk_sched leaves them
+  // unconnected
   assign backlogged = backlogged_reg;
   assign transfer_busy = (reserve_valid && idle_valid_reg && reserve_channel != idle_channel_reg) ||
       takeover || (|move_left_reg);
+  assign deficit_positive = positive_reg;
 
-  genvar h;
+  genvar k;
   generate
-    for (h = 0; h < NUM_CHANNELS; h = h + 1) begin : gen_out
-      assign deficit_positive[h] = positive[h];
-      assign deficit[h*DEFICIT_W+:DEFICIT_W] = deficit_reg[h];
+    for (k = 0; k < NUM_CHANNELS; k = k + 1) begin : gen_out
+      assign deficit[k*DEFICIT_W+:DEFICIT_W] = deficit_reg[k];
     end
   endgenerate
 
