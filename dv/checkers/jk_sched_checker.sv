@@ -46,6 +46,8 @@ module jk_sched_checker #(
     input wire [                       1:0] slot_allocate_slices_log2,
     input wire [                      31:0] slot_allocate_end,
     input wire [NUM_CHANNELS*DEFICIT_W-1:0] deficit,
+    input wire [          NUM_CHANNELS-1:0] deficit_positive,
+    input wire [          NUM_CHANNELS-1:0] deficit_over_quantum,
     input wire [          NUM_CHANNELS-1:0] backlogged,
     input wire [        NUM_CHANNELS*8-1:0] weight,
     input wire                              desc_take_valid,
@@ -327,6 +329,12 @@ module jk_sched_checker #(
       else $error("DESC charge of channel %0d was %0d at deficit %0d", c, amount, value_last);
       assert property (@(posedge clk) disable iff (!$sampled(rst_n)) value != DEFICIT_FLOOR)
       else $error("deficit of channel %0d reached the floor of its range", c);
+      // Flags registered with the deficit, which the selection and the cap read
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+          deficit_positive[c] == (value > 0) && deficit_over_quantum[c] == (value > QUANTUM))
+      else
+        $error("deficit flags of channel %0d are %b (positive) and %b (over a quantum) at %0d",
+               c, deficit_positive[c], deficit_over_quantum[c], value);
       // A channel without backlog keeps at most one quantum
       assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !backlogged[c] && $past(
           !backlogged[c]
@@ -393,6 +401,8 @@ bind jk_sched jk_sched_checker #(
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
     .slot_allocate_end        (slot_allocate_end),
     .deficit                  (deficit),
+    .deficit_positive         (deficit_positive),
+    .deficit_over_quantum     (share.over_quantum_reg),
     .backlogged               (backlogged),
     .weight                   (weight),
     .desc_take_valid          (desc_take_valid),
