@@ -21,10 +21,15 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
+# Every generated C++ file is compiled on its own, not in a group of files,
+# so that a mutant's build takes every file its change leaves alone from the
+# compiler cache. With the default of one group a build job, a one-line
+# change in jk_sched recompiled a quarter of the model.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
+    "--output-groups", "0",
 ]
 VERILATOR_SEED = 1
 
