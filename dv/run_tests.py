@@ -397,9 +397,59 @@ _builds_lock = threading.Lock()
 _builds = {}
 
 
+def rename_sources(obj, rename):
+    """Rewrites the source paths that the generated C++ names."""
+    for path in obj.iterdir():
+        if path.suffix not in (".cpp", ".h"):
+            continue
+        text = path.read_text(errors="surrogateescape")
+        changed = text
+        for source, target in rename:
+            changed = changed.replace(source, target)
+        if changed != text:
+            path.write_text(changed, errors="surrogateescape")
+
+
+def verilate_and_make(command, folder, log_path, timeout, usage, rename):
+    """Verilates, renames the source paths in the generated C++, then compiles.
+
+    The C++ of a mutant's model then names the unchanged RTL folder, as the
+    test's model does, so that the compiler cache serves every file that the
+    mutant leaves alone. The lines of the changed file keep their numbers.
+    """
+    jobs = command[command.index("--build-jobs") + 1]
+    make_flags = [command[index + 1] for index, word in enumerate(command) if word == "-MAKEFLAGS"]
+    # --binary without its --build
+    verilate = []
+    for word in command:
+        verilate += ["--main", "--exe"] if word == "--binary" else [word]
+    start = time.monotonic()
+    verilate_usage = {}
+    code = run_command(verilate, folder, log_path, timeout, verilate_usage)
+    usage["cpu"] = verilate_usage.get("cpu", 0.0)
+    if code != 0:
+        return code
+    obj = folder / "obj"
+    rename_sources(obj, rename)
+    make = ["make", "-C", str(obj), "-f", f"V{command[command.index('--top-module') + 1]}.mk",
+            "-j", jobs] + make_flags
+    make_log = folder / "make.log"
+    make_usage = {}
+    code = run_command(make, folder, make_log, max(1, timeout - (time.monotonic() - start)),
+                       make_usage)
+    usage["cpu"] += make_usage.get("cpu", 0.0)
+    with open(log_path, "a") as log:
+        log.write(make_log.read_text(errors="replace"))
+    return code
+
+
 def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False,
-                 optimization=OPTIMIZE_SINGLE):
-    """Builds or reuses the model; returns (exit code or None, model folder, log)."""
+                 optimization=OPTIMIZE_SINGLE, rename=()):
+    """Builds or reuses the model; returns (exit code or None, model folder, log).
+
+    rename gives pairs of paths: the first, where the generated C++ names it,
+    is replaced by the second before the C++ is compiled.
+    """
     options = (COVERAGE_BUILD if coverage else []) + [
         "-MAKEFLAGS", f"OPT_FAST={optimization}", "-MAKEFLAGS", f"OPT_GLOBAL={optimization}"]
     key = hashlib.sha1(f"{test.top}\n{options}\n{Path(filelist).read_text()}".encode()).hexdigest()[:16]
@@ -417,7 +467,11 @@ def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False
                 "--build-jobs", str(max(build_jobs, 4)),
             ]
             start = time.monotonic()
-            entry["code"] = run_command(command, folder, folder / "build.log", timeout, entry)
+            if rename:
+                entry["code"] = verilate_and_make(command, folder, folder / "build.log", timeout,
+                                                  entry, rename)
+            else:
+                entry["code"] = run_command(command, folder, folder / "build.log", timeout, entry)
             entry["seconds"] = time.monotonic() - start
             entry["label"] = f"{test.top} {Path(test.filelist)} {optimization}"
             entry["done"] = True
@@ -456,12 +510,51 @@ def listed_level(test, default):
     return default
 
 
+def group_models(tests):
+    """Tests by the model they share: one top and one file list."""
+    models = {}
+    for test in tests:
+        try:
+            words = filelist_words(test.filelist, [])
+        except OSError:
+            continue  # run_one reports the missing list
+        model = models.setdefault((test.top, tuple(words)), {
+            "sources": sum(1 for word in words if not word.startswith(("-", "+"))),
+            "tests": [],
+        })
+        model["tests"].append(test)
+    return models
+
+
+def model_levels(models, tests, optimization="auto"):
+    """The C++ level of each test's model, by test name."""
+    levels = {test.name: OPTIMIZE_SINGLE for test in tests}
+    for model in models.values():
+        if optimization != "auto":
+            level = "-" + optimization
+        elif len(model["tests"]) >= SHARED_RUNS:
+            level = OPTIMIZE_SHARED
+        else:
+            level = listed_level(model["tests"][0], OPTIMIZE_SINGLE)
+        for test in model["tests"]:
+            levels[test.name] = level
+    return levels
+
+
 def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=None,
-                  build_timeout=BUILD_TIMEOUT, optimization=OPTIMIZE_SINGLE, to_end=False):
+                  build_timeout=BUILD_TIMEOUT, optimization=OPTIMIZE_SINGLE, to_end=False,
+                  coverage_build=False, rename=()):
+    """Builds or reuses the model and runs the test.
+
+    With coverage_build the model carries the coverage options even where no
+    data is kept, so that its build matches the test run's in the compiler
+    cache.
+    """
     start = time.monotonic()
     code, model, build_log = shared_build(test, work_dir.parent.parent / "_models", filelist,
-                                          build_timeout, build_jobs, coverage_dir is not None,
-                                          optimization)
+                                          build_timeout, build_jobs,
+                                          coverage_build or coverage_dir is not None,
+                                          optimization, rename)
     if code is None:
         return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start,
                        model=str(model))
@@ -476,6 +569,8 @@ def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=No
         data = coverage_dir / f"{test.name}.dat"
         data.unlink(missing_ok=True)
         command += [f"+verilator+coverage+file+{data}"]
+    elif coverage_build:
+        command += [f"+verilator+coverage+file+{work_dir / 'coverage.dat'}"]
     if coverage_dir is not None or to_end:
         # A failed check would stop the model at its first error, before it
         # writes its coverage data or reaches the closing line by which a
@@ -726,35 +821,23 @@ def main():
     # folder), then the runs, each as soon as its vectors and model are
     # ready. Of models of one size, the one that the most tests share builds
     # first.
-    models = {}
-    for test in tests:
-        try:
-            words = filelist_words(test.filelist, [])
-        except OSError:
-            continue  # run_one reports the missing list
-        model = models.setdefault((test.top, tuple(words)), {
-            "sources": sum(1 for word in words if not word.startswith(("-", "+"))),
-            "tests": [],
-        })
-        model["tests"].append(test)
-
-    levels = {test.name: OPTIMIZE_SINGLE for test in tests}
-    for model in models.values():
-        if args.optimization != "auto":
-            level = "-" + args.optimization
-        elif len(model["tests"]) >= SHARED_RUNS:
-            level = OPTIMIZE_SHARED
-        else:
-            level = listed_level(model["tests"][0], OPTIMIZE_SINGLE)
-        for test in model["tests"]:
-            levels[test.name] = level
+    models = group_models(tests)
+    levels = model_levels(models, tests, args.optimization)
 
     scheduler = Scheduler(jobs)
     try:
+        # The models of one testbench build one after another, so that the
+        # generated files that their parameters leave alone are compiled once
+        # and taken from the compiler cache by the next
         builds = {}
-        for model in models.values():
+        last_of_top = {}
+        for model in sorted(models.values(),
+                            key=lambda model: (-model["sources"], -len(model["tests"]))):
+            top = model["tests"][0].top
             future = scheduler.submit((-model["sources"], 0, -len(model["tests"])),
-                                      build_model, model["tests"][0])
+                                      build_model, model["tests"][0],
+                                      needs=[last_of_top[top]] if top in last_of_top else [])
+            last_of_top[top] = future
             for test in model["tests"]:
                 builds[test.name] = (model["sources"], future)
 
@@ -769,16 +852,20 @@ def main():
         largest = max([model["sources"] for model in models.values()] + [0])
         pytest_future = scheduler.submit((-largest, 1), run_pytest, out_dir, args.timeout)
 
+        # Of the runs of one size, the team simulator's go first and the
+        # later lines of the list before the earlier ones, because the
+        # longest runs are those, and a long run started last would leave
+        # the other processors idle at the end
         futures = {}
-        for test in tests:
+        for index, test in enumerate(tests):
             sources, build = builds.get(test.name, (0, None))
             generation = generated.get(test.name)
             for simulator, runner in simulators_of(test):
                 needs = [future for future in (generation, build if runner is None else None)
                          if future]
                 futures[(test.name, simulator)] = scheduler.submit(
-                    (-sources, 2), run_after_vectors, test, simulator, runner, generation,
-                    needs=needs)
+                    (-sources, 2, runner is None, -index), run_after_vectors, test, simulator,
+                    runner, generation, needs=needs)
     finally:
         scheduler.close()
 

@@ -48,21 +48,26 @@ def apply_mutant(row, source_rtl, copy_rtl):
     return ""
 
 
-def run_test(test, work_dir, remap, timeout, build_jobs):
-    """Runs one test in Verilator against the RTL that remap points to."""
+def run_test(test, work_dir, remap, timeout, build_jobs, level):
+    """Runs one test in Verilator against the RTL that remap points to.
+
+    The model is built with the options of the test's model in make test, so
+    that every generated file that the mutant leaves unchanged is taken from
+    the compiler cache.
+    """
     try:
         failure = run_tests.prepare(test, work_dir, timeout)
         if failure:
             return failure
         filelist = run_tests.write_filelist(test.filelist, work_dir / "files.f", remap)
+        rename = [(str(target) + os.sep, str(source) + os.sep) for source, target in remap]
         return run_tests.run_verilator(test, work_dir, filelist, timeout, build_jobs,
-                                       optimization=run_tests.listed_level(
-                                           test, run_tests.OPTIMIZE_SINGLE))
+                                       optimization=level, coverage_build=True, rename=rename)
     except OSError as error:
         return run_tests.Outcome("failed", f"could not run: {error}")
 
 
-def run_mutant(row, test, out_dir, source_rtl, copy_rtl, timeout, build_jobs):
+def run_mutant(row, test, out_dir, source_rtl, copy_rtl, timeout, build_jobs, level):
     """Runs one mutant, records its outcome and deletes its build.
 
     A top-level model takes hundreds of megabytes, so only the logs and the
@@ -70,7 +75,8 @@ def run_mutant(row, test, out_dir, source_rtl, copy_rtl, timeout, build_jobs):
     """
     # The top-level generator takes its test name from the folder above the run
     work_dir = out_dir / row["id"] / test.name / "run"
-    outcome = run_test(test, work_dir, [(source_rtl, copy_rtl.resolve())], timeout, build_jobs)
+    outcome = run_test(test, work_dir, [(source_rtl, copy_rtl.resolve())], timeout, build_jobs,
+                       level)
     (out_dir / row["id"] / "outcome.txt").write_text(
         f"{outcome.status} {'checked' if outcome.checked else 'unchecked'}: {outcome.detail}\n")
     if outcome.model:
@@ -117,7 +123,11 @@ def main():
     args = parser.parse_args()
 
     rows = read_table(ROOT / args.table)
-    tests = {test.name: test for test in run_tests.read_test_list(ROOT / args.tests)}
+    listed = run_tests.read_test_list(ROOT / args.tests)
+    tests = {test.name: test for test in listed}
+    models = run_tests.group_models(listed)
+    levels = run_tests.model_levels(models, listed)
+    sizes = {test.name: model["sources"] for model in models.values() for test in model["tests"]}
     source_rtl = (ROOT / args.rtl).resolve()
     out_dir = ROOT / args.out
 
@@ -162,17 +172,20 @@ def main():
                 print(f"mutants: baseline of {name} from {args.baselines}: {recorded[name].status}")
                 continue
             work_dir = out_dir / "baseline" / name / "run"
-            baselines[name] = pool.submit(run_test, tests[name], work_dir, [], args.timeout, build_jobs)
+            baselines[name] = pool.submit(run_test, tests[name], work_dir, [], args.timeout, build_jobs,
+                                          levels[name])
 
+        # The mutants of the largest models start first, so that a long
+        # top-level run does not end the target alone on one processor
         futures = {}
-        for row in rows:
+        for row in sorted(rows, key=lambda row: -sizes.get(row["test"], 0)):
             copy_rtl = out_dir / row["id"] / "rtl"
             gone = apply_mutant(row, source_rtl, copy_rtl)
             if gone:
                 results[row["id"]] = gone
                 continue
             futures[row["id"]] = pool.submit(run_mutant, row, tests[row["test"]], out_dir, source_rtl,
-                                             copy_rtl, args.timeout, build_jobs)
+                                             copy_rtl, args.timeout, build_jobs, levels[row["test"]])
 
         baseline_failures = {}
         for name, future in baselines.items():
