@@ -826,18 +826,10 @@ def main():
 
     scheduler = Scheduler(jobs)
     try:
-        # The models of one testbench build one after another, so that the
-        # generated files that their parameters leave alone are compiled once
-        # and taken from the compiler cache by the next
         builds = {}
-        last_of_top = {}
-        for model in sorted(models.values(),
-                            key=lambda model: (-model["sources"], -len(model["tests"]))):
-            top = model["tests"][0].top
+        for model in models.values():
             future = scheduler.submit((-model["sources"], 0, -len(model["tests"])),
-                                      build_model, model["tests"][0],
-                                      needs=[last_of_top[top]] if top in last_of_top else [])
-            last_of_top[top] = future
+                                      build_model, model["tests"][0])
             for test in model["tests"]:
                 builds[test.name] = (model["sources"], future)
 
