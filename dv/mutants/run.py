@@ -48,13 +48,17 @@ def apply_mutant(row, source_rtl, copy_rtl):
     return ""
 
 
-def run_test(test, work_dir, remap, timeout, build_jobs, level):
+def run_test(test, work_dir, remap, timeout, build_jobs, shared_level):
     """Runs one test in Verilator against the RTL that remap points to.
 
-    The model is built with the options of the test's model in make test, so
-    that every generated file that the mutant leaves unchanged is taken from
-    the compiler cache.
+    The model is built at the test's listed level, or without optimization.
+    Where that is the level of the test's model in make test, it also takes
+    the coverage options, so that every generated file that the mutant leaves
+    unchanged is taken from the compiler cache. The default top's mutants
+    keep the lower level, because a one-line change in jk_cabac changed the
+    generated C++ of most of the top's units, and the cache missed them.
     """
+    level = run_tests.listed_level(test, run_tests.OPTIMIZE_SINGLE)
     try:
         failure = run_tests.prepare(test, work_dir, timeout)
         if failure:
@@ -62,7 +66,8 @@ def run_test(test, work_dir, remap, timeout, build_jobs, level):
         filelist = run_tests.write_filelist(test.filelist, work_dir / "files.f", remap)
         rename = [(str(target) + os.sep, str(source) + os.sep) for source, target in remap]
         return run_tests.run_verilator(test, work_dir, filelist, timeout, build_jobs,
-                                       optimization=level, coverage_build=True, rename=rename)
+                                       optimization=level, coverage_build=level == shared_level,
+                                       rename=rename)
     except OSError as error:
         return run_tests.Outcome("failed", f"could not run: {error}")
 
