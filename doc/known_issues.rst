@@ -171,39 +171,54 @@ Item  Kind            Reason
                       gate-level runs (``make gates``) use no cell delays, and the
                       reset check from unknown values only looks for unknown
                       outputs, so it cannot catch a known but wrong one.
-7     missed target   The default build misses 533 MHz at the slow corner by 131.6
+7     missed target   The default build misses 533 MHz at the slow corner by 132.4
                       ps in the synthesis timer's ideal-clock report, while its
-                      layout estimate meets by +84 ps (``make synth`` on the current
-                      RTL, with 1,080,993 cells, 226,624 registers and 2,414 MB
-                      reported by synthesis; the estimate is the tool's own
-                      whole-design result, so estimates before it are not
-                      comparable). The takeover's idle-charge move, the worst path
-                      of the release (-185.5 ps into the deficit addends and -133.0
-                      ps from move_left_reg), now takes its step and the amount left
-                      from registers loaded a cycle ahead, with every charge on the
-                      same cycle as before, and no path of it is among the 200 worst
-                      end points. The worst paths are now the deficit update of
-                      jk_sched_share, whose 72-bit add closes on deficit_reg in one
-                      cycle (-131.6 ps), and each engine's significance partition
-                      (state_reg and tag_read_reg of jk_pe_tu) into the forwarding
-                      select of bank 3 of jk_ctx (-101.0 ps in engine 7). ``make
-                      synth-unit UNIT=jk_sched`` gives -180.9 ps on the same deficit
-                      loop for the current RTL, against -32.8 ps for the share
-                      change alone before it was merged with the other scheduler
-                      changes, so the figure of that loop moves by more than 100 ps
-                      between runs of nearly the same logic. Two attempts at the
-                      deficit loop, increments by block flags and a pending step of
-                      the upper part, reached -58.3 ps and -83.8 ps in the scheduler
-                      alone, the second with new paths into the admission at -80.4
-                      ps, and neither was kept. No reset path is among the 200 worst
-                      end points. The ideal-clock report takes wire loads by fan-out
-                      and leaves the nets of high fan-out unbuffered, and in the
-                      whole e2c4 layout of the release's RTL every path met the
-                      clock. Registering the bank address a cycle ahead in every
-                      partition is not built. A request stage in jk_pe_front for
-                      partition 3 was built, measured (no gain beyond the run-to-run
-                      spread) and left out, because it cost a cycle after each
-                      coded-group flag.
+                      layout estimate meets by +94 ps (``make synth``, run twice on
+                      the current RTL with the same result, 1,101,350 cells, 227,571
+                      registers and 3,396 MB reported by synthesis). The worst path
+                      is now new: partition 0's decoder (decode_count_reg of jk_ad
+                      in jk_pe_front) into the stream's valid_reg in jk_bsfe (-132.4
+                      ps in engine 2), followed by the reservation's channel in
+                      jk_sched_admit into the claim (-59.2 ps), partition 2's stream
+                      into the forwarding registers of bank 2 of jk_ctx (-51.7 ps),
+                      the prediction issue into the partition queues' counts (-44.5
+                      ps) and the register file's read address into its read data
+                      (-34.7 ps). No attempt has been made at these paths yet. The
+                      two paths of the last measurement were taken off. The deficit
+                      update of jk_sched_share holds only the lower 20-bit add, the
+                      upper increment or decrement and the final select: every
+                      reader of the deficit (the positive flags, the cap, the
+                      saturation and the DESC charge near its floor) takes flags
+                      registered with it from the same next value, so every cycle is
+                      as before (a 3,000,000-cycle side-by-side comparison with the
+                      old unit, and ``make equiv-unit UNIT=jk_sched`` proved), and
+                      the adds are written as prefix networks because synthesis
+                      built them as ripple chains. The loop meets by +24.6 ps in
+                      ``make synth-unit UNIT=jk_sched``, which gives -91.4 ps
+                      (estimate +1 ps) twice, in the admission (commit's slice_reg
+                      to cursor_reg, and the channel_enable input at -81.6 ps),
+                      followed by the reservation's idle sum (-42.5 ps) and the
+                      takeover's amount left (-16.4 ps), whose upper parts synthesis
+                      still builds as chains. Partition 3 forms its bank address
+                      from registers: the contexts of the current group and of the
+                      group after a coded-group flag of 0 are formed side by side,
+                      the state decodes come from copies of their own, and the
+                      returning flag only selects between them, so every request
+                      keeps its cycle. In the slice engine alone (``make synth-unit
+                      UNIT=jk_se``, run twice) no path into jk_ctx is among the 200
+                      worst end points, against -110.5 ps before, and the engine's
+                      worst slack moved from -121.6 to -68.1 ps, into partition 0's
+                      decoder. ``make synth-unit UNIT=jk_pe_tu`` moved from +49.4 to
+                      -15.4 ps, on jk_ad's decode from the bank-data input port,
+                      which did not change and gave -19.3 to +19.0 ps across the
+                      versions tried. The bins per cycle of jk_se and top_e1_frames
+                      are unchanged. Registering the bank address a cycle ahead is
+                      not built, because the context after a coded-group flag is
+                      known only when the flag returns. No reset path is among the
+                      worst end points. The ideal-clock report takes wire loads by
+                      fan-out and leaves the nets of high fan-out unbuffered, and in
+                      the whole e2c4 layout of the release's RTL every path met the
+                      clock.
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
@@ -288,33 +303,41 @@ Item  Kind            Reason
                       release on a stop after a failed completion write. The
                       descriptor slots and the fetch generation are checked in
                       simulation by their checker and not proved.
-15    missed target   ``make ci`` misses the requirements' aim of half an hour on
-                      two cores. It ran in 3,574 s (59.6 minutes) with 6,892 s of
-                      processor time on two cores of a machine whose other cores
-                      were loaded (Top-Level Test Plan, section 9.3), on commit
-                      19f7fe9, whose tests differ from the release's only in the
-                      known-failure rule and the checks added after it, which is
-                      within CI's limit of 120 minutes. On the current main, with
-                      the tests added since the release, it passed in 1,704 s (28.4
-                      minutes) with 11,541 s of processor time on eight cores from a
-                      clean clone, and the two-core time was not measured again. At
-                      that processor time two cores need at least about 96 minutes,
-                      near CI's limit of 120, where the two-core run above used
-                      6,892 s. The proofs run beside the tests with a limit of 400 s
-                      each, and sched_takeover was cut off at that limit once when
-                      ``make formal`` ran beside another ``make ci`` on the same
-                      eight cores, so a loaded machine can fail a proof that took 92
-                      s of wall time in the clean run. On eight cores it passed in
-                      1,592 s (26.5 minutes) with 7,688 s of processor time on the
-                      release commit, beside one full-size simulation. The team
-                      simulator runs every unit test but only the top-level set of
-                      section 9.4, so a difference between the simulators in the
-                      other top-level tests is found only by ``make test-all``,
-                      which runs outside CI. It ran on the release commit (271
-                      passed, the 7 known failures as listed, in 1,642 s with eight
-                      jobs on a loaded machine). The mutants take their baselines
-                      from the coverage builds of the test run. The build limit of
-                      3,600 s is wall time.
+15    missed target   ``make ci`` misses 60 minutes on two cores, and the
+                      requirements' aim of half an hour. On a clean clone of an
+                      earlier commit of this change, with an empty home folder,
+                      under ``taskset -c 0,1`` and two jobs, it took 5,510 s (91.8
+                      minutes) with 10,942 s of processor time (Top-Level Test Plan,
+                      section 9.3): lint 777 s, elaboration 72 s and the proofs 696
+                      s beside the tests, the tests 4,226 s (7,626 s of processor
+                      time), coverage 7 s and the mutants 1,277 s (2,536 s). That is
+                      within CI's limit of 120 minutes but not well inside it. That
+                      run's tests differed from the current ones in the jk_regs unit
+                      test, which failed there because the register table was ahead
+                      of the register file, and in top_preempt_registers (about 150
+                      s of processor time), which it did not have. The tests'
+                      processor time goes to the Verilator builds (3,543 s: the
+                      default top 956 s, the three scheduler builds 863 s, the six
+                      parameter builds 1,267 s), the top-level Verilator runs (2,407
+                      s, the longest set by the fairness, throughput and isolation
+                      figures that they measure) and the team simulator's runs
+                      (1,016 s). A mutant's model now takes every generated file
+                      that its one-line change leaves alone from the compiler cache,
+                      which took a scheduler mutant's build from about 400 s to 24 s
+                      of processor time. The team simulator runs
+                      top_credit_fetching, top_isolation_paced and
+                      top_stall_holder_four only in ``make test-all``, because their
+                      runs there took 502, 367 and 259 s; their Verilator runs stay
+                      in ``make ci`` with every check and figure, and the scheduler
+                      unit test runs their rules in both simulators. The two-core
+                      time was not measured on the current commit. The proofs run
+                      beside the tests with a limit of 400 s each, and a loaded
+                      machine can cut one off at that limit, as happened once to
+                      sched_takeover. The team simulator runs every unit test but
+                      only the top-level set of section 9.4 of the Top-Level Test
+                      Plan, so a difference between the simulators in the other
+                      top-level tests is found only by ``make test-all``, which runs
+                      outside CI and was not run on the current commit.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
