@@ -11,6 +11,10 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+
+from dv.model.register_rules import SAVE_GRANULES, RegisterModel  # noqa: E402
+
 TABLE = ROOT / "doc" / "registers.csv"
 DEFINES = ROOT / "rtl" / "include" / "jk_defs.vh"
 
@@ -95,48 +99,26 @@ def write_map(rows, out):
 # -----------------------------------------------------------------------------
 # Enable and PREEMPT rules
 # -----------------------------------------------------------------------------
-def range_inside(first, length, window_base, window_limit):
-    last = first + length - 1
-    return (first >= window_base * GRANULE_BYTES and last <= window_limit * GRANULE_BYTES + 4095
-            and last < (1 << ADDRESS_BITS))
-
-
-def configuration_holds(case):
-    """The enable checks that came before preemption."""
-    base, limit = case["window_base"], case["window_limit"]
-    return (base <= limit
-            and range_inside(case["desc_base"], 32 << case["desc_size"], base, limit)
-            and 12 <= case["out_size"] <= 31
-            and range_inside(case["out_base"], 1 << case["out_size"], base, limit))
-
-
-def save_area_holds(case, granules):
-    return (case["window_base"] <= case["save_base"]
-            and case["save_base"] + granules - 1 <= case["window_limit"])
-
-
-def outcome(case, granules):
-    """ENABLE, PREEMPT and REFUSED after the written CONTROL value."""
-    enable, preempt = case["start_enabled"], case["start_preempt"]
-    write_enable = bool(case["control"] & CONTROL_ENABLE)
-    write_preempt = bool(case["control"] & CONTROL_PREEMPT)
-    save_ok = save_area_holds(case, granules)
-    refused = False
-    if not write_enable:
-        enable, preempt = False, write_preempt
-    elif not enable:
-        if configuration_holds(case) and (not write_preempt or save_ok):
-            enable, preempt = True, write_preempt
-        else:
-            refused = True
-    elif write_preempt and not preempt:
-        if save_ok:
-            preempt = True
-        else:
-            refused = True
-    else:
-        preempt = write_preempt
-    return enable, preempt, refused
+def outcome(case):
+    """ENABLE, PREEMPT and REFUSED after the written CONTROL value, from the
+    reference model's register rules."""
+    model = RegisterModel(NUM_CHANNELS, NUM_ENGINES, MAX_WIDTH)
+    registers = model.channels[case["channel"]]
+    registers.values.update(
+        WINDOW_BASE=case["window_base"],
+        WINDOW_LIMIT=case["window_limit"],
+        DESC_BASE_LO=case["desc_base"] & 0xFFFF_FFFF,
+        DESC_BASE_HI=case["desc_base"] >> 32,
+        DESC_SIZE=case["desc_size"],
+        OUT_BASE_LO=case["out_base"] & 0xFFFF_FFFF,
+        OUT_BASE_HI=case["out_base"] >> 32,
+        OUT_SIZE=case["out_size"],
+        SAVE_BASE=case["save_base"],
+        CONTROL=((CONTROL_ENABLE if case["start_enabled"] else 0)
+                 | (CONTROL_PREEMPT if case["start_preempt"] else 0)))
+    model.control_write(case["channel"], case["control"])
+    control = registers.values["CONTROL"]
+    return bool(control & CONTROL_ENABLE), bool(control & CONTROL_PREEMPT), registers.refused
 
 
 def make_case(channel, window_base, window_limit, save_base, start_enabled, start_preempt, control,
@@ -203,7 +185,7 @@ def directed_cases(granules):
     return cases
 
 
-def random_cases(granules, generator):
+def random_cases(generator):
     cases = []
     while len(cases) < RANDOM_CASES:
         if generator.random() < 0.2:
@@ -223,16 +205,16 @@ def random_cases(granules, generator):
         if case["start_enabled"]:
             start = dict(case, start_enabled=False, start_preempt=0,
                          control=CONTROL_ENABLE | (CONTROL_PREEMPT if case["start_preempt"] else 0))
-            if not outcome(start, granules)[0]:
+            if not outcome(start)[0]:
                 continue
         cases.append(case)
     return cases
 
 
-def write_cases(cases, granules, out):
+def write_cases(cases, out):
     lines = []
     for case in cases:
-        enable, preempt, refused = outcome(case, granules)
+        enable, preempt, refused = outcome(case)
         control = (CONTROL_ENABLE if enable else 0) | (CONTROL_PREEMPT if preempt else 0)
         status = (ENABLED if enable else IDLE) | (REFUSED if refused else 0)
         start_control = ((CONTROL_ENABLE if case["start_enabled"] else 0)
@@ -251,11 +233,14 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     rows = read_table()
     granules = read_define("JK_SAVE_GRANULES")
+    if granules != SAVE_GRANULES:
+        raise SystemExit(f"JK_SAVE_GRANULES is {granules}, the register model's "
+                         f"{SAVE_GRANULES}")
     resets = write_resets(rows, out)
     mapped, unmapped = write_map(rows, out)
-    cases = directed_cases(granules) + random_cases(granules, random.Random(SEED))
-    count = write_cases(cases, granules, out)
-    taken = sum(1 for case in cases if outcome(case, granules)[1] and case["control"] & 2)
+    cases = directed_cases(granules) + random_cases(random.Random(SEED))
+    count = write_cases(cases, out)
+    taken = sum(1 for case in cases if outcome(case)[1] and case["control"] & 2)
     print(f"{resets} reset values, {mapped} mapped and {unmapped} unmapped words, "
           f"{count} preemption cases ({taken} take PREEMPT)")
 
