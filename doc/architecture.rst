@@ -524,7 +524,8 @@ the AXI stream rules.
    all requesters)             return_data, return_poison,
                                return_poison_window
    Record lane (jk_se to       m_lane_valid, m_lane_ready, m_lane_data,
-   jk_rec)                     m_lane_end
+   jk_rec)                     m_lane_end, and for preemption m_lane_save,
+                               m_lane_address, m_lane_seek
    Write lane (jk_rec to       write_valid, write_ready, write_address,
    jk_memif)                   write_data, write_channel, write_flush,
                                lane_idle, lane_failed, lane_clear
@@ -542,6 +543,24 @@ the AXI stream rules.
                                committed_bytes, committed_ctus
    Frame stop (jk_sched to     frame_stop_valid, frame_stop_row,
    jk_se)                      frame_stop_column, frame_stop_rank
+   Suspension (jk_sched to     suspend_request, suspend_group_valid,
+   jk_se)                      suspend_group, and start_resume and
+                               start_save_address with a start
+   Suspension status (jk_se    suspend_ready, remaining_bits,
+   to jk_sched)                suspend_answer_valid, suspend_answer_take,
+                               suspend_answer_group, suspend_done
+   Bank save and restore       save_read_enable, save_read_index,
+   (within jk_se, to jk_ctx)   save_read_data, restore_write_enable,
+                               restore_write_index, restore_write_data
+   Line buffer save and        line_read_enable, line_read_index,
+   restore (within jk_se, to   line_read_data, line_write_enable,
+   jk_se_neighbor)             line_write_index, line_write_data,
+                               line_row_end
+   Decoder state (within       decoder_range, decoder_offset,
+   jk_se)                      decoder_restore_valid, decoder_restore_range,
+                               decoder_restore_offset, stream_bit_count,
+                               stream_remaining_bits, stream_resume,
+                               stream_restore_valid, stream_restore_bit_count
    Bin request (partition to   s_bin_valid, s_bin_ready, s_bin_kind,
    jk_ad)                      s_bin_context, s_bin_count
    Bin result (jk_ad to        m_bin_valid, m_bin_values, m_bin_count,

@@ -1598,7 +1598,73 @@ engine, that the lane has ended and every write has its response, and whether
 any failed. jk_sched hands each completion entry to jk_rec as 64 bytes with
 its channel and ring index, and jk_rec answers once the entry's write
 response has arrived, with its outcome. jk_rec may accept a new entry before
-an older one has been answered, and it answers in order. At a suspension
-jk_sched gives jk_rec the save-area address of each engine's blocks, and
-jk_rec reports the end of the save writes and their outcome per engine as it
-does for records.
+an older one has been answered, and it answers in order.
+
+The record lane of an engine also carries its save writes and, at a resume,
+the committed byte count at which its records continue. The fields below
+qualify a lane word.
+
+.. table:: Lane fields of preemption
+
+   ==============  =====  ======================================================
+   Field           Bits   Meaning
+   ==============  =====  ======================================================
+   m_lane_save     1      the word is written as 8 bytes at the address below
+                          instead of the next 8 bytes of the region
+   m_lane_address  37     address bits 39:3 of a save word
+   m_lane_seek     1      the word's bits 31:0 give the offset in the slice's
+                          region of the next record, sent first on a resumed
+                          lane
+   ==============  =====  ======================================================
+
+An engine issues every record before its first save word, so records and
+save words never share a 64-byte line. A line that the lane fills only in
+part is written with the strobes of its written words, which leaves the other
+bytes in memory as they were. jk_rec reports the end of the save writes and
+their outcome per engine as it does for records, and the memory interface
+checks each save write against the channel's window.
+
+12.3 Scheduler and Slice Engines
+--------------------------------
+
+jk_sched starts an engine with the frame's fields and, for preemption, the
+two fields below. The suspension of a running frame then takes the signals of
+the second table, one field per engine.
+
+.. table:: Start fields of preemption
+
+   ==================  =====  ===================================================
+   Field               Bits   Meaning
+   ==================  =====  ===================================================
+   start_resume        1      the start resumes a suspended frame on a new gang
+   start_save_address  40     byte address A of the channel's save area
+   ==================  =====  ===================================================
+
+.. table:: Suspension signals
+
+   ====================  ====  ========  ============================================
+   Signal                Bits  To        Meaning
+   ====================  ====  ========  ============================================
+   suspend_ready         1     jk_sched  the first engine's partition 0 has begun a
+                                         CTU since the start or resume
+   remaining_bits        35    jk_sched  the sum of 8L - C over the engine's
+                                         partitions
+   suspend_request       1     engine    one-cycle request to the first engine
+   suspend_answer_valid  1     jk_sched  the first engine's answer
+   suspend_answer_take   1     jk_sched  the boundary is used, or 0 when j > G - 3
+                                         and the request lapses
+   suspend_answer_group  8     jk_sched  target group j
+   suspend_group_valid   1     engine    j sent to every engine of the gang
+   suspend_group         8     engine    target group j
+   suspend_done          1     jk_sched  the engine's save writes are issued and its
+                                         lane has ended
+   ====================  ====  ========  ============================================
+
+jk_sched applies the remaining-bits rule of section 10.9 when it makes the
+request, from the sum of remaining_bits over the gang, and the first engine
+applies the rule on j. The gang is freed once every engine has given
+suspend_done and every lane and read of the gang has drained, as at retire.
+An error flagged before that drops the suspension, and the engines then end
+the frame as in section 10.4, including those that had finished their save.
+A resume that fails a read or a header check is reported as an error with
+status RESTORE.
