@@ -132,11 +132,12 @@ module jk_ctx_stage #(
   reg [5:0] received_reg;
 
   wire turn = |grant_reg;
-  // Every context beat belongs to the load whose turn it is, because the
-  // memory interface serves one load at a time and the turn outlasts its last
-  // beat. The engine mask is therefore left out of the input path; the checker
-  // asserts the rule.
-  wire beat_mine = turn && return_valid && (return_kind == `JK_READ_CONTEXT);
+  // The memory interface serves one load at a time and the turn outlasts its
+  // last beat, but the reads of a resume come back as context returns too,
+  // with the mask of the resuming engine alone. A beat is taken only when
+  // its mask holds the engine whose turn it is.
+  wire beat_mine = turn && return_valid && (return_kind == `JK_READ_CONTEXT) &&
+      (|(return_engine_mask & grant_reg));
 
   reg [BEAT_WORDS*FIELD_W-1:0] beat_fields;
   integer word;

@@ -68,9 +68,11 @@ module jk_ctx_stage_checker #(
   // ===========================================================================
   // Beats and writes
   // ===========================================================================
+  // Image beats of a gang of two or more carry its mask, and the returns
+  // of a resume carry a single engine
   beats_granted :
-  assert property (return_valid && return_kind == `JK_READ_CONTEXT |->
-                   busy && |(return_engine_mask & load_grant))
+  assert property (return_valid && return_kind == `JK_READ_CONTEXT &&
+                   !$onehot(return_engine_mask) |-> busy && |(return_engine_mask & load_grant))
   else $error("jk_ctx_stage: image beat for %b outside the granted load", return_engine_mask);
 
   beat_count :
