@@ -48,7 +48,14 @@ module jk_ctx #(
     output wire [`JK_PARTITIONS*`JK_CONTEXT_STATE_W-1:0] bank_read_data,
     input  wire [                    `JK_PARTITIONS-1:0] bank_write_enable,
     input  wire [`JK_PARTITIONS*`JK_CONTEXT_INDEX_W-1:0] bank_write_address,
-    input  wire [`JK_PARTITIONS*`JK_CONTEXT_STATE_W-1:0] bank_write_data
+    input  wire [`JK_PARTITIONS*`JK_CONTEXT_STATE_W-1:0] bank_write_data,
+    // Estimates of the save area
+    input  wire                                          save_read_enable,
+    input  wire [                                   7:0] save_read_index,
+    output wire [                                  29:0] save_read_data,
+    input  wire                                          restore_write_enable,
+    input  wire [                                   7:0] restore_write_index,
+    input  wire [                                  29:0] restore_write_data
 );
 
   // ===========================================================================
@@ -180,6 +187,118 @@ module jk_ctx #(
   assign m_read_mask    = mask_reg;
 
   // ===========================================================================
+  // Save reads and restore writes of the estimates
+  // ===========================================================================
+  // Both use the bank ports while the partitions are idle. A save read and
+  // the read half of a restore take the read port in the cycle of their
+  // enable. The save data are registered a cycle later. A restore keeps the
+  // shifts of the word it read and writes it back two cycles after its
+  // enable, with the MPS and q >> 1 of the new estimates.
+  localparam [8*PARTITIONS-1:0] IMAGE_BASES = {
+    8'd`JK_IMAGE_BASE_4, 8'd`JK_IMAGE_BASE_3, 8'd`JK_IMAGE_BASE_2, 8'd`JK_IMAGE_BASE_1,
+    8'd`JK_IMAGE_BASE_0
+  };
+  localparam [8*PARTITIONS-1:0] IMAGE_ENDS = {
+    8'd`JK_IMAGE_BASE_4 + 8'd`JK_CONTEXTS_4, 8'd`JK_IMAGE_BASE_3 + 8'd`JK_CONTEXTS_3,
+    8'd`JK_IMAGE_BASE_2 + 8'd`JK_CONTEXTS_2, 8'd`JK_IMAGE_BASE_1 + 8'd`JK_CONTEXTS_1,
+    8'd`JK_IMAGE_BASE_0 + 8'd`JK_CONTEXTS_0
+  };
+  localparam ESTIMATE_W = `JK_STATE_P0_MSB - `JK_STATE_P0_LSB + 1;
+  localparam ESTIMATES_W = 2 * ESTIMATE_W;
+
+  wire side_enable = save_read_enable || restore_write_enable;
+  wire [7:0] side_index = save_read_enable ? save_read_index : restore_write_index;
+
+  // Partition and context of the image index, none for an unused index
+  reg [PARTITIONS-1:0] side_partition;
+  reg [INDEX_W-1:0] side_context;
+  integer part;
+  always @(*) begin
+    side_partition = {PARTITIONS{1'b0}};
+    side_context   = {INDEX_W{1'b0}};
+    for (part = 0; part < PARTITIONS; part = part + 1) begin
+      if (side_index >= IMAGE_BASES[8*part+:8] && side_index < IMAGE_ENDS[8*part+:8]) begin
+        side_partition[part] = 1'b1;
+        side_context = side_index[INDEX_W-1:0] - IMAGE_BASES[8*part+:INDEX_W];
+      end
+    end
+  end
+
+  wire [PARTITIONS-1:0] side_read = side_partition & {PARTITIONS{side_enable}};
+
+  reg save_reg;
+  reg restore_reg;
+  reg [PARTITIONS-1:0] side_partition_reg;
+  reg [INDEX_W-1:0] side_context_reg;
+  reg [ESTIMATES_W-1:0] restore_estimates_reg;
+  reg [ESTIMATES_W-1:0] save_data_reg;
+  reg [PARTITIONS-1:0] restore_write_reg;
+  reg [INDEX_W-1:0] restore_context_reg;
+  reg [STATE_W-1:0] restore_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      save_reg           <= 1'b0;
+      restore_reg        <= 1'b0;
+      side_partition_reg <= {PARTITIONS{1'b0}};
+      restore_write_reg  <= {PARTITIONS{1'b0}};
+    end else begin
+      save_reg           <= save_read_enable;
+      restore_reg        <= restore_write_enable && !save_read_enable;
+      side_partition_reg <= side_read;
+      restore_write_reg  <= side_partition_reg & {PARTITIONS{restore_reg}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (side_enable) begin
+      side_context_reg      <= side_context;
+      restore_estimates_reg <= restore_write_data;
+    end
+  end
+
+  // Estimates and shifts read for the access a cycle ago
+  localparam SIDE_W = `JK_STATE_S1_MSB + 1;
+  reg [SIDE_W-1:0] side_word;
+  integer read_part;
+  always @(*) begin
+    side_word = {SIDE_W{1'b0}};
+    for (read_part = 0; read_part < PARTITIONS; read_part = read_part + 1) begin
+      side_word = side_word | ({SIDE_W{side_partition_reg[read_part]}} &
+          bank_read_data[STATE_W*read_part+:SIDE_W]);
+    end
+  end
+
+  // Restored word: new estimates, kept shifts, and the MPS and q >> 1 of
+  // the mean of the estimates' top six bits
+  wire [ESTIMATE_W-1:0] restore_p0 = restore_estimates_reg[0+:ESTIMATE_W];
+  wire [ESTIMATE_W-1:0] restore_p1 = restore_estimates_reg[ESTIMATE_W+:ESTIMATE_W];
+  wire [6:0] restore_mean = {1'b0, restore_p0[14:9]} + {1'b0, restore_p1[14:9]};
+  reg [STATE_W-1:0] restore_word;
+  always @(*) begin
+    restore_word = {STATE_W{1'b0}};
+    restore_word[`JK_STATE_P0_MSB:`JK_STATE_P0_LSB] = restore_p0;
+    restore_word[`JK_STATE_P1_MSB:`JK_STATE_P1_LSB] = restore_p1;
+    restore_word[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB] = side_word[`JK_STATE_S0_MSB:`JK_STATE_S0_LSB];
+    restore_word[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB] = side_word[`JK_STATE_S1_MSB:`JK_STATE_S1_LSB];
+    restore_word[`JK_STATE_MPS] = restore_mean[6];
+    restore_word[`JK_STATE_QHALF_MSB:`JK_STATE_QHALF_LSB] = restore_mean[5:1] ^
+        {5{restore_mean[6]}};
+  end
+
+  always @(posedge clk) begin
+    if (save_reg) begin
+      save_data_reg <= side_word[ESTIMATES_W-1:0];
+    end
+    if (restore_reg) begin
+      restore_context_reg <= side_context_reg;
+      restore_word_reg    <= restore_word;
+    end
+  end
+
+  assign save_read_data = save_data_reg;
+
+  // ===========================================================================
   // Banks
   // ===========================================================================
   // While the engine loads, its banks take the staging unit's writes and the
@@ -187,9 +306,14 @@ module jk_ctx #(
   genvar bank;
   generate
     for (bank = 0; bank < PARTITIONS; bank = bank + 1) begin : g_bank
-      wire [INDEX_W-1:0] port_read_address = bank_read_address[INDEX_W*bank+:INDEX_W];
-      wire [INDEX_W-1:0] port_write_address = bank_write_address[INDEX_W*bank+:INDEX_W];
-      wire [STATE_W-1:0] port_write_data = bank_write_data[STATE_W*bank+:STATE_W];
+      wire port_read_enable = bank_read_enable[bank] || side_read[bank];
+      wire [INDEX_W-1:0] port_read_address = side_read[bank] ? side_context :
+          bank_read_address[INDEX_W*bank+:INDEX_W];
+      wire port_write_enable = bank_write_enable[bank] || restore_write_reg[bank];
+      wire [INDEX_W-1:0] port_write_address = restore_write_reg[bank] ? restore_context_reg :
+          bank_write_address[INDEX_W*bank+:INDEX_W];
+      wire [STATE_W-1:0] port_write_data = restore_write_reg[bank] ? restore_word_reg :
+          bank_write_data[STATE_W*bank+:STATE_W];
 
       wire [INDEX_W-1:0] image_index = image_write_index[INDEX_W*bank+:INDEX_W];
       wire [FIELD_W-1:0] image_first = image_write_fields[FIELD_W*bank+:FIELD_W];
@@ -215,7 +339,7 @@ module jk_ctx #(
         always @(posedge clk) begin
           if (!rst_n) begin
             read_odd_reg <= {ODD_COPIES{1'b0}};
-          end else if (bank_read_enable[bank]) begin
+          end else if (port_read_enable) begin
             read_odd_reg <= {ODD_COPIES{read_odd}};
           end
         end
@@ -223,8 +347,8 @@ module jk_ctx #(
         wire [STATE_W-1:0] even_read_data;
         wire [STATE_W-1:0] odd_read_data;
 
-        wire even_write = loading_reg ? image_write : (bank_write_enable[bank] && !write_odd);
-        wire odd_write = loading_reg ? image_write_second : (bank_write_enable[bank] && write_odd);
+        wire even_write = loading_reg ? image_write : (port_write_enable && !write_odd);
+        wire odd_write = loading_reg ? image_write_second : (port_write_enable && write_odd);
         wire [INDEX_W-1:0] half_write_address = loading_reg ? image_index :
             {1'b0, port_write_address[INDEX_W-1:1]};
 
@@ -233,7 +357,7 @@ module jk_ctx #(
             .DEPTH(128)
         ) u_even (
             .clk          (clk),
-            .read_enable  (bank_read_enable[bank] && !read_odd),
+            .read_enable  (port_read_enable && !read_odd),
             .read_address ({1'b0, port_read_address[INDEX_W-1:1]}),
             .read_data    (even_read_data),
             .write_enable (even_write),
@@ -246,7 +370,7 @@ module jk_ctx #(
             .DEPTH(128)
         ) u_odd (
             .clk          (clk),
-            .read_enable  (bank_read_enable[bank] && read_odd),
+            .read_enable  (port_read_enable && read_odd),
             .read_address ({1'b0, port_read_address[INDEX_W-1:1]}),
             .read_data    (odd_read_data),
             .write_enable (odd_write),
@@ -272,10 +396,10 @@ module jk_ctx #(
             .DEPTH(128)
         ) u_ram (
             .clk          (clk),
-            .read_enable  (bank_read_enable[bank]),
+            .read_enable  (port_read_enable),
             .read_address (port_read_address),
             .read_data    (bank_read_data[STATE_W*bank+:STATE_W]),
-            .write_enable (loading_reg ? image_write : bank_write_enable[bank]),
+            .write_enable (loading_reg ? image_write : port_write_enable),
             .write_address(loading_reg ? image_index : port_write_address),
             .write_data   (loading_reg ? image_state(image_first) : port_write_data)
         );

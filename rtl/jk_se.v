@@ -182,6 +182,20 @@ module jk_se #(
   wire [PARTITIONS*`JK_CONTEXT_INDEX_W-1:0] bank_write_address;
   wire [PARTITIONS*`JK_CONTEXT_STATE_W-1:0] bank_write_data;
 
+  // ===========================================================================
+  // Preemption
+  // ===========================================================================
+  // Save and restore ports, idle
+  wire save_read_enable = 1'b0;
+  wire [7:0] save_read_index = 8'd0;
+  wire restore_write_enable = 1'b0;
+  wire [7:0] restore_write_index = 8'd0;
+  wire [29:0] restore_write_data = 30'd0;
+  wire [29:0] save_read_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_preemption = &{1'b0, save_read_data};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire [PARTITIONS*`JK_WINDOW_BITS-1:0] bits_window;
   wire [PARTITIONS*6-1:0] bits_valid;
   wire [PARTITIONS*`JK_WINDOW_BITS-1:0] bits_past_end;
@@ -411,7 +425,13 @@ module jk_se #(
       .bank_read_data      (bank_read_data),
       .bank_write_enable   (bank_write_enable),
       .bank_write_address  (bank_write_address),
-      .bank_write_data     (bank_write_data)
+      .bank_write_data     (bank_write_data),
+      .save_read_enable    (save_read_enable),
+      .save_read_index     (save_read_index),
+      .save_read_data      (save_read_data),
+      .restore_write_enable(restore_write_enable),
+      .restore_write_index (restore_write_index),
+      .restore_write_data  (restore_write_data)
   );
 
   // ===========================================================================

@@ -23,7 +23,10 @@ module jk_ctx_checker #(
     input wire                   return_valid,
     input wire [            2:0] return_kind,
     input wire                   return_mine,
+    input wire [            4:0] bank_read_enable,
     input wire [            4:0] bank_write_enable,
+    input wire                   save_read_enable,
+    input wire                   restore_write_enable,
     input wire                   image_grant,
     input wire                   image_mine,
     input wire                   image_written,
@@ -31,7 +34,8 @@ module jk_ctx_checker #(
     input wire                   loading,
     input wire                   issuing_engine,
     input wire [            4:0] issued,
-    input wire [            5:0] received
+    input wire [            5:0] received,
+    input wire [            4:0] restore_write
 );
 
   // Checks run once the unit's own reset has been seen, because the unit's
@@ -86,11 +90,18 @@ module jk_ctx_checker #(
   assert property (load_start |-> !loading)
   else $error("jk_ctx: load started while another is running");
 
-  // An engine that does not issue starts its load with the first beat
+  // An engine that does not issue starts its load with the first beat. The
+  // reads of a resume return after the whole image.
   beats_while_loading :
   assert property (return_valid && return_kind == `JK_READ_CONTEXT && return_mine |->
-                   loading || received == 6'd0)
+                   loading || received == 6'd0 || received == 6'd32)
   else $error("jk_ctx: image beat outside a load");
+
+  returns_after_load_ignored :
+  assert property (return_valid && return_kind == `JK_READ_CONTEXT && return_mine &&
+                   received == 6'd32 && !loading && !load_start |=>
+                   received == 6'd32 && $stable(load_error) && $stable(load_status))
+  else $error("jk_ctx: context return taken after the load");
 
   written_while_loading :
   assert property (image_written && image_mine |-> loading)
@@ -108,6 +119,30 @@ module jk_ctx_checker #(
   assert property (load_error |-> load_done &&
                    (load_status == `JK_STATUS_WINDOW || load_status == `JK_STATUS_READ))
   else $error("jk_ctx: load error with status %0d", load_status);
+
+  // ===========================================================================
+  // Save reads and restore writes
+  // ===========================================================================
+  one_access :
+  assert property (!(save_read_enable && restore_write_enable))
+  else $error("jk_ctx: save read and restore write in one cycle");
+
+  access_after_load :
+  assert property (save_read_enable || restore_write_enable |-> !loading && !load_start)
+  else $error("jk_ctx: save or restore access during a load");
+
+  access_while_idle :
+  assert property (save_read_enable || restore_write_enable |->
+                   bank_read_enable == 5'd0 && bank_write_enable == 5'd0)
+  else $error("jk_ctx: save or restore access while a partition uses its bank");
+
+  restore_write_while_idle :
+  assert property (restore_write != 5'd0 |-> bank_write_enable == 5'd0 && !loading)
+  else $error("jk_ctx: restore write beside a partition write");
+
+  restore_write_onehot :
+  assert property ($onehot0(restore_write))
+  else $error("jk_ctx: restore write to banks %b at once", restore_write);
 
   no_decoder_writes_while_loading :
   assert property (loading |-> bank_write_enable == 5'd0)
@@ -133,12 +168,16 @@ bind jk_ctx jk_ctx_checker #(
     .return_valid     (return_valid),
     .return_kind      (return_kind),
     .return_mine      (return_mine),
+    .bank_read_enable (bank_read_enable),
     .bank_write_enable(bank_write_enable),
+    .save_read_enable (save_read_enable),
+    .restore_write_enable(restore_write_enable),
     .image_grant      (image_grant),
     .image_mine       (image_mine),
     .image_written    (image_written),
     .loading          (loading_reg),
     .issuing_engine   (issue_reg),
     .issued           (issued_reg),
-    .received         (received_reg)
+    .received         (received_reg),
+    .restore_write    (restore_write_reg)
 );

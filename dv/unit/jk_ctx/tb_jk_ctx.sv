@@ -71,6 +71,12 @@ module tb_jk_ctx;
   logic [        Partitions-1:0] bank_write_enable           [NumEngines];
   logic [ Partitions*IndexW-1:0] bank_write_address          [NumEngines];
   logic [ Partitions*StateW-1:0] bank_write_data             [NumEngines];
+  logic                          save_read_enable            [NumEngines];
+  logic [                   7:0] save_read_index             [NumEngines];
+  logic [                  29:0] save_read_data              [NumEngines];
+  logic                          restore_write_enable        [NumEngines];
+  logic [                   7:0] restore_write_index         [NumEngines];
+  logic [                  29:0] restore_write_data          [NumEngines];
 
   jk_ctx_stage #(
       .NUM_ENGINES(NumEngines)
@@ -127,7 +133,13 @@ module tb_jk_ctx;
         .bank_read_data      (bank_read_data[engine]),
         .bank_write_enable   (bank_write_enable[engine]),
         .bank_write_address  (bank_write_address[engine]),
-        .bank_write_data     (bank_write_data[engine])
+        .bank_write_data     (bank_write_data[engine]),
+        .save_read_enable    (save_read_enable[engine]),
+        .save_read_index     (save_read_index[engine]),
+        .save_read_data      (save_read_data[engine]),
+        .restore_write_enable(restore_write_enable[engine]),
+        .restore_write_index (restore_write_index[engine]),
+        .restore_write_data  (restore_write_data[engine])
     );
   end
 
@@ -187,12 +199,17 @@ module tb_jk_ctx;
   // ===========================================================================
   int            errors = 0;
   longint        cycle = 0;
+  int            resume_beats = 0;
 
   // Settings of the running load
   int            fixed_latency;
   int            ready_percent;
   int            gap_percent;
   int            noise_percent;
+  // Context returns for engines that have finished their load, as the
+  // reads of a resume bring them
+  int            resume_percent = 0;
+  logic [NumEngines-1:0] resume_mask = '0;
   logic   [15:0] poison_lines;
   logic   [15:0] poison_window_lines;
 
@@ -300,6 +317,16 @@ module tb_jk_ctx;
       end else begin
         beat_half = 1;
       end
+    end else if (resume_mask != '0 && random_below(100) < resume_percent) begin
+      int engine;
+      do engine = random_below(NumEngines); while (!resume_mask[engine]);
+      return_valid         <= 1'b1;
+      return_kind          <= `JK_READ_CONTEXT;
+      return_engine_mask   <= NumEngines'(1) << engine;
+      return_data          <= {8{next_random()}};
+      return_poison        <= random_below(4) == 0;
+      return_poison_window <= random_below(2) == 0;
+      resume_beats++;
     end else if (random_below(100) < noise_percent) begin
       // Beats of other requesters, for the gang's engines or others
       return_valid       <= 1'b1;
@@ -323,6 +350,11 @@ module tb_jk_ctx;
       bank_write_enable[engine]  = '0;
       bank_write_address[engine] = '0;
       bank_write_data[engine]    = '0;
+      save_read_enable[engine]     = 1'b0;
+      save_read_index[engine]      = '0;
+      restore_write_enable[engine] = 1'b0;
+      restore_write_index[engine]  = '0;
+      restore_write_data[engine]   = '0;
     end
   end
 
@@ -726,6 +758,233 @@ module tb_jk_ctx;
   endtask
 
   // ===========================================================================
+  // Save and restore of the estimates
+  // ===========================================================================
+  // Partition of an image index, or -1 for an index that no context uses
+  function automatic int partition_of(int index);
+    for (int partition = 0; partition < Partitions; partition++) begin
+      if (index >= Bases[partition] && index < Bases[partition] + Counts[partition]) begin
+        return partition;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Restored context: the saved estimates, the shifts of the image, and the
+  // MPS and q >> 1 of the estimates as the reference model forms them
+  function automatic logic [StateW-1:0] restored_word(logic [31:0] word, logic [29:0] estimates);
+    int p0;
+    int p1;
+    int m;
+    int mps;
+    int q;
+    p0 = int'(estimates[14:0]);
+    p1 = int'(estimates[29:15]);
+    m = (p0 >> 9) + (p1 >> 9);
+    mps = (m >= 64) ? 1 : 0;
+    q = mps ? 127 - m : m;
+    return StateW'(64'(p0) | (64'(p1) << 15) | (64'(word[19:16]) << 30) |
+                   (64'(word[23:20]) << 34) | (64'(mps) << 38) | (64'(q >> 1) << 39));
+  endfunction
+
+  // The 256 image indices in a random order
+  task automatic shuffled_indices(output int order[256]);
+    for (int i = 0; i < 256; i++) order[i] = i;
+    for (int i = 255; i > 0; i--) begin
+      int j;
+      int swap;
+      j = random_below(i + 1);
+      swap = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+  endtask
+
+  // Load the gang's image as it stands, with resume returns for the
+  // engines given
+  task automatic load_gang(int issuer, logic [NumEngines-1:0] members,
+                           logic [NumEngines-1:0] finished);
+    clear_timing();
+    poisoned_issuers = '0;
+    resume_mask = finished;
+    resume_percent = 25;
+    clear_gang(members, load_address[issuer], load_channel[issuer]);
+    start_issuer(issuer);
+    wait_done(members);
+    resume_mask = '0;
+    check_reads(NumEngines'(1) << issuer);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (members[engine] && load_error[engine] !== 1'b0) begin
+        $error("tb_jk_ctx: engine %0d: load error %0d status %0d without poison", engine,
+               load_error[engine], load_status[engine]);
+        errors++;
+      end
+      load_issue[engine] = 1'b0;
+    end
+  endtask
+
+  // Decoder writes of random words to every bank word. The estimates of
+  // each used index are kept, zero for the others.
+  task automatic fill_banks(int engine, output logic [29:0] saved[256]);
+    for (int i = 0; i < 256; i++) saved[i] = '0;
+    for (int index = 0; index < 128; index++) begin
+      @(negedge clk);
+      for (int partition = 0; partition < Partitions; partition++) begin
+        logic [StateW-1:0] word;
+        word = random_state_word();
+        bank_write_enable[engine][partition] = 1'b1;
+        bank_write_address[engine][IndexW*partition+:IndexW] = IndexW'(index);
+        bank_write_data[engine][StateW*partition+:StateW] = word;
+        if (index < Counts[partition]) saved[Bases[partition]+index] = word[29:0];
+      end
+    end
+    @(negedge clk);
+    bank_write_enable[engine] = '0;
+    unused_marked[engine] = 1'b0;
+  endtask
+
+  // Every index through the save port, in a random order with gaps
+  task automatic save_all(int engine, logic [29:0] saved[256], int gaps);
+    int     order   [256];
+    int     pending [$];
+    longint due     [$];
+    int     next;
+    int     checked;
+    shuffled_indices(order);
+    next = 0;
+    checked = 0;
+    while (checked < 256) begin
+      @(negedge clk);
+      if (due.size() != 0 && due[0] < cycle) begin
+        $fatal(1, "tb_jk_ctx: save read of index %0d missed", pending[0]);
+      end
+      if (due.size() != 0 && due[0] == cycle) begin
+        if (save_read_data[engine] !== saved[pending[0]]) begin
+          $error("tb_jk_ctx: engine %0d saved index %0d as %h, expected %h", engine, pending[0],
+                 save_read_data[engine], saved[pending[0]]);
+          errors++;
+        end
+        void'(pending.pop_front());
+        void'(due.pop_front());
+        checked++;
+      end
+      save_read_enable[engine] = 1'b0;
+      if (next < 256 && random_below(100) >= gaps) begin
+        save_read_enable[engine] = 1'b1;
+        save_read_index[engine]  = 8'(order[next]);
+        pending.push_back(order[next]);
+        due.push_back(cycle + 2);
+        next++;
+      end
+    end
+  endtask
+
+  // Every index through the restore port, the unused ones with other data.
+  // The last index restored is a used one, read back at the third cycle.
+  task automatic restore_all(int engine, logic [29:0] saved[256], int gaps, output longint last);
+    int order[256];
+    shuffled_indices(order);
+    if (partition_of(order[255]) < 0) begin
+      for (int i = 0; i < 255; i++) begin
+        if (partition_of(order[i]) >= 0) begin
+          int swap;
+          swap = order[i];
+          order[i] = order[255];
+          order[255] = swap;
+          break;
+        end
+      end
+    end
+    for (int next = 0; next < 256; next++) begin
+      @(negedge clk);
+      restore_write_enable[engine] = 1'b0;
+      while (random_below(100) < gaps) @(negedge clk);
+      restore_write_enable[engine] = 1'b1;
+      restore_write_index[engine]  = 8'(order[next]);
+      restore_write_data[engine]   = partition_of(order[next]) >= 0 ? saved[order[next]] :
+          30'(next_random());
+      last = cycle;
+    end
+    @(negedge clk);
+    restore_write_enable[engine] = 1'b0;
+    restore_write_data[engine]   = 30'(next_random());
+
+    // The partitions start at the third cycle after the last restore
+    while (cycle < last + 3) @(negedge clk);
+    begin
+      int index;
+      int partition;
+      logic [StateW-1:0] expected;
+      index = int'(restore_write_index[engine]);
+      partition = partition_of(index);
+      bank_read_enable[engine] = 5'b1 << partition;
+      bank_read_address[engine][IndexW*partition+:IndexW] = IndexW'(index - Bases[partition]);
+      @(negedge clk);
+      bank_read_enable[engine] = '0;
+      expected = restored_word(bank_image[engine][index], saved[index]);
+      if (bank_read_data[engine][StateW*partition+:StateW] !== expected) begin
+        $error("tb_jk_ctx: engine %0d index %0d read at the third cycle: %h, expected %h",
+               engine, index, bank_read_data[engine][StateW*partition+:StateW], expected);
+        errors++;
+      end
+    end
+  endtask
+
+  // Every bank word: restored contexts, and unused words left as marked
+  task automatic check_restored(int engine, logic [29:0] saved[256]);
+    for (int partition = 0; partition < Partitions; partition++) begin
+      for (int index = 0; index < 128; index++) begin
+        logic [StateW-1:0] expected;
+        @(negedge clk);
+        bank_read_enable[engine] = 5'b1 << partition;
+        bank_read_address[engine][IndexW*partition+:IndexW] = IndexW'(index);
+        @(negedge clk);
+        bank_read_enable[engine] = '0;
+        expected = index < Counts[partition] ?
+            restored_word(bank_image[engine][Bases[partition]+index],
+                          saved[Bases[partition]+index]) : marker(partition, index);
+        if (bank_read_data[engine][StateW*partition+:StateW] !== expected) begin
+          $error("tb_jk_ctx: engine %0d partition %0d context %0d after restore: %h, expected %h",
+                 engine, partition, index, bank_read_data[engine][StateW*partition+:StateW],
+                 expected);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // A fresh image staged and changed by decoder writes, every estimate
+  // saved, the image staged again as at a resume, and the saved estimates
+  // restored. Context returns of a resume reach the engines whose loads have
+  // ended throughout.
+  task automatic run_save_restore(int issuer, logic [NumEngines-1:0] members, int target,
+                                  int gaps);
+    logic   [          29:0] saved   [256];
+    logic   [NumEngines-1:0] finished;
+    longint                  last;
+    int                      beats;
+    set_memory(random_below(2) == 0 ? 3 : 0, 50 + random_below(51), random_below(40),
+               random_below(30), '0, '0);
+    beats = resume_beats;
+    finished = load_done & ~members;
+    new_image(issuer, members);
+    load_gang(issuer, members, finished);
+    fill_banks(target, saved);
+    save_all(target, saved, gaps);
+    mark_unused(target);
+    load_gang(issuer, members, finished);
+    resume_mask = finished | members;
+    resume_percent = 30;
+    restore_all(target, saved, gaps, last);
+    resume_mask = '0;
+    check_restored(target, saved);
+    check_idle("after a restore", '0);
+    $display("tb_jk_ctx: engine %0d saved and restored, %0d resume returns ignored", target,
+             resume_beats - beats);
+    unused_marked[target] = 1'b1;
+  endtask
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
   initial begin
@@ -819,6 +1078,17 @@ module tb_jk_ctx;
         exercise_banks(i % NumEngines, 300);
         mark_unused(i % NumEngines);
       end
+    end
+
+    // Save and restore through a gang member, the gang's issuer and the
+    // single engine, back to back and with gaps
+    run_save_restore(0, GangMask, 1, 0);
+    run_save_restore(2, GangMask, 2, 40);
+    run_save_restore(Single, SingleMask, Single, 15);
+    run_save_restore(1, GangMask, 0, 0);
+    if (resume_beats == 0) begin
+      $error("tb_jk_ctx: no resume return was sent");
+      errors++;
     end
 
     $display("tb_jk_ctx: worst load time %0d cycles from the first memory read at a %0d-cycle latency, limit %0d",
