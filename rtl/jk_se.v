@@ -191,9 +191,17 @@ module jk_se #(
   wire restore_write_enable = 1'b0;
   wire [7:0] restore_write_index = 8'd0;
   wire [29:0] restore_write_data = 30'd0;
+  wire line_read_enable = 1'b0;
+  wire [6:0] line_read_index = 7'd0;
+  wire line_write_enable = 1'b0;
+  wire [6:0] line_write_index = 7'd0;
+  wire [63:0] line_write_data = 64'd0;
+  wire line_row_loaded = 1'b0;
   wire [29:0] save_read_data;
+  wire [63:0] line_read_data;
+  wire line_row_end;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_preemption = &{1'b0, save_read_data};
+  wire unused_preemption = &{1'b0, save_read_data, line_read_data, line_row_end};
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [PARTITIONS*`JK_WINDOW_BITS-1:0] bits_window;
@@ -893,6 +901,14 @@ module jk_se #(
       .s_neighbor_column        (s_neighbor_column),
       .s_neighbor_row_end       (s_neighbor_row_end),
       .s_neighbor_to_line_buffer(s_neighbor_to_line_buffer),
+      .line_read_enable         (line_read_enable),
+      .line_read_index          (line_read_index),
+      .line_read_data           (line_read_data),
+      .line_write_enable        (line_write_enable),
+      .line_write_index         (line_write_index),
+      .line_write_data          (line_write_data),
+      .line_row_loaded          (line_row_loaded),
+      .line_row_end             (line_row_end),
       .done                     (neighbor_done),
       .progress                 (neighbor_progress)
   );

@@ -58,6 +58,21 @@ module jk_se_neighbor #(
     input  wire                    s_neighbor_row_end,
     input  wire                    s_neighbor_to_line_buffer,
 
+    // Line buffer of the save area. A MAX_WIDTH of 4096 or less leaves the
+    // top index bits unused.
+    input  wire        line_read_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 6:0] line_read_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [63:0] line_read_data,
+    input  wire        line_write_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 6:0] line_write_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [63:0] line_write_data,
+    input  wire        line_row_loaded,
+    output wire        line_row_end,
+
     output wire done,
     output wire progress
 );
@@ -230,7 +245,7 @@ module jk_se_neighbor #(
   always @* begin
     rows_ended_next = rows_ended_reg;
     received_next   = received_reg;
-    if (row_end_accept) begin
+    if (row_end_accept || line_row_loaded) begin
       rows_ended_next = rows_ended_reg + 7'd1;
       received_next   = {COLUMN_W{1'b0}};
     end else if (word_accept) begin
@@ -253,23 +268,60 @@ module jk_se_neighbor #(
   end
 
   // Line buffer, written at the column of each arriving word
-  wire line_read_enable;
-  wire [63:0] line_read_data;
-  wire [LINE_ADDRESS_W-1:0] line_read_address;
-  wire [LINE_ADDRESS_W-1:0] line_write_address = s_neighbor_column[LINE_ADDRESS_W-1:0];
+  wire buffer_read_enable;
+  wire [63:0] buffer_read_data;
+  wire [LINE_ADDRESS_W-1:0] buffer_read_address;
+  wire buffer_write_enable;
+  wire [LINE_ADDRESS_W-1:0] buffer_write_address;
+  wire [63:0] buffer_write_data;
 
   jk_ram_1r1w #(
       .WIDTH(64),
       .DEPTH(LINE_WORDS)
   ) line_buffer (
       .clk          (clk),
-      .read_enable  (line_read_enable),
-      .read_address (line_read_address),
-      .read_data    (line_read_data),
-      .write_enable (word_accept && line_mode),
-      .write_address(line_write_address),
-      .write_data   (s_neighbor_data)
+      .read_enable  (buffer_read_enable),
+      .read_address (buffer_read_address),
+      .read_data    (buffer_read_data),
+      .write_enable (buffer_write_enable),
+      .write_address(buffer_write_address),
+      .write_data   (buffer_write_data)
   );
+
+  // ===========================================================================
+  // Save and restore of the line buffer
+  // ===========================================================================
+  // The ports are used while the wavefront neither reads nor writes the
+  // buffer, and take it over for the cycle
+  wire neighbor_write = word_accept && line_mode;
+
+  assign buffer_write_enable = line_write_enable || neighbor_write;
+  assign buffer_write_address = line_write_enable ? line_write_index[LINE_ADDRESS_W-1:0] :
+      s_neighbor_column[LINE_ADDRESS_W-1:0];
+  assign buffer_write_data = line_write_enable ? line_write_data : s_neighbor_data;
+
+  reg save_pending_reg;
+  reg [63:0] save_data_reg;
+  reg row_end_written_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      save_pending_reg    <= 1'b0;
+      row_end_written_reg <= 1'b0;
+    end else begin
+      save_pending_reg    <= line_read_enable;
+      row_end_written_reg <= row_end_accept && line_mode;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (save_pending_reg) begin
+      save_data_reg <= buffer_read_data;
+    end
+  end
+
+  assign line_read_data = save_data_reg;
+  assign line_row_end = row_end_written_reg;
 
   // ===========================================================================
   // Wavefront and the above properties of partition 0
@@ -294,8 +346,9 @@ module jk_se_neighbor #(
   wire above_pop = above_valid_reg && m_above_ready;
   wire reader_last_column = (reader_column_reg == (columns - 1'b1));
 
-  assign line_read_enable = fetch && line_mode;
-  assign line_read_address = reader_column_reg[LINE_ADDRESS_W-1:0];
+  assign buffer_read_enable = (fetch && line_mode) || line_read_enable;
+  assign buffer_read_address = line_read_enable ? line_read_index[LINE_ADDRESS_W-1:0] :
+      reader_column_reg[LINE_ADDRESS_W-1:0];
   assign input_pop = (fetch && !line_mode) || drain || (reader_on_reg && partition_done);
 
   always @* begin
@@ -316,7 +369,7 @@ module jk_se_neighbor #(
     end
     if (read_pending_reg) begin
       above_valid_next = 1'b1;
-      above_data_next  = line_read_data;
+      above_data_next  = buffer_read_data;
     end
     if (above_pop) begin
       above_valid_next = 1'b0;

@@ -21,7 +21,13 @@ module jk_se_neighbor_checker (
     input wire       read_pending_reg,
     input wire       line_mode,
     input wire       s_neighbor_ready,
-    input wire       input_valid
+    input wire       input_valid,
+    input wire       frame_start,
+    input wire       row_end_accept,
+    input wire       neighbor_write,
+    input wire       line_read_enable,
+    input wire       line_write_enable,
+    input wire       line_row_loaded
 );
 
   // Checks run once the unit's own reset has been seen, because the unit's
@@ -62,6 +68,21 @@ module jk_se_neighbor_checker (
   assert property (fetch && !line_mode |-> input_valid)
   else $error("jk_se_neighbor: above word fetched from an empty FIFO");
 
+  // ===========================================================================
+  // Save and restore ports
+  // ===========================================================================
+  line_read_alone :
+  assert property (line_read_enable |-> !(fetch && line_mode))
+  else $error("jk_se_neighbor: line buffer read beside a wavefront read");
+
+  line_write_alone :
+  assert property (line_write_enable |-> !neighbor_write)
+  else $error("jk_se_neighbor: line buffer load beside a word of the previous engine");
+
+  row_loaded_alone :
+  assert property (line_row_loaded |-> !row_end_accept && !frame_start)
+  else $error("jk_se_neighbor: loaded row counted beside a row end or a frame start");
+
   line_always_ready :
   assert property (line_mode |-> s_neighbor_ready)
   else $error("jk_se_neighbor: line buffer input not ready");
@@ -84,5 +105,11 @@ bind jk_se_neighbor jk_se_neighbor_checker jk_se_neighbor_checker_instance (
     .read_pending_reg (read_pending_reg),
     .line_mode        (line_mode),
     .s_neighbor_ready (s_neighbor_ready),
-    .input_valid      (input_valid)
+    .input_valid      (input_valid),
+    .frame_start      (frame_start),
+    .row_end_accept   (row_end_accept),
+    .neighbor_write   (neighbor_write),
+    .line_read_enable (line_read_enable),
+    .line_write_enable(line_write_enable),
+    .line_row_loaded  (line_row_loaded)
 );
