@@ -273,7 +273,9 @@ module jk_ctx #(
   // the mean of the estimates' top six bits
   wire [ESTIMATE_W-1:0] restore_p0 = restore_estimates_reg[0+:ESTIMATE_W];
   wire [ESTIMATE_W-1:0] restore_p1 = restore_estimates_reg[ESTIMATE_W+:ESTIMATE_W];
+  /* verilator lint_off UNUSEDSIGNAL */  // q >> 1 drops the low bit of the mean
   wire [6:0] restore_mean = {1'b0, restore_p0[14:9]} + {1'b0, restore_p1[14:9]};
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [STATE_W-1:0] restore_word;
   always @(*) begin
     restore_word = {STATE_W{1'b0}};
