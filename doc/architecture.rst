@@ -238,6 +238,11 @@ Each FIFO entry carries a tag of its load, and the entries of a load are
 written only after the load ahead has been written, because the banks of
 every engine share one set of write lanes and one engine mask.
 
+The reads of a resume return as context beats too, with the resuming
+engine's mask alone. jk_ctx_stage takes a beat only when its mask holds the
+engine whose turn it is, and jk_ctx takes no beat after the 32 of its load
+until the next load starts.
+
 The FIFOs of partitions 0, 1 and 4 hold two beats, at least one image.
 Partition 2's holds one image and two beats more (10 beats), and partition
 3's one image and four beats more (16 beats), which covers the beats still
@@ -245,6 +250,13 @@ waiting in that bank at the last image beat of a load. A turn can therefore
 pass when the load ahead still has two and four beats to write in these banks,
 which takes up to 8 and 16 cycles. Deeper FIFOs would pass the turn sooner,
 down to the last image beat, at 189 flops a beat.
+
+A suspension and a resume reach the estimates through two ports of jk_ctx,
+which share the bank ports with the partitions and are used only while these
+are idle. A save read gives p1 and p0 of an image index two cycles after its
+enable, and zero for an index that no context uses. A restore write reads the
+context's word, keeps the shifts of the staged image and writes the new
+estimates, with their MPS and q >> 1, two cycles after its enable.
 
 3.4 Partition Front End
 -----------------------
@@ -392,6 +404,14 @@ ceil(MAX_WIDTH / 64) words of eight 8-bit entries. Every other engine takes
 its top neighbors from a small FIFO fed by the engine before it. A gang of
 one engine feeds its own line buffer. Partition 0 may start CTU (r, x) when
 CTU (r - 1, x + 1) has committed, or row r - 1 has ended.
+
+The line buffer has a read and a write port for the save area, each a word
+a cycle while the wavefront does not use the buffer. A read gives its word
+two cycles after its enable. jk_se_neighbor pulses line_row_end in the cycle
+after the last property of a row from the previous engine is written. At a
+resume, line_row_loaded counts the loaded row as a row that the previous
+engine has ended, so the first row of the next group reads it as its top
+neighbors.
 
 4.4 Errors and Stop
 -------------------
