@@ -200,6 +200,7 @@ module tb_jk_ctx;
   int            errors = 0;
   longint        cycle = 0;
   int            resume_beats = 0;
+  longint        first_restore = -1;
 
   // Settings of the running load
   int            fixed_latency;
@@ -801,9 +802,9 @@ module tb_jk_ctx;
   endtask
 
   // Load the gang's image as it stands, with resume returns for the
-  // engines given
+  // engines given during the load and after it
   task automatic load_gang(int issuer, logic [NumEngines-1:0] members,
-                           logic [NumEngines-1:0] finished);
+                           logic [NumEngines-1:0] finished, logic [NumEngines-1:0] after);
     clear_timing();
     poisoned_issuers = '0;
     resume_mask = finished;
@@ -811,7 +812,7 @@ module tb_jk_ctx;
     clear_gang(members, load_address[issuer], load_channel[issuer]);
     start_issuer(issuer);
     wait_done(members);
-    resume_mask = '0;
+    resume_mask = after;
     check_reads(NumEngines'(1) << issuer);
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (members[engine] && load_error[engine] !== 1'b0) begin
@@ -879,11 +880,15 @@ module tb_jk_ctx;
     end
   endtask
 
-  // Every index through the restore port, the unused ones with other data.
-  // The last index restored is a used one, read back at the third cycle.
+  // Every index through the restore port, the unused ones with other data,
+  // from the first cycle of load_done on. The last index restored is a used
+  // one, read back at the third cycle.
   task automatic restore_all(int engine, logic [29:0] saved[256], int gaps, output longint last);
     int order[256];
     shuffled_indices(order);
+    while (load_done[engine] !== 1'b0) @(negedge clk);
+    while (load_done[engine] !== 1'b1) @(negedge clk);
+    first_restore = -1;
     if (partition_of(order[255]) < 0) begin
       for (int i = 0; i < 255; i++) begin
         if (partition_of(order[i]) >= 0) begin
@@ -896,10 +901,13 @@ module tb_jk_ctx;
       end
     end
     for (int next = 0; next < 256; next++) begin
-      @(negedge clk);
-      restore_write_enable[engine] = 1'b0;
-      while (random_below(100) < gaps) @(negedge clk);
+      if (next != 0) begin
+        @(negedge clk);
+        restore_write_enable[engine] = 1'b0;
+        while (random_below(100) < gaps) @(negedge clk);
+      end
       restore_write_enable[engine] = 1'b1;
+      if (next == 0) first_restore = cycle;
       restore_write_index[engine]  = 8'(order[next]);
       restore_write_data[engine]   = partition_of(order[next]) >= 0 ? saved[order[next]] :
           30'(next_random());
@@ -968,15 +976,22 @@ module tb_jk_ctx;
     beats = resume_beats;
     finished = load_done & ~members;
     new_image(issuer, members);
-    load_gang(issuer, members, finished);
+    load_gang(issuer, members, finished, finished | members);
     fill_banks(target, saved);
     save_all(target, saved, gaps);
     mark_unused(target);
-    load_gang(issuer, members, finished);
-    resume_mask = finished | members;
-    resume_percent = 30;
-    restore_all(target, saved, gaps, last);
+
+    // The restore starts in the first cycle of the target's load_done
+    fork
+      load_gang(issuer, members, finished, finished | members);
+      restore_all(target, saved, gaps, last);
+    join
     resume_mask = '0;
+    if (first_restore < 0 || done_cycle[target] < 0 || first_restore != done_cycle[target]) begin
+      $error("tb_jk_ctx: first restore at cycle %0d, load_done rose at %0d", first_restore,
+             done_cycle[target]);
+      errors++;
+    end
     check_restored(target, saved);
     check_idle("after a restore", '0);
     $display("tb_jk_ctx: engine %0d saved and restored, %0d resume returns ignored", target,
