@@ -347,6 +347,12 @@ module tb_jk_gang;
     check_gangs("mixed gangs with free engines");
     set_gangs('{4, 2, 2}, '{0, 1, 1});
     check_gangs("free block ahead of gangs of two");
+    // A resumed gang may take other engines than it left, and its routes
+    // follow the owner table alone
+    set_gangs('{2, 2, 4}, '{1, 0, 0});
+    check_gangs("gang of two resumed at engines 0 and 1");
+    set_gangs('{4, 4}, '{0, 1});
+    check_gangs("gang of four resumed at engines 4 to 7");
 
     $display("%0d route checks, %0d words and %0d lone row ends delivered", checks,
              words_delivered, row_ends_delivered);
