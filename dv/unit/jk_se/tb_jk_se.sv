@@ -388,7 +388,13 @@ module tb_jk_se #(
       .bank_read_data      (),
       .bank_write_enable   (5'd0),
       .bank_write_address  (35'd0),
-      .bank_write_data     (320'd0)
+      .bank_write_data     (320'd0),
+      .save_read_enable    (1'b0),
+      .save_read_index     (8'd0),
+      .save_read_data      (),
+      .restore_write_enable(1'b0),
+      .restore_write_index (8'd0),
+      .restore_write_data  (30'd0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
