@@ -31,6 +31,9 @@ module jk_rec #(
     output wire [             NUM_ENGINES-1:0] s_lane_ready,
     input  wire [NUM_ENGINES*`JK_RECORD_W-1:0] s_lane_data,
     input  wire [             NUM_ENGINES-1:0] s_lane_end,
+    input  wire [             NUM_ENGINES-1:0] s_lane_save,
+    input  wire [NUM_ENGINES*(`JK_ADDR_W-3)-1:0] s_lane_address,
+    input  wire [             NUM_ENGINES-1:0] s_lane_seek,
     output wire [             NUM_ENGINES-1:0] lane_done,
     output wire [             NUM_ENGINES-1:0] lane_failed,
 
@@ -88,11 +91,14 @@ module jk_rec #(
   // ---------------------------------------------------------------------------
   // Record lanes
   // ---------------------------------------------------------------------------
-  // Each lane keeps its last record back until the next one arrives or the
-  // slice ends, so that the final write of the slice carries the flush.
+  // Each lane keeps its last word back until the next one arrives or the
+  // lane ends, so that the final write of the lane carries the flush.
   // Record addresses advance by one word and return to the ring base at the
   // ring end; the base-plus-position add is made once at the region start,
   // in two halves over two cycles, during which the lane is not ready.
+  // A save word carries its own address and leaves the record position
+  // alone. A seek moves the position and the bytes left of the region by the
+  // committed count in the cycle after it, then makes the address add again.
   genvar e;
   generate
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin : g_lane
@@ -104,6 +110,8 @@ module jk_rec #(
       reg [31:0] remaining_reg;
       reg start_low_reg;
       reg start_high_reg;
+      reg seek_reg;
+      reg [POSITION_W-1:0] seek_words_reg;
       reg carry_reg;
       reg end_reg;
       reg done_reg;
@@ -123,15 +131,26 @@ module jk_rec #(
       wire [POSITION_W-1:0] start_position =
           region_offset[e*32+WORD_OFFSET_W+:POSITION_W] & start_position_mask;
 
-      wire starting = start_low_reg || start_high_reg;
+      wire starting = start_low_reg || start_high_reg || seek_reg;
       wire forward = (count_reg == 2'd2) || ((count_reg != 2'd0) && end_reg);
       wire fire = forward && m_write_ready[e];
       wire accept = s_lane_valid[e] && s_lane_ready[e];
+      wire seek = accept && s_lane_seek[e];
+      wire save = accept && !s_lane_seek[e] && s_lane_save[e];
 
       // Records past the region are dropped, which the slice engine never
       // lets happen
-      wire store = accept && (remaining_reg != 32'd0);
+      wire record = accept && !s_lane_seek[e] && !s_lane_save[e] && (remaining_reg != 32'd0);
+      wire store = record || save;
       wire ring_end = position_reg == last_position_reg;
+      wire [WORD_ADDRESS_W-1:0] store_address =
+          save ? s_lane_address[e*WORD_ADDRESS_W+:WORD_ADDRESS_W] : address_reg;
+
+      // Seek: the position wraps in the ring, the bytes left stop at zero
+      wire [POSITION_W-1:0] seek_position =
+          (position_reg + seek_words_reg) & last_position_reg;
+      wire [32:0] seek_remaining =
+          {1'b0, remaining_reg} - {1'b0, seek_words_reg, {WORD_OFFSET_W{1'b0}}};
       wire [1:0] count_after_fire = count_reg - {1'b0, fire};
 
       wire [LOW_W:0] low_sum = {1'b0, base_reg[0+:LOW_W]} + {1'b0, position_reg[0+:LOW_W]};
@@ -147,11 +166,13 @@ module jk_rec #(
           count_reg      <= 2'd0;
           start_low_reg  <= 1'b0;
           start_high_reg <= 1'b0;
+          seek_reg       <= 1'b0;
           end_reg        <= 1'b0;
           done_reg       <= 1'b0;
         end else begin
           count_reg      <= count_after_fire + {1'b0, store};
-          start_low_reg  <= region_valid[e];
+          seek_reg       <= seek;
+          start_low_reg  <= region_valid[e] || seek_reg;
           start_high_reg <= start_low_reg;
           if (region_valid[e]) begin
             end_reg  <= 1'b0;
@@ -179,9 +200,18 @@ module jk_rec #(
           last_position_reg <= start_position_mask;
           position_reg      <= start_position;
           remaining_reg     <= region_bytes[e*32+:32];
-        end else if (store) begin
+        end else if (seek_reg) begin
+          position_reg  <= seek_position;
+          remaining_reg <= seek_remaining[32] ? 32'd0 : seek_remaining[31:0];
+        end else if (record) begin
           position_reg  <= ring_end ? {POSITION_W{1'b0}} : position_reg + 1'b1;
           remaining_reg <= remaining_reg - RECORD_STEP;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (seek) begin
+          seek_words_reg <= s_lane_data[e*RECORD_W+WORD_OFFSET_W+:POSITION_W];
         end
       end
 
@@ -195,7 +225,7 @@ module jk_rec #(
           carry_reg             <= low_sum[LOW_W];
         end else if (start_high_reg) begin
           address_reg[WORD_ADDRESS_W-1:LOW_W] <= high_sum;
-        end else if (store) begin
+        end else if (record) begin
           address_reg <= ring_end ? base_reg : address_reg + 1'b1;
         end
       end
@@ -203,14 +233,14 @@ module jk_rec #(
       // Queue
       always @(posedge clk) begin
         if (store && (count_after_fire == 2'd0)) begin
-          address0_reg <= address_reg;
+          address0_reg <= store_address;
           data0_reg    <= s_lane_data[e*RECORD_W+:RECORD_W];
         end else if (fire) begin
           address0_reg <= address1_reg;
           data0_reg    <= data1_reg;
         end
         if (store && (count_after_fire == 2'd1)) begin
-          address1_reg <= address_reg;
+          address1_reg <= store_address;
           data1_reg    <= s_lane_data[e*RECORD_W+:RECORD_W];
         end
       end
