@@ -243,6 +243,18 @@ module jk_cabac #(
   wire [                       NUM_ENGINES*15-1:0] partition_bins;
 
   // ---------------------------------------------------------------------------
+  // Preemption
+  // ---------------------------------------------------------------------------
+  // Save and seek lane fields, idle until the engines drive them
+  wire [                          NUM_ENGINES-1:0] engine_lane_save;
+  wire [           NUM_ENGINES*(`JK_ADDR_W-3)-1:0] engine_lane_address;
+  wire [                          NUM_ENGINES-1:0] engine_lane_seek;
+
+  assign engine_lane_save    = {NUM_ENGINES{1'b0}};
+  assign engine_lane_address = {(NUM_ENGINES * (`JK_ADDR_W - 3)) {1'b0}};
+  assign engine_lane_seek    = {NUM_ENGINES{1'b0}};
+
+  // ---------------------------------------------------------------------------
   // Reset distribution
   // ---------------------------------------------------------------------------
   // rst_n is sampled once and reaches each unit through a copy of its own, so
@@ -609,6 +621,9 @@ module jk_cabac #(
       .s_lane_ready      (lane_ready),
       .s_lane_data       (lane_data),
       .s_lane_end        (lane_end),
+      .s_lane_save       (engine_lane_save),
+      .s_lane_address    (engine_lane_address),
+      .s_lane_seek       (engine_lane_seek),
       .lane_done         (lane_done),
       .lane_failed       (lane_failed),
       .completion_valid  (completion_valid),
