@@ -256,14 +256,21 @@ module jk_memif_read #(
   // ===========================================================================
   // Arbitration
   // ===========================================================================
-  // Context loads are served one at a time, the lowest engine first
+  // Context loads are served one at a time, the lowest engine first. The
+  // engine keeps the arbiter for up to a load's reads while it has a read
+  // waiting, and gives it up as soon as it has none. The resume reads of an
+  // engine are not a multiple of a load, so a count alone would keep the
+  // other engines' loads waiting for reads that never come.
   reg load_active_reg;
   reg [NUM_ENGINES-1:0] load_engine_reg;
   reg [LOAD_COUNT_W-1:0] load_count_reg;
 
   wire [NUM_ENGINES-1:0] context_held = held_valid_reg[CONTEXT_BASE+:NUM_ENGINES];
   wire [NUM_ENGINES-1:0] context_lowest = context_held & (~context_held + 1'b1);
-  wire [NUM_ENGINES-1:0] context_pick = load_active_reg ? (context_held & load_engine_reg) : context_lowest;
+  wire [NUM_ENGINES-1:0] load_held = context_held & load_engine_reg;
+  wire load_hold = load_active_reg && (|load_held);
+  wire [NUM_ENGINES-1:0] context_pick = load_hold ? load_held : context_lowest;
+  wire [LOAD_COUNT_W-1:0] load_count = load_hold ? load_count_reg : {LOAD_COUNT_W{1'b0}};
 
   // Round robin among the header and descriptor requesters
   reg [HEADER_CLASS-1:0] header_mask_reg;
@@ -377,8 +384,8 @@ module jk_memif_read #(
     end else begin
       if (grant_context) begin
         load_engine_reg <= context_pick;
-        load_count_reg  <= load_count_reg + 1'b1;
-        load_active_reg <= load_count_reg != LOAD_LAST;
+        load_count_reg  <= load_count + 1'b1;
+        load_active_reg <= load_count != LOAD_LAST;
       end
       if (grant_header) begin
         header_mask_reg <= ~(header_pick | (header_pick - 1'b1));
