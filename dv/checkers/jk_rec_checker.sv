@@ -16,6 +16,9 @@ module jk_rec_checker #(
     input wire [       NUM_ENGINES-1:0] s_lane_ready,
     input wire [    NUM_ENGINES*64-1:0] s_lane_data,
     input wire [       NUM_ENGINES-1:0] s_lane_end,
+    input wire [       NUM_ENGINES-1:0] s_lane_save,
+    input wire [    NUM_ENGINES*37-1:0] s_lane_address,
+    input wire [       NUM_ENGINES-1:0] s_lane_seek,
     input wire [       NUM_ENGINES-1:0] lane_done,
     input wire                          completion_valid,
     input wire                          completion_ready,
@@ -65,9 +68,14 @@ module jk_rec_checker #(
     for (g = 0; g < NUM_ENGINES; g = g + 1) begin : g_engine
       lane_held :
       assert property (s_lane_valid[g] && !s_lane_ready[g] |=> s_lane_valid[g] && $stable(
-          s_lane_data[g*64+:64]
+          {s_lane_data[g*64+:64], s_lane_save[g], s_lane_seek[g],
+           s_lane_save[g] ? s_lane_address[g*37+:37] : 37'd0}
       ))
-      else $error("jk_rec: record of lane %0d withdrawn or changed while waiting", g);
+      else $error("jk_rec: word of lane %0d withdrawn or changed while waiting", g);
+
+      save_or_seek :
+      assert property (s_lane_valid[g] |-> !(s_lane_save[g] && s_lane_seek[g]))
+      else $error("jk_rec: word of lane %0d is both a save and a seek", g);
     end
 
     for (g = 0; g <= NUM_ENGINES; g = g + 1) begin : g_write
@@ -87,22 +95,69 @@ module jk_rec_checker #(
   // ===========================================================================
   // Regions: no record past the region, nothing after the lane is done
   // ===========================================================================
+  // A seek comes only as the first word of a lane, with a whole number of
+  // words inside the region. Save words follow every record of the lane and
+  // never share a line with one, and their writes keep their own address.
   longint region_left[NUM_ENGINES];
   bit end_seen[NUM_ENGINES];
+  bit word_seen[NUM_ENGINES];
+  bit save_seen[NUM_ENGINES];
+  bit record_seen[NUM_ENGINES];
+  logic [39:6] record_line[NUM_ENGINES];
+  logic [36:0] save_pending[NUM_ENGINES][$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         region_left[e] = 0;
         end_seen[e] = 1'b0;
+        word_seen[e] = 1'b0;
+        save_seen[e] = 1'b0;
+        record_seen[e] = 1'b0;
+        save_pending[e].delete();
       end
     end else begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (s_lane_valid[e] && s_lane_ready[e]) begin
-          if (region_left[e] < 8) begin
-            $error("jk_rec: record of lane %0d past its region", e);
+        if (m_write_valid[e] && m_write_ready[e]) begin
+          if (save_pending[e].size() != 0 && m_write_address[e*40+3+:37] == save_pending[e][0])
+          begin
+            if (record_seen[e] && m_write_address[e*40+6+:34] == record_line[e]) begin
+              $error("jk_rec: save word of lane %0d in the line of a record", e);
+            end
+            void'(save_pending[e].pop_front());
+          end else begin
+            record_seen[e] = 1'b1;
+            record_line[e] = m_write_address[e*40+6+:34];
           end
-          region_left[e] -= 8;
+        end
+        if (s_lane_valid[e] && s_lane_ready[e]) begin
+          if (s_lane_seek[e]) begin
+            if (word_seen[e]) begin
+              $error("jk_rec: seek of lane %0d after its first word", e);
+            end
+            if (s_lane_data[e*64+:3] != 3'd0 ||
+                longint'(s_lane_data[e*64+:32]) > region_left[e]) begin
+              $error("jk_rec: seek of lane %0d by %0d bytes, %0d left in the region", e,
+                     s_lane_data[e*64+:32], region_left[e]);
+            end
+            region_left[e] -= longint'(s_lane_data[e*64+:32]);
+          end else if (s_lane_save[e]) begin
+            save_seen[e] = 1'b1;
+            save_pending[e].push_back(s_lane_address[e*37+:37]);
+          end else begin
+            if (region_left[e] < 8) begin
+              $error("jk_rec: record of lane %0d past its region", e);
+            end
+            if (save_seen[e]) begin
+              $error("jk_rec: record of lane %0d after a save word", e);
+            end
+            region_left[e] -= 8;
+          end
+          word_seen[e] = 1'b1;
+        end
+        if (lane_done[e] && save_pending[e].size() != 0) begin
+          $error("jk_rec: lane_done[%0d] with %0d save words not written", e,
+                 save_pending[e].size());
         end
         if (lane_done[e] && !end_seen[e]) begin
           $error("jk_rec: lane_done[%0d] without an end since the region started", e);
@@ -117,6 +172,10 @@ module jk_rec_checker #(
         if (region_valid[e]) begin
           region_left[e] = longint'(region_bytes[e*32+:32]);
           end_seen[e] = 1'b0;
+          word_seen[e] = 1'b0;
+          save_seen[e] = 1'b0;
+          record_seen[e] = 1'b0;
+          save_pending[e].delete();
         end
       end
     end
@@ -213,6 +272,9 @@ bind jk_rec jk_rec_checker #(
     .s_lane_ready           (s_lane_ready),
     .s_lane_data            (s_lane_data),
     .s_lane_end             (s_lane_end),
+    .s_lane_save            (s_lane_save),
+    .s_lane_address         (s_lane_address),
+    .s_lane_seek            (s_lane_seek),
     .lane_done              (lane_done),
     .completion_valid       (completion_valid),
     .completion_ready       (completion_ready),
