@@ -241,6 +241,20 @@ module jk_memif_checker #(
   ))
   else $error("jk_memif: W withdrawn or changed while waiting");
 
+  // A beat writes whole 8-byte words, and at least one
+  w_strobes_nonzero :
+  assert property (m_axi_wvalid |-> m_axi_wstrb != '0)
+  else $error("jk_memif: write beat with no strobe set");
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_strobe_word
+      w_strobes_word :
+      assert property (m_axi_wvalid |-> m_axi_wstrb[g*8+:8] == 8'h00 ||
+                       m_axi_wstrb[g*8+:8] == 8'hFF)
+      else $error("jk_memif: write beat with strobes %h splits word %0d", m_axi_wstrb, g);
+    end
+  endgenerate
+
   r_ready :
   assert property (rst_n |-> m_axi_rready)
   else $error("jk_memif: RREADY low outside reset");

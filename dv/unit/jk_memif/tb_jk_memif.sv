@@ -366,6 +366,13 @@ module tb_jk_memif;
   int issue_percent = 60;
   bit sparse = 1'b0;
 
+  // Resume reads: context reads of one engine with its own mask alone
+  localparam logic [39:0] ResumeArea = ReadArea + 40'h2_0000;
+  int resume_reads_left[NE];
+  bit resume_engine[NE];
+  logic [39:0] resume_address[NE];
+  int resume_beats = 0;
+
   // Write traffic
 
   // ===========================================================================
@@ -430,6 +437,20 @@ module tb_jk_memif;
     if (r >= CONTEXT_BASE && r < STREAM_BASE) begin
       int e;
       e = r - CONTEXT_BASE;
+      if (resume_reads_left[e] != 0) begin
+        beats = draw_range(DrawRequests, 1, 2);
+        if (beats == 2) resume_address[e][5:0] = 6'd0;
+        request_address[r] <= resume_address[e];
+        request_beats[r] <= beats == 2;
+        request_channel[r] <= 4'd0;
+        context_mask_drive[e] <= NE'(1) << e;
+        load_mask[e] = NE'(1) << e;
+        resume_address[e] = resume_address[e] + 40'(32 * beats);
+        resume_reads_left[e]--;
+        reserved[r] += 32 * beats;
+        request_valid[r] <= 1'b1;
+        return;
+      end
       if (load_reads_left[e] == 0) begin
         if (loads_left[e] == 0 || (e % gang_size) != 0) return;
         if (draw_range(DrawRequests, 1, 100) > 5) return;
@@ -549,8 +570,12 @@ module tb_jk_memif;
                      delivering_engine);
               errors++;
             end
-            delivering_engine = e;
-            delivering_beats++;
+            if (resume_engine[e]) begin
+              resume_beats++;
+            end else begin
+              delivering_engine = e;
+              delivering_beats++;
+            end
             if (delivering_beats == LoadBeats) begin
               delivering_engine = -1;
               delivering_beats = 0;
@@ -594,6 +619,7 @@ module tb_jk_memif;
     end
     for (int e = 0; e < NE; e++) begin
       if (load_reads_left[e] != 0 || ((e % gang_size) == 0 && loads_left[e] != 0)) return 1'b0;
+      if (resume_reads_left[e] != 0) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -791,7 +817,27 @@ module tb_jk_memif;
     if (word == 7 || flush) close_line(l);
   endtask
 
+  // Directed writes go ahead of the random ones
+  typedef struct packed {
+    logic [39:0] address;
+    logic [63:0] data;
+    logic [3:0]  channel;
+    logic        flush;
+  } directed_t;
+
+  directed_t directed_writes[LANES][$];
+
   task automatic plan_write(input int l);
+    if (directed_writes[l].size() != 0) begin
+      directed_t write;
+      write = directed_writes[l].pop_front();
+      write_address_drive[l] <= write.address;
+      write_data_drive[l] <= write.data;
+      write_channel_drive[l] <= write.channel;
+      write_flush[l] <= write.flush;
+      write_valid[l] <= 1'b1;
+      return;
+    end
     if (writes_left[l] == 0) return;
     if (draw_range(DrawWrites, 1, 100) > 70) return;
     if (lane_run_left[l] == 0) begin
@@ -857,7 +903,8 @@ module tb_jk_memif;
 
   function automatic bit writes_done();
     for (int l = 0; l < LANES; l++) begin
-      if (writes_left[l] != 0 || write_valid[l] || model_open[l] || responses_due[l] != 0) begin
+      if (writes_left[l] != 0 || write_valid[l] || model_open[l] || responses_due[l] != 0 ||
+          directed_writes[l].size() != 0) begin
         return 1'b0;
       end
     end
@@ -1175,6 +1222,152 @@ module tb_jk_memif;
     $display("memory: %0d bytes checked", checked);
   endtask
 
+  // ===========================================================================
+  // Directed writes and resume reads
+  // ===========================================================================
+  // Words of lane l from word first of the line at address, each a run that
+  // ends with a flush when asked
+  task automatic direct_run(input int l, input logic [39:0] line, input int first,
+                            input int count, input logic [3:0] channel, input bit flush,
+                            inout logic [39:0] lines[$]);
+    for (int w = 0; w < count; w++) begin
+      directed_t write;
+      write.address = line + 40'(8 * (first + w));
+      write.data = {draw(DrawWrites), draw(DrawWrites)};
+      write.channel = channel;
+      write.flush = flush && w == count - 1;
+      directed_writes[l].push_back(write);
+      lines.push_back({write.address[39:6], 6'd0});
+    end
+  endtask
+
+  task automatic check_lines(input string phase, input logic [39:0] lines[$]);
+    foreach (lines[i]) begin
+      for (int b = 0; b < 64; b++) begin
+        logic [39:0] a;
+        logic [39:0] word;
+        logic [7:0] actual;
+        logic [7:0] expected;
+        a = lines[i] + 40'(b);
+        word = {a[39:3], 3'd0};
+        actual = memory_bytes.exists(a) ? memory_bytes[a] : fill_byte(a);
+        expected = expected_words.exists(word) ? expected_words[word][8*a[2:0]+:8] : fill_byte(a);
+        if (actual !== expected) begin
+          $error("%s: byte %h is %h, expected %h", phase, a, actual, expected);
+          errors++;
+          if (errors > 20) $fatal(1, "too many errors");
+        end
+      end
+    end
+  endtask
+
+  // A write line inside the window of its channel, at its last granule, one
+  // granule past it and one granule below its first, on the channel whose
+  // window lies on lane 0's area; then partial lines of each shape on lane 1
+  // through a channel that sees every area
+  task automatic directed_writes_phase();
+    logic [39:0] lines[$];
+    logic [27:0] base;
+    logic [27:0] limit;
+    int refused_before;
+    int refused_expected;
+    logic [39:0] area[2];
+    area[0] = WriteArea + 40'(LaneAreaBytes - 16 * 4096);
+    area[1] = WriteArea + 40'(LaneAreaBytes + LaneAreaBytes - 16 * 4096);
+    base = area[0][39:12] + 28'd4;
+    limit = base + 28'd2;
+    window_base_table[1] = base;
+    window_limit_table[1] = limit;
+    refused_before = refused_lines;
+    refused_expected = 0;
+
+    // Inside, at the limit's last line, one granule past, one below
+    direct_run(0, {base, 12'h000}, 0, 8, 4'd1, 1'b0, lines);
+    direct_run(0, {base + 28'd1, 12'h400}, 2, 3, 4'd1, 1'b1, lines);
+    direct_run(0, {limit, 12'hFC0}, 0, 8, 4'd1, 1'b0, lines);
+    direct_run(0, {limit + 28'd1, 12'h000}, 0, 8, 4'd1, 1'b0, lines);
+    direct_run(0, {limit + 28'd1, 12'h040}, 5, 2, 4'd1, 1'b1, lines);
+    direct_run(0, {base - 28'd1, 12'hFC0}, 0, 8, 4'd1, 1'b0, lines);
+    direct_run(0, {limit, 12'hF80}, 3, 2, 4'd1, 1'b1, lines);
+    refused_expected = 3;
+
+    // Partial lines on lane 1 through channel 0
+    begin
+      logic [39:0] line;
+      line = area[1];
+      direct_run(1, line, 3, 3, 4'd0, 1'b1, lines);
+      direct_run(1, line + 40'h40, 0, 1, 4'd0, 1'b1, lines);
+      direct_run(1, line + 40'h80, 4, 4, 4'd0, 1'b0, lines);
+      direct_run(1, line + 40'hC0, 0, 8, 4'd0, 1'b0, lines);
+      direct_run(1, line + 40'h100, 6, 2, 4'd0, 1'b0, lines);
+      direct_run(1, line + 40'h140, 0, 3, 4'd0, 1'b1, lines);
+      direct_run(1, line + 40'h180, 2, 1, 4'd0, 1'b0, lines);
+      direct_run(1, line + 40'h180, 5, 1, 4'd0, 1'b1, lines);
+      direct_run(1, line + 40'h1C0, 7, 1, 4'd0, 1'b1, lines);
+      direct_run(1, line + 40'h200, 0, 4, 4'd0, 1'b1, lines);
+      direct_run(1, line + 40'h240, 1, 6, 4'd0, 1'b1, lines);
+      // The resumed half of a line whose first half was written above
+      direct_run(1, line + 40'h200, 4, 4, 4'd0, 1'b0, lines);
+    end
+
+    wait_quiet("directed writes");
+    if (refused_lines - refused_before != refused_expected) begin
+      $error("directed writes: %0d lines refused, expected %0d", refused_lines - refused_before,
+             refused_expected);
+      errors++;
+    end
+    check_lines("directed writes", lines);
+  endtask
+
+  // Resume reads of one engine, with the engine's own mask alone, in numbers
+  // that are not a multiple of a load, then a context load of another engine
+  // that must not wait for them
+  task automatic resume_reads_phase();
+    longint start;
+    int reader;
+    int loader;
+    reader = NE - 1;
+    loader = 0;
+    fixed_latency = 1'b0;
+    ready_percent = 70;
+    gap_percent = 20;
+    issue_percent = 100;
+    start_reads(0, 0, 0, 0, 1, 1'b0);
+    for (int e = 0; e < NE; e++) begin
+      resume_engine[e] = e != loader;
+      resume_address[e] = ResumeArea + 40'(e * 4096);
+    end
+    resume_reads_left[reader] = 17;
+    start = cycle;
+    while (resume_reads_left[reader] != 0 || request_valid[CONTEXT_BASE+reader] ||
+           expected_beats[CONTEXT_BASE+reader].size() != 0) begin
+      @(posedge clk);
+    end
+    loads_left[loader] = 1;
+    while (!reads_done()) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        $fatal(1, "resume reads: context load of engine %0d waits after 17 resume reads", loader);
+      end
+    end
+    wait_quiet("resume reads alone");
+
+    // Every engine but the loader reading at once, the loader loading twice
+    start_reads(0, 0, 0, 2, 1, 1'b0);
+    for (int e = 1; e < NE; e++) loads_left[e] = 0;
+    for (int e = 0; e < NE; e++) begin
+      if (e != loader) resume_reads_left[e] = (e % 2 == 1) ? 33 : 17;
+    end
+    start = cycle;
+    while (!reads_done()) begin
+      @(posedge clk);
+      if (cycle - start > 40000) $fatal(1, "resume reads: reads not done with loads among them");
+    end
+    wait_quiet("resume reads with loads");
+    $display("resume reads: %0d beats to one-engine masks", resume_beats);
+    for (int e = 0; e < NE; e++) resume_engine[e] = 1'b0;
+  endtask
+
   initial begin
     for (int r = 0; r < REQUESTERS; r++) begin
       request_address[r] = '0;
@@ -1190,6 +1383,9 @@ module tb_jk_memif;
       load_reads_left[e] = 0;
       loads_left[e] = 0;
       load_mask[e] = '0;
+      resume_reads_left[e] = 0;
+      resume_engine[e] = 1'b0;
+      resume_address[e] = ResumeArea;
     end
     for (int l = 0; l < LANES; l++) begin
       write_address_drive[l] = '0;
@@ -1281,6 +1477,10 @@ module tb_jk_memif;
     start_writes(400);
     wait_quiet("after reset");
     check_memory();
+
+    // Window edges and partial lines of writes, then resume reads
+    directed_writes_phase();
+    resume_reads_phase();
 
     if (errors == 0) $display("TEST PASSED");
     $finish;
