@@ -243,18 +243,6 @@ module jk_cabac #(
   wire [                       NUM_ENGINES*15-1:0] partition_bins;
 
   // ---------------------------------------------------------------------------
-  // Preemption
-  // ---------------------------------------------------------------------------
-  // Save and seek lane fields, idle until the engines drive them
-  wire [                          NUM_ENGINES-1:0] engine_lane_save;
-  wire [           NUM_ENGINES*(`JK_ADDR_W-3)-1:0] engine_lane_address;
-  wire [                          NUM_ENGINES-1:0] engine_lane_seek;
-
-  assign engine_lane_save    = {NUM_ENGINES{1'b0}};
-  assign engine_lane_address = {(NUM_ENGINES * (`JK_ADDR_W - 3)) {1'b0}};
-  assign engine_lane_seek    = {NUM_ENGINES{1'b0}};
-
-  // ---------------------------------------------------------------------------
   // Reset distribution
   // ---------------------------------------------------------------------------
   // rst_n is sampled once and reaches each unit through a copy of its own, so
@@ -332,6 +320,18 @@ module jk_cabac #(
   assign m_axi_awvalid = memory_awvalid && memory_port_open;
   assign m_axi_wvalid  = memory_wvalid && memory_port_open;
   assign m_axi_bready  = memory_bready && memory_port_open;
+
+  // ---------------------------------------------------------------------------
+  // Preemption
+  // ---------------------------------------------------------------------------
+  // Save and seek lane fields, idle until the engines drive them
+  wire [               NUM_ENGINES-1:0] engine_lane_save;
+  wire [NUM_ENGINES*(`JK_ADDR_W-3)-1:0] engine_lane_address;
+  wire [               NUM_ENGINES-1:0] engine_lane_seek;
+
+  assign engine_lane_save    = {NUM_ENGINES{1'b0}};
+  assign engine_lane_address = {(NUM_ENGINES * (`JK_ADDR_W - 3)) {1'b0}};
+  assign engine_lane_seek    = {NUM_ENGINES{1'b0}};
 
   // ---------------------------------------------------------------------------
   // Units

@@ -27,15 +27,15 @@ module jk_rec #(
     input wire [         `JK_MAX_CHANNELS*5-1:0] ring_size_log2,
 
     // Record lanes from the slice engines
-    input  wire [             NUM_ENGINES-1:0] s_lane_valid,
-    output wire [             NUM_ENGINES-1:0] s_lane_ready,
-    input  wire [NUM_ENGINES*`JK_RECORD_W-1:0] s_lane_data,
-    input  wire [             NUM_ENGINES-1:0] s_lane_end,
-    input  wire [             NUM_ENGINES-1:0] s_lane_save,
+    input  wire [               NUM_ENGINES-1:0] s_lane_valid,
+    output wire [               NUM_ENGINES-1:0] s_lane_ready,
+    input  wire [  NUM_ENGINES*`JK_RECORD_W-1:0] s_lane_data,
+    input  wire [               NUM_ENGINES-1:0] s_lane_end,
+    input  wire [               NUM_ENGINES-1:0] s_lane_save,
     input  wire [NUM_ENGINES*(`JK_ADDR_W-3)-1:0] s_lane_address,
-    input  wire [             NUM_ENGINES-1:0] s_lane_seek,
-    output wire [             NUM_ENGINES-1:0] lane_done,
-    output wire [             NUM_ENGINES-1:0] lane_failed,
+    input  wire [               NUM_ENGINES-1:0] s_lane_seek,
+    output wire [               NUM_ENGINES-1:0] lane_done,
+    output wire [               NUM_ENGINES-1:0] lane_failed,
 
     // Completion entries
     input  wire                              completion_valid,
@@ -147,8 +147,7 @@ module jk_rec #(
           save ? s_lane_address[e*WORD_ADDRESS_W+:WORD_ADDRESS_W] : address_reg;
 
       // Seek: the position wraps in the ring, the bytes left stop at zero
-      wire [POSITION_W-1:0] seek_position =
-          (position_reg + seek_words_reg) & last_position_reg;
+      wire [POSITION_W-1:0] seek_position = (position_reg + seek_words_reg) & last_position_reg;
       wire [32:0] seek_remaining =
           {1'b0, remaining_reg} - {1'b0, seek_words_reg, {WORD_OFFSET_W{1'b0}}};
       wire [1:0] count_after_fire = count_reg - {1'b0, fire};

@@ -1227,8 +1227,8 @@ module tb_jk_memif;
   // ===========================================================================
   // Words of lane l from word first of the line at address, each a run that
   // ends with a flush when asked
-  task automatic direct_run(input int l, input logic [39:0] line, input int first,
-                            input int count, input logic [3:0] channel, input bit flush,
+  task automatic direct_run(input int l, input logic [39:0] line, input int first, input int count,
+                            input logic [3:0] channel, input bit flush,
                             inout logic [39:0] lines[$]);
     for (int w = 0; w < count; w++) begin
       directed_t write;
@@ -1246,8 +1246,8 @@ module tb_jk_memif;
       for (int b = 0; b < 64; b++) begin
         logic [39:0] a;
         logic [39:0] word;
-        logic [7:0] actual;
-        logic [7:0] expected;
+        logic [ 7:0] actual;
+        logic [ 7:0] expected;
         a = lines[i] + 40'(b);
         word = {a[39:3], 3'd0};
         actual = memory_bytes.exists(a) ? memory_bytes[a] : fill_byte(a);
@@ -1334,7 +1334,7 @@ module tb_jk_memif;
     issue_percent = 100;
     start_reads(0, 0, 0, 0, 1, 1'b0);
     for (int e = 0; e < NE; e++) begin
-      resume_engine[e] = e != loader;
+      resume_engine[e]  = e != loader;
       resume_address[e] = ResumeArea + 40'(e * 4096);
     end
     resume_reads_left[reader] = 17;

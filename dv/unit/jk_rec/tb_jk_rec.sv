@@ -122,28 +122,28 @@ module tb_jk_rec;
   );
 
   // Write path of the memory interface and its AXI4 write channels
-  logic [   16*28-1:0] window_base = '0;
-  logic [   16*28-1:0] window_limit = '0;
-  logic                m_axi_awvalid;
-  logic                m_axi_awready = 1'b0;
-  logic [         3:0] m_axi_awid;
-  logic [        39:0] m_axi_awaddr;
-  logic [         7:0] m_axi_awlen;
-  logic [         2:0] m_axi_awsize;
-  logic [         1:0] m_axi_awburst;
-  logic [         3:0] m_axi_awcache;
-  logic [         2:0] m_axi_awprot;
-  logic                m_axi_wvalid;
-  logic                m_axi_wready = 1'b0;
-  logic [       255:0] m_axi_wdata;
-  logic [        31:0] m_axi_wstrb;
-  logic                m_axi_wlast;
-  logic                m_axi_bvalid = 1'b0;
-  logic                m_axi_bready;
-  logic [         3:0] m_axi_bid = '0;
-  logic [         1:0] m_axi_bresp = '0;
-  logic                memory_answer_valid;
-  logic                memory_answer_error;
+  logic [16*28-1:0] window_base = '0;
+  logic [16*28-1:0] window_limit = '0;
+  logic             m_axi_awvalid;
+  logic             m_axi_awready = 1'b0;
+  logic [      3:0] m_axi_awid;
+  logic [     39:0] m_axi_awaddr;
+  logic [      7:0] m_axi_awlen;
+  logic [      2:0] m_axi_awsize;
+  logic [      1:0] m_axi_awburst;
+  logic [      3:0] m_axi_awcache;
+  logic [      2:0] m_axi_awprot;
+  logic             m_axi_wvalid;
+  logic             m_axi_wready = 1'b0;
+  logic [    255:0] m_axi_wdata;
+  logic [     31:0] m_axi_wstrb;
+  logic             m_axi_wlast;
+  logic             m_axi_bvalid = 1'b0;
+  logic             m_axi_bready;
+  logic [      3:0] m_axi_bid = '0;
+  logic [      1:0] m_axi_bresp = '0;
+  logic             memory_answer_valid;
+  logic             memory_answer_error;
 
   jk_memif_write #(
       .NUM_ENGINES (NE),
@@ -231,11 +231,11 @@ module tb_jk_rec;
   localparam int WordRecord = 0;
   localparam int WordSave = 1;
   localparam int WordSeek = 2;
-  int          word_kind        [        $];
-  logic [31:0] entry_offset     [MaxFrames];
-  bit          entry_fail       [MaxFrames];
-  logic [63:0] entry_data       [MaxFrames] [ 8];
-  logic [39:0] entry_address    [MaxFrames] [ 8];
+  int          word_kind    [        $];
+  logic [31:0] entry_offset [MaxFrames];
+  bit          entry_fail   [MaxFrames];
+  logic [63:0] entry_data   [MaxFrames] [8];
+  logic [39:0] entry_address[MaxFrames] [8];
 
   int          errors = 0;
 
@@ -698,7 +698,7 @@ module tb_jk_rec;
     for (int b = 0; b <= int'(address.len); b++) begin
       for (int w = 0; w < 4; w++) begin
         logic [39:0] word;
-        logic [7:0] strobes;
+        logic [ 7:0] strobes;
         word = address.address + 40'(32 * b + 8 * w);
         strobes = beat[b].strobe[8*w+:8];
         if (strobes == 8'h00) continue;
@@ -772,7 +772,7 @@ module tb_jk_rec;
         end
         if (due.size() != 0 && draw_range(DrawMemory, 1, 100) <= 80) begin
           int id;
-          id = due[draw_range(DrawMemory, 0, due.size() - 1)];
+          id = due[draw_range(DrawMemory, 0, due.size()-1)];
           m_axi_bvalid <= 1'b1;
           m_axi_bid    <= 4'(id);
           m_axi_bresp  <= axi_responses[id][0].resp;
@@ -867,9 +867,8 @@ module tb_jk_rec;
   endtask
 
   // Expected memory of one lane word, and the lane whose write strobes it
-  task automatic expect_word(input logic [39:0] address, input logic [63:0] data,
-                             input bit issued, input bit written, input int lane,
-                             inout logic [39:0] lines[$]);
+  task automatic expect_word(input logic [39:0] address, input logic [63:0] data, input bit issued,
+                             input bit written, input int lane, inout logic [39:0] lines[$]);
     if (issued) issued_owner[address] = lane;
     if (written) begin
       for (int i = 0; i < 8; i++) image_bytes[address+40'(i)] = data[8*i+:8];
@@ -904,8 +903,7 @@ module tb_jk_rec;
       int suspend_word[8];
       int resume_word[8];
       logic [39:0] lines[$];
-      count = $fscanf(save_file, "%h %h %h %h %h", channel, first, resume_first, slices,
-                      line_read);
+      count = $fscanf(save_file, "%h %h %h %h %h", channel, first, resume_first, slices, line_read);
       if (count != 5) $fatal(1, "save_vectors.txt: case %0d unreadable", c);
       bad_line = line_read;
       issued_owner.delete();
@@ -915,9 +913,17 @@ module tb_jk_rec;
       for (int s = 0; s < slices; s++) begin
         int fail_suspend;
         int fail_resume;
-        count = $fscanf(save_file, "%h %h %h %h %h %h %h", lanes[s].offset, lanes[s].bytes,
-                        lanes[s].records_before, lanes[s].saves, lanes[s].records_after, fail_suspend,
-                        fail_resume);
+        count = $fscanf(
+            save_file,
+            "%h %h %h %h %h %h %h",
+            lanes[s].offset,
+            lanes[s].bytes,
+            lanes[s].records_before,
+            lanes[s].saves,
+            lanes[s].records_after,
+            fail_suspend,
+            fail_resume
+        );
         if (count != 7) $fatal(1, "save_vectors.txt: case %0d lane %0d unreadable", c, s);
         lanes[s].fail_suspend = fail_suspend != 0;
         lanes[s].fail_resume = fail_resume != 0;
@@ -985,8 +991,8 @@ module tb_jk_rec;
           logic [39:0] address;
           address = lines[i] + 40'(b);
           if (memory_byte(address) !== image_byte(address)) begin
-            $error("save case %0d: byte %h is %h, expected %h", c, address,
-                   memory_byte(address), image_byte(address));
+            $error("save case %0d: byte %h is %h, expected %h", c, address, memory_byte(address),
+                   image_byte(address));
             errors++;
             if (errors > 20) $fatal(1, "too many errors");
           end
@@ -995,9 +1001,10 @@ module tb_jk_rec;
       end
     end
     $fclose(save_file);
-    $display("saves: %0d cases, %0d save words written, %0d refused, %0d writes (%0d failed), %0d line checks",
-             save_case_count, save_words_written, save_words_refused, save_writes, failed_writes,
-             lines_checked);
+    $display(
+        "saves: %0d cases, %0d save words written, %0d refused, %0d writes (%0d failed), %0d line checks",
+        save_case_count, save_words_written, save_words_refused, save_writes, failed_writes,
+        lines_checked);
   endtask
 
   initial begin
