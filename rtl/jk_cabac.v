@@ -237,6 +237,22 @@ module jk_cabac #(
   wire [                          NUM_ENGINES-1:0] neighbor_in_row_end;
   wire [                          NUM_ENGINES-1:0] neighbor_in_to_line_buffer;
 
+  // Preemption between the scheduler, the engines and the record writer
+  wire [                          NUM_ENGINES-1:0] engine_start_resume;
+  wire [               NUM_ENGINES*`JK_ADDR_W-1:0] engine_start_save_address;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_request;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_group_valid;
+  wire [                        NUM_ENGINES*8-1:0] engine_suspend_group;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_ready;
+  wire [                       NUM_ENGINES*35-1:0] engine_remaining_bits;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_answer_valid;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_answer_take;
+  wire [                        NUM_ENGINES*8-1:0] engine_suspend_answer_group;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_done;
+  wire [                          NUM_ENGINES-1:0] engine_lane_save;
+  wire [                       NUM_ENGINES*37-1:0] engine_lane_address;
+  wire [                          NUM_ENGINES-1:0] engine_lane_seek;
+
   // Engine statistics kept for a later counter
   wire [                          NUM_ENGINES-1:0] header_done;
   wire [                          NUM_ENGINES-1:0] engine_active;
@@ -677,6 +693,8 @@ module jk_cabac #(
           .start_gang_mask          (start_gang_mask[e*NUM_ENGINES+:NUM_ENGINES]),
           .start_gang_base          (start_gang_base[e*`JK_ENGINE_W+:`JK_ENGINE_W]),
           .watchdog_limit           (start_watchdog_limit[e*32+:32]),
+          .start_resume             (engine_start_resume[e]),
+          .start_save_address       (engine_start_save_address[e*`JK_ADDR_W+:`JK_ADDR_W]),
           .abort                    (frame_abort[e]),
           .header_done              (header_done[e]),
           .header_error             (header_error[e]),
@@ -691,6 +709,15 @@ module jk_cabac #(
           .bins_decoded             (bins_decoded[e*6+:6]),
           .busy                     (engine_active[e]),
           .partition_bins           (partition_bins[e*15+:15]),
+          .suspend_request          (engine_suspend_request[e]),
+          .suspend_group_valid      (engine_suspend_group_valid[e]),
+          .suspend_group            (engine_suspend_group[e*8+:8]),
+          .suspend_ready            (engine_suspend_ready[e]),
+          .remaining_bits           (engine_remaining_bits[e*35+:35]),
+          .suspend_answer_valid     (engine_suspend_answer_valid[e]),
+          .suspend_answer_take      (engine_suspend_answer_take[e]),
+          .suspend_answer_group     (engine_suspend_answer_group[e*8+:8]),
+          .suspend_done             (engine_suspend_done[e]),
           .frame_stop_valid         (frame_stop_valid[e]),
           .frame_stop_row           (frame_stop_row[e*`JK_ROW_W+:`JK_ROW_W]),
           .frame_stop_column        (frame_stop_column[e*`JK_COLUMN_W+:`JK_COLUMN_W]),
@@ -699,6 +726,9 @@ module jk_cabac #(
           .m_lane_ready             (lane_ready[e]),
           .m_lane_data              (lane_data[e*`JK_RECORD_W+:`JK_RECORD_W]),
           .m_lane_end               (lane_end[e]),
+          .m_lane_save              (engine_lane_save[e]),
+          .m_lane_address           (engine_lane_address[e*37+:37]),
+          .m_lane_seek              (engine_lane_seek[e]),
           .m_neighbor_valid         (neighbor_out_valid[e]),
           .m_neighbor_ready         (neighbor_out_ready[e]),
           .m_neighbor_data          (neighbor_out_data[e*`JK_RECORD_W+:`JK_RECORD_W]),
@@ -742,6 +772,21 @@ module jk_cabac #(
       );
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Preemption
+  // ---------------------------------------------------------------------------
+  // Scheduler side not built
+  assign engine_start_resume        = {NUM_ENGINES{1'b0}};
+  assign engine_start_save_address  = {(NUM_ENGINES * `JK_ADDR_W) {1'b0}};
+  assign engine_suspend_request     = {NUM_ENGINES{1'b0}};
+  assign engine_suspend_group_valid = {NUM_ENGINES{1'b0}};
+  assign engine_suspend_group       = {(NUM_ENGINES * 8) {1'b0}};
+
+  // Taken by the scheduler and the record writer once they are built
+  wire unused_engine_preemption = &{1'b0, engine_suspend_ready, engine_remaining_bits,
+      engine_suspend_answer_valid, engine_suspend_answer_take, engine_suspend_answer_group,
+      engine_suspend_done, engine_lane_save, engine_lane_address, engine_lane_seek};
 
   // Engine status not used at this level: header progress, activity and
   // per-partition bins, which a later statistics counter can take

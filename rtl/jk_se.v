@@ -26,6 +26,8 @@ module jk_se #(
     input wire [  NUM_ENGINES-1:0] start_gang_mask,
     input wire [              2:0] start_gang_base,
     input wire [             31:0] watchdog_limit,
+    input wire                     start_resume,
+    input wire [   `JK_ADDR_W-1:0] start_save_address,
     // The scheduler contract names this port; it is no C++ symbol here
     /* verilator lint_off SYMRSVDWORD */
     input wire                     abort,
@@ -46,6 +48,17 @@ module jk_se #(
     output wire                    busy,
     output wire [            14:0] partition_bins,
 
+    // Suspension
+    input  wire        suspend_request,
+    input  wire        suspend_group_valid,
+    input  wire [ 7:0] suspend_group,
+    output wire        suspend_ready,
+    output wire [34:0] remaining_bits,
+    output wire        suspend_answer_valid,
+    output wire        suspend_answer_take,
+    output wire [ 7:0] suspend_answer_group,
+    output wire        suspend_done,
+
     // Earliest error of the frame
     input wire                    frame_stop_valid,
     input wire [   `JK_ROW_W-1:0] frame_stop_row,
@@ -57,6 +70,9 @@ module jk_se #(
     input  wire                    m_lane_ready,
     output wire [`JK_RECORD_W-1:0] m_lane_data,
     output wire                    m_lane_end,
+    output wire                    m_lane_save,
+    output wire [            36:0] m_lane_address,
+    output wire                    m_lane_seek,
 
     // Neighbor properties to the next engine
     output wire                    m_neighbor_valid,
@@ -876,6 +892,23 @@ module jk_se #(
       .done                     (neighbor_done),
       .progress                 (neighbor_progress)
   );
+
+  // ===========================================================================
+  // Preemption
+  // ===========================================================================
+  // Held low until the save and restore sequencers are in place
+  assign suspend_ready        = 1'b0;
+  assign remaining_bits       = 35'd0;
+  assign suspend_answer_valid = 1'b0;
+  assign suspend_answer_take  = 1'b0;
+  assign suspend_answer_group = 8'd0;
+  assign suspend_done         = 1'b0;
+  assign m_lane_save          = 1'b0;
+  assign m_lane_address       = 37'd0;
+  assign m_lane_seek          = 1'b0;
+
+  wire unused_preemption = &{1'b0, start_resume, start_save_address, suspend_request,
+      suspend_group_valid, suspend_group};
 
   // ===========================================================================
   // Statistics

@@ -131,6 +131,22 @@ module tb_jk_se #(
   wire  [`JK_IMAGE_FIELDS_W-1:0] image_write_fields;
   wire                        image_written;
 
+  // Preemption, idle in these cases
+  logic                       start_resume = 1'b0;
+  logic [     `JK_ADDR_W-1:0] start_save_address = '0;
+  logic                       suspend_request = 1'b0;
+  logic                       suspend_group_valid = 1'b0;
+  logic [                7:0] suspend_group = '0;
+  wire                        suspend_ready;
+  wire  [               34:0] remaining_bits;
+  wire                        suspend_answer_valid;
+  wire                        suspend_answer_take;
+  wire  [                7:0] suspend_answer_group;
+  wire                        suspend_done;
+  wire                        m_lane_save;
+  wire  [               36:0] m_lane_address;
+  wire                        m_lane_seek;
+
   jk_se #(
       .NUM_ENGINES(NE),
       .MAX_WIDTH  (MAX_WIDTH)
@@ -150,6 +166,8 @@ module tb_jk_se #(
       .start_gang_mask          (start_gang_mask),
       .start_gang_base          (start_gang_base),
       .watchdog_limit           (watchdog_limit),
+      .start_resume             (start_resume),
+      .start_save_address       (start_save_address),
       .abort                    (abort),
       .header_done              (header_done),
       .header_error             (header_error),
@@ -164,6 +182,15 @@ module tb_jk_se #(
       .bins_decoded             (bins_decoded),
       .busy                     (busy),
       .partition_bins           (partition_bins),
+      .suspend_request          (suspend_request),
+      .suspend_group_valid      (suspend_group_valid),
+      .suspend_group            (suspend_group),
+      .suspend_ready            (suspend_ready),
+      .remaining_bits           (remaining_bits),
+      .suspend_answer_valid     (suspend_answer_valid),
+      .suspend_answer_take      (suspend_answer_take),
+      .suspend_answer_group     (suspend_answer_group),
+      .suspend_done             (suspend_done),
       .frame_stop_valid         (frame_stop_valid),
       .frame_stop_row           (frame_stop_row),
       .frame_stop_column        (frame_stop_column),
@@ -172,6 +199,9 @@ module tb_jk_se #(
       .m_lane_ready             (m_lane_ready),
       .m_lane_data              (m_lane_data),
       .m_lane_end               (m_lane_end),
+      .m_lane_save              (m_lane_save),
+      .m_lane_address           (m_lane_address),
+      .m_lane_seek              (m_lane_seek),
       .m_neighbor_valid         (m_neighbor_valid),
       .m_neighbor_ready         (m_neighbor_ready),
       .m_neighbor_data          (m_neighbor_data),
