@@ -40,7 +40,13 @@ module jk_ad (
     input  wire [31:0] bits_poison_read,
     input  wire        bits_length_zero,
     input  wire        bits_at_end,
-    output wire [ 5:0] bits_consume
+    output wire [ 5:0] bits_consume,
+    // Decoder state read-out and restore
+    output wire [ 8:0] state_range,
+    output wire [ 8:0] state_offset,
+    input  wire        restore_valid,
+    input  wire [ 8:0] restore_range,
+    input  wire [ 8:0] restore_offset
 );
 
   // ===========================================================================
@@ -117,6 +123,9 @@ module jk_ad (
   reg  [ 6:0] shift_select_reg;
   reg         stop_reg;
 
+  // Set by a restore until the INIT that follows it, which then reads nothing
+  reg         restored_reg;
+
   // Both next estimates and means (without bit 0) of the last context bin,
   // and its value
   reg  [14:0] estimate0_up_reg;
@@ -146,6 +155,7 @@ module jk_ad (
   wire        decode_bypass = decode_kinds_reg[`JK_BIN_BYPASS];
   wire        decode_terminate = decode_kinds_reg[`JK_BIN_TERMINATE];
   wire        decode_init = decode_kinds_reg[`JK_BIN_INIT];
+  wire        init_read = decode_init && !restored_reg;
 
   // ===========================================================================
   // Window checks
@@ -154,7 +164,7 @@ module jk_ad (
   reg  [ 4:0] bits_needed;
   always @(*) begin
     if (decode_init) begin
-      bits_needed = INIT_BITS;
+      bits_needed = restored_reg ? 5'd0 : INIT_BITS;
     end else if (decode_context) begin
       bits_needed = {2'b00, shift_reg} + CONTEXT_LOOKAHEAD;
     end else if (decode_bypass) begin
@@ -238,6 +248,7 @@ module jk_ad (
   (* keep = "true" *)
   wire accept = s_bin_valid && decode_free;
   wire decode_ok = decode_fire && !bits_length_zero;
+  wire restore_take = restore_valid && !bits_length_zero;
   wire context_fire = decode_ok && decode_context;
 
   assign s_bin_ready       = decode_free;
@@ -508,7 +519,7 @@ module jk_ad (
       other_values = {3'b000, bin_terminate};
       other_error  = terminate_error;
       other_status = terminate_error ? `JK_STATUS_TERMINATE : `JK_STATUS_OK;
-    end else if (decode_init) begin
+    end else if (init_read) begin
       other_error  = init_bad || init_syntax;
       other_status = init_bad ? bad_status : init_syntax ? `JK_STATUS_SYNTAX : `JK_STATUS_OK;
     end
@@ -541,16 +552,25 @@ module jk_ad (
   wire bypass_present = {1'b0, bits_valid} >= {3'b000, bypass_shift};
   wire init_present = bits_valid >= {2'b00, INIT_BITS[3:0]};
 
+  // An idle decoder takes its pending shift as soon as the bits are in the
+  // window, so that its range, offset and the stream's bit count agree
+  // whenever no request is in the stage
+  wire idle_flush = !decode_valid_reg && !stop_reg && (shift_reg != 3'd0) &&
+      (bits_valid >= {3'b000, shift_reg});
+  wire idle_consume = !decode_valid_reg && !stop_reg && (bits_valid >= {3'b000, consume_shift_reg});
+
   reg [5:0] consume;
   always @(*) begin
     consume = 6'd0;
     if (consume_live) begin
       if (decode_init) begin
-        consume = init_present ? {1'b0, INIT_BITS} : 6'd0;
+        consume = (init_present && !restored_reg) ? {1'b0, INIT_BITS} : 6'd0;
       end else if (consume_shift_present) begin
         consume = (decode_bypass && bypass_present) ? {2'b00, bypass_shift} :
             {3'b000, consume_shift_reg};
       end
+    end else if (idle_consume) begin
+      consume = {3'b000, consume_shift_reg};
     end
   end
 
@@ -624,8 +644,16 @@ module jk_ad (
       consume_shift_reg <= 3'd0;
       shift_select_reg  <= 7'b0000001;
       stop_reg          <= 1'b0;
+    end else if (restore_take) begin
+      range_reg         <= restore_range;
+      offset_reg        <= restore_offset;
+      subtrahend_reg    <= 9'd0;
+      shift_reg         <= 3'd0;
+      consume_shift_reg <= 3'd0;
+      shift_select_reg  <= 7'b0000001;
+      stop_reg          <= 1'b0;
     end else begin
-      if (pending_only) begin
+      if (pending_only || idle_flush) begin
         offset_reg        <= offset_full;
         subtrahend_reg    <= 9'd0;
         shift_reg         <= 3'd0;
@@ -645,7 +673,7 @@ module jk_ad (
           shift_reg         <= 3'd0;
           consume_shift_reg <= 3'd0;
           shift_select_reg  <= 7'b0000001;
-        end else if (decode_init && !init_bad && !init_syntax) begin
+        end else if (init_read && !init_bad && !init_syntax) begin
           range_reg         <= RANGE_INIT;
           offset_reg        <= offset_init;
           subtrahend_reg    <= 9'd0;
@@ -669,10 +697,30 @@ module jk_ad (
       range_bypass_reg <= 9'd0;
     end else if (decode_ok && decode_context) begin
       range_bypass_reg <= lps ? range_lps : range_mps_normal;
-    end else if (decode_ok && decode_init && !init_bad && !init_syntax) begin
+    end else if (decode_ok && init_read && !init_bad && !init_syntax) begin
       range_bypass_reg <= RANGE_INIT;
+    end else if (restore_take) begin
+      range_bypass_reg <= restore_range;
     end
   end
+
+  // ===========================================================================
+  // Restore and read-out
+  // ===========================================================================
+  // A restore comes only while the stage is empty. A partition of length
+  // zero is never started, so its decoder ignores the restore.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restored_reg <= 1'b0;
+    end else if (restore_take) begin
+      restored_reg <= 1'b1;
+    end else if (decode_fire && decode_init) begin
+      restored_reg <= 1'b0;
+    end
+  end
+
+  assign state_range  = range_reg;
+  assign state_offset = offset_current;
 
   // ===========================================================================
   // Context update and write-back

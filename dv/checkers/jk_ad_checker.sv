@@ -36,7 +36,12 @@ module jk_ad_checker (
     input wire       decode_valid,
     input wire [1:0] decode_kind,
     input wire       decode_fire,
-    input wire       decode_drop
+    input wire       decode_drop,
+    // Restore
+    input wire       restore_valid,
+    input wire [8:0] restore_range,
+    input wire [8:0] restore_offset,
+    input wire       restored
 );
 
   // Checks run once the unit's own reset has been seen, because the unit's
@@ -177,6 +182,41 @@ module jk_ad_checker (
         "jk_ad: offset %0d shifted by %0d reaches range %0d", offset_value, shift_value, range_value
     );
 
+  // ===========================================================================
+  // Restore
+  // ===========================================================================
+  // The state is restored only between requests, from a state the Bitstream
+  // Format allows, and the next request of the partition is its INIT
+  restore_when_idle :
+  assert property (restore_valid && !bits_length_zero |-> !decode_valid)
+  else $error("jk_ad: restore with a request in the stage");
+
+  restore_bounds :
+  assert property (restore_valid && !bits_length_zero |->
+                   restore_range >= 9'd256 && restore_range <= 9'd510 &&
+                   restore_offset < restore_range)
+  else $error("jk_ad: restore of range %0d and offset %0d", restore_range, restore_offset);
+
+  restore_taken :
+  assert property (restore_valid && !bits_length_zero |=>
+                   range_value == $past(restore_range) && offset_value == $past(restore_offset) &&
+                   shift_value == 3'd0 && !stopped && restored)
+  else $error("jk_ad: restore not taken");
+
+  restore_then_init :
+  assert property (restored && accept && !decode_valid |-> s_bin_kind == `JK_BIN_INIT)
+  else $error("jk_ad: restored decoder given a request of kind %0d before its INIT", s_bin_kind);
+
+  restore_reads_nothing :
+  assert property (restored && decode_valid && decode_kind == `JK_BIN_INIT |-> bits_consume == 6'd0)
+  else $error("jk_ad: INIT after a restore consumed %0d bits", bits_consume);
+
+  // With the stage empty the pending shift goes as soon as its bits are in
+  idle_shift_taken :
+  assert property (!decode_valid && !stopped && shift_value != 3'd0 &&
+                   bits_valid >= {3'b000, shift_value} |=> shift_value == 3'd0)
+  else $error("jk_ad: idle decoder kept its pending shift");
+
   consume_valid_bits :
   assert property (bits_consume <= bits_valid)
   else $error("jk_ad: consumed %0d of %0d valid bits", bits_consume, bits_valid);
@@ -213,5 +253,9 @@ bind jk_ad jk_ad_checker u_jk_ad_checker (
     .decode_valid      (decode_valid_reg),
     .decode_kind       ({decode_terminate | decode_init, decode_bypass | decode_init}),
     .decode_fire       (decode_fire),
-    .decode_drop       (decode_drop)
+    .decode_drop       (decode_drop),
+    .restore_valid     (restore_valid),
+    .restore_range     (restore_range),
+    .restore_offset    (restore_offset),
+    .restored          (restored_reg)
 );

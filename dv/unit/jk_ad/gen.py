@@ -28,6 +28,9 @@ FLAG_PAST_END_VALID = 1
 FLAG_FULL_WINDOW = 2
 FLAG_THROUGHPUT = 4
 
+# A case without a restore holds this restore index
+NO_RESTORE = 0xFFFF
+
 
 # -----------------------------------------------------------------------------
 # Bank word of a context (layout of the decoder's bank)
@@ -65,7 +68,13 @@ def random_image(rng, shift_range=(1, 10)):
 # Streams
 # -----------------------------------------------------------------------------
 class Case:
-    def __init__(self, image, data, length, requests, flags=0, poison=None, extra=0):
+    """A restore index r suspends the decoder before request r, which is the
+    INIT that a resumed partition issues and which then reads nothing.
+    restore_values gives the range and offset that the testbench restores
+    where the decoder holds none of its own (a zero-length partition)."""
+
+    def __init__(self, image, data, length, requests, flags=0, poison=None, extra=0,
+                 restore_at=NO_RESTORE, restore_reset=0, restore_values=None):
         self.image = image
         self.data = bytes(data)
         self.length = length
@@ -73,6 +82,9 @@ class Case:
         self.flags = flags
         self.poison = dict(poison or {})
         self.extra = extra
+        self.restore_at = restore_at
+        self.restore_reset = restore_reset
+        self.restore_values = restore_values or (0, 0)
 
 
 def encode(image, ops, terminate=True):
@@ -156,13 +168,21 @@ def random_requests(rng, count):
 # Expected results from the reference decoder
 # -----------------------------------------------------------------------------
 def expected_results(case):
+    """Results of the uninterrupted decode. The INIT at the restore index
+    reads nothing, and the state the decoder holds there is returned as
+    (R, V, C)."""
     decoder = ArithDecoder(case.data, case.length, case.poison)
     states = [ContextState.from_word(word) for word in case.image]
     results = []
     failed = False
-    for kind, context, count in case.requests:
+    saved = (decoder.range, decoder.offset, decoder.consumed)
+    for index, (kind, context, count) in enumerate(case.requests):
+        if index == case.restore_at:
+            saved = (decoder.range, decoder.offset, decoder.consumed)
         try:
-            if kind == KIND_INIT:
+            if kind == KIND_INIT and index == case.restore_at:
+                results.append((0, 0, 0, 0))
+            elif kind == KIND_INIT:
                 decoder.init()
                 results.append((0, 0, 0, 0))
             elif kind == KIND_CONTEXT:
@@ -175,7 +195,57 @@ def expected_results(case):
             results.append((0, count if kind != KIND_INIT else 0, 1, error.status))
             failed = True
             break
+    case.saved = saved
     return results, states, failed
+
+
+def restored_results(case):
+    """Results of a decoder restored from the saved state at the restore
+    index, on a fresh copy of the contexts as they stood there. They must
+    equal the uninterrupted decode from that point."""
+    first = ArithDecoder(case.data, case.length, case.poison)
+    states = [ContextState.from_word(word) for word in case.image]
+    results = []
+    decoder = first
+    for index, (kind, context, count) in enumerate(case.requests):
+        if index == case.restore_at:
+            decoder = ArithDecoder(case.data, case.length, case.poison)
+            decoder.restore(first.range, first.offset, first.consumed)
+            states = [state.copy() for state in states]
+            results.append((0, 0, 0, 0))
+            continue
+        if kind == KIND_INIT:
+            decoder.init()
+            results.append((0, 0, 0, 0))
+        elif kind == KIND_CONTEXT:
+            results.append((decoder.decode_context(states[context]), 1, 0, 0))
+        elif kind == KIND_BYPASS:
+            results.append((decoder.decode_bypass_bits(count), count, 0, 0))
+        else:
+            results.append((decoder.decode_terminate(), 1, 0, 0))
+    return results
+
+
+def lps_points(case):
+    """Request indices of context bins decoded as an LPS that renormalized."""
+    decoder = ArithDecoder(case.data, case.length, case.poison)
+    states = [ContextState.from_word(word) for word in case.image]
+    points = []
+    for index, (kind, context, count) in enumerate(case.requests):
+        if kind == KIND_INIT:
+            decoder.init()
+        elif kind == KIND_CONTEXT:
+            before = decoder.consumed
+            range_before = decoder.range
+            decoder.decode_context(states[context])
+            if decoder.consumed - before >= 2 or (decoder.consumed > before and
+                                                  decoder.range < range_before):
+                points.append(index)
+        elif kind == KIND_BYPASS:
+            decoder.decode_bypass_bits(count)
+        else:
+            decoder.decode_terminate()
+    return points
 
 
 def check_roundtrip(ops, results):
@@ -326,6 +396,48 @@ def build_cases(rng):
         cases.append(Case(image, data, length, random_requests(rng, rng.randint(10, 300)),
                           flags, extra=rng.randint(0, 3)))
 
+    # Restores: the decoder is suspended between two requests, restored from
+    # its read-out with the bit feeder restarted at C, and the rest must
+    # decode as without the suspension. The point is right after the INIT,
+    # right after an LPS that renormalized, or anywhere.
+    for index in range(90):
+        image = random_image(rng)
+        pool = rng.sample(range(BANK_DEPTH), rng.choice([4, 16, 128]))
+        ops = random_ops(rng, image, rng.randint(10, 300), pool,
+                         follow=rng.choice([0.5, 0.7, 0.9]))
+        data = encode(image, ops)
+        requests = ops_to_requests(ops)
+        probe = Case(image, data, len(data), requests)
+        choice = index % 3
+        if choice == 0:
+            point = 0
+        elif choice == 1:
+            points = lps_points(probe)
+            point = rng.choice(points) if points else rng.randrange(len(requests) - 1)
+        else:
+            point = rng.randrange(len(requests) - 1)
+        requests = requests[:point + 1] + [(KIND_INIT, 0, 0)] + requests[point + 1:]
+        flags = rng.choice([0, 0, FLAG_PAST_END_VALID, FLAG_FULL_WINDOW,
+                            FLAG_FULL_WINDOW | FLAG_THROUGHPUT])
+        case = Case(image, data, len(data), requests, flags, restore_at=point + 1,
+                    restore_reset=rng.randrange(2))
+        results, _, failed = expected_results(case)
+        if failed or restored_results(case) != results:
+            raise SystemExit("reference decoder differs after its own restore")
+        cases.append(case)
+    # A restore at the end, before the terminate bin alone
+    image = random_image(rng)
+    ops = random_ops(rng, image, 40)
+    requests = ops_to_requests(ops)
+    requests.insert(len(requests) - 1, (KIND_INIT, 0, 0))
+    cases.append(Case(image, encode(image, ops), len(encode(image, ops)), requests,
+                      restore_at=len(requests) - 2, restore_reset=1))
+    # A zero-length partition ignores the restore and keeps R = 510, V = 0
+    for kind, count in ((KIND_CONTEXT, 1), (KIND_BYPASS, 2), (KIND_TERMINATE, 1)):
+        values = (256 + rng.randrange(255), rng.randrange(256))
+        cases.append(Case(random_image(rng), b"", 0, [(kind, 3, count)], restore_at=0,
+                          restore_reset=rng.randrange(2), restore_values=values))
+
     # Every case uses a fresh decoder after its INIT, so order them randomly
     rng.shuffle(cases)
     return cases
@@ -337,7 +449,8 @@ def build_cases(rng):
 def write_vectors(path, cases):
     """Hexadecimal words: the case count, then for each case its header
     (length, data bytes, flags, poisons, requests, extra requests, final
-    check), the data, the poison pairs, 128 bank words, the requests with
+    check, restore index, reset before the restore, saved R, V and C,
+    restored R and V), the data, the poison pairs, 128 bank words, the requests with
     their results, the extra requests, and the final bank words."""
     lines = [f"{len(cases):x}"]
     totals = {"requests": 0, "errors": 0, "bins": 0}
@@ -348,9 +461,15 @@ def write_vectors(path, cases):
         if case.length == 0:
             extra = []
         check_final = 0 if failed else 1
+        saved_range, saved_offset, saved_count = case.saved
+        if case.restore_at != NO_RESTORE and case.length == 0:
+            restore_range, restore_offset = case.restore_values
+        else:
+            restore_range, restore_offset = saved_range, saved_offset
         lines.append(" ".join(f"{value:x}" for value in (
             case.length, len(case.data), case.flags, len(case.poison),
-            len(requests), len(extra), check_final)))
+            len(requests), len(extra), check_final, case.restore_at, case.restore_reset,
+            saved_range, saved_offset, saved_count, restore_range, restore_offset)))
         lines.append(" ".join(f"{byte:02x}" for byte in case.data) or "")
         for byte_index, status in sorted(case.poison.items()):
             lines.append(f"{byte_index:x} {status:x}")
@@ -383,8 +502,10 @@ def main():
         results, _, _ = expected_results(case)
         status = results[-1][3]
         statuses[status] = statuses.get(status, 0) + 1
+    restores = sum(1 for case in cases if case.restore_at != NO_RESTORE)
     print(f"{len(cases)} cases, {totals['requests']} requests, {totals['bins']} bins, "
-          f"{totals['errors']} errors; last status per case {dict(sorted(statuses.items()))}")
+          f"{totals['errors']} errors, {restores} restores; "
+          f"last status per case {dict(sorted(statuses.items()))}")
     for needed in (OVERRUN, WINDOW, READ, SYNTAX, TERMINATE):
         if needed not in statuses:
             raise SystemExit(f"no case ends in status {needed}")

@@ -20,6 +20,8 @@ module tb_jk_ad;
   localparam int FlagPastEndValid = 1;
   localparam int FlagFullWindow = 2;
   localparam int FlagThroughput = 4;
+  localparam int NoRestore = 'hFFFF;
+  localparam int RestoreWait = 4;
 
   // ===========================================================================
   // Clock, reset and the decoder
@@ -52,6 +54,11 @@ module tb_jk_ad;
   logic        bits_length_zero = 1'b0;
   logic        bits_at_end = 1'b0;
   logic [ 5:0] bits_consume;
+  logic [ 8:0] state_range;
+  logic [ 8:0] state_offset;
+  logic        restore_valid = 1'b0;
+  logic [ 8:0] restore_range = 9'd0;
+  logic [ 8:0] restore_offset = 9'd0;
 
   jk_ad dut (
       .clk               (clk),
@@ -79,7 +86,12 @@ module tb_jk_ad;
       .bits_poison_read  (bits_poison_read),
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
-      .bits_consume      (bits_consume)
+      .bits_consume      (bits_consume),
+      .state_range       (state_range),
+      .state_offset      (state_offset),
+      .restore_valid     (restore_valid),
+      .restore_range     (restore_range),
+      .restore_offset    (restore_offset)
   );
 
   // ===========================================================================
@@ -134,6 +146,13 @@ module tb_jk_ad;
   int           request_count;
   int           extra_count;
   int           check_final;
+  int           restore_at;
+  int           restore_reset;
+  int           saved_range;
+  int           saved_offset;
+  longint       saved_count;
+  int           given_range;
+  int           given_offset;
   logic   [7:0] data               [   MaxBytes];
   logic   [3:0] poison_status      [   MaxBytes];
   logic   [1:0] request_kind       [MaxRequests];
@@ -151,6 +170,7 @@ module tb_jk_ad;
   longint       bins_checked = 0;
   longint       cycle = 0;
   int           waits_total = 0;
+  int           restores_run = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -174,6 +194,13 @@ module tb_jk_ad;
     request_count = int'(read_word());
     extra_count   = int'(read_word());
     check_final   = int'(read_word());
+    restore_at    = int'(read_word());
+    restore_reset = int'(read_word());
+    saved_range   = int'(read_word());
+    saved_offset  = int'(read_word());
+    saved_count   = longint'(read_word());
+    given_range   = int'(read_word());
+    given_offset  = int'(read_word());
     if (case_bytes > MaxBytes || request_count + extra_count > MaxRequests) begin
       $fatal(1, "tb_jk_ad: case larger than the testbench holds");
     end
@@ -260,6 +287,59 @@ module tb_jk_ad;
   endtask
 
   // ===========================================================================
+  // Restore: read the state out, optionally reset, restart the bits at C
+  // ===========================================================================
+  task automatic restore_decoder();
+    logic [8:0] read_range;
+    logic [8:0] read_offset;
+    repeat (RestoreWait) begin
+      @(negedge clk);
+      drive_window();
+      @(posedge clk);
+      consumed = consumed + bits_consume;
+    end
+    // A zero-length partition is fresh from its frame reset
+    if (case_length == 0) begin
+      @(negedge clk);
+      rst_n <= 1'b0;
+      @(negedge clk);
+      rst_n <= 1'b1;
+    end
+    @(negedge clk);
+    read_range  = state_range;
+    read_offset = state_offset;
+    if (int'(read_range) != saved_range || int'(read_offset) != saved_offset ||
+        consumed != saved_count) begin
+      $error("tb_jk_ad: case %0d restore point %0d: R %0d V %0d C %0d, expected %0d %0d %0d",
+             cases_run, restore_at, read_range, read_offset, consumed, saved_range, saved_offset,
+             saved_count);
+      errors++;
+    end
+    if (restore_reset != 0 && case_length != 0) begin
+      rst_n <= 1'b0;
+      @(negedge clk);
+      rst_n <= 1'b1;
+    end
+
+    // The bit feeder starts again at C with nothing delivered
+    delivered = consumed;
+    drive_window();
+    restore_valid  <= 1'b1;
+    restore_range  <= (case_length == 0) ? 9'(given_range) : read_range;
+    restore_offset <= (case_length == 0) ? 9'(given_offset) : read_offset;
+    @(posedge clk);
+    consumed = consumed + bits_consume;
+    @(negedge clk);
+    restore_valid <= 1'b0;
+    if (case_length == 0 && (state_range !== 9'd510 || state_offset !== 9'd0)) begin
+      $error("tb_jk_ad: case %0d: zero-length decoder took a restore, R %0d V %0d", cases_run,
+             state_range, state_offset);
+      errors++;
+    end
+    restores_run++;
+  endtask
+
+  // ===========================================================================
   // One case: requests, results and the final bank
   // ===========================================================================
   task automatic run_case();
@@ -273,6 +353,7 @@ module tb_jk_ad;
     int     terminates;
     logic   error_seen;
     logic   accepted;
+    logic   restore_done;
     longint latency;
 
     // Fresh bank and substream
@@ -292,16 +373,26 @@ module tb_jk_ad;
     waits         = 0;
     terminates    = 0;
     error_seen    = 1'b0;
+    restore_done  = 1'b0;
     case_start    = int'(cycle);
 
     while (quiet < QuietCycles) begin
+      // Suspend before the restore index once every result is in
+      if (!restore_done && issue_index == restore_at && result_index == issue_index &&
+          !s_bin_valid) begin
+        restore_decoder();
+        restore_done = 1'b1;
+        case_start   = int'(cycle);
+      end
+
       // Drive
       @(negedge clk);
       drive_window();
       if (!s_bin_valid) begin
         if (gap > 0) begin
           gap--;
-        end else if (issue_index < issue_total && !error_seen) begin
+        end else if (issue_index < issue_total && !error_seen &&
+                     (issue_index != restore_at || restore_done)) begin
           s_bin_valid   <= 1'b1;
           s_bin_kind    <= request_kind[issue_index];
           s_bin_context <= request_context[issue_index];
@@ -365,7 +456,7 @@ module tb_jk_ad;
           endcase
         end
         // Back to back: present the next request in the same cycle
-        if (gap == 0 && issue_index < issue_total && !error_seen) begin
+        if (gap == 0 && issue_index < issue_total && !error_seen && issue_index != restore_at) begin
           s_bin_valid   <= 1'b1;
           s_bin_kind    <= request_kind[issue_index];
           s_bin_context <= request_context[issue_index];
@@ -382,6 +473,10 @@ module tb_jk_ad;
       end
     end
 
+    if (restore_at != NoRestore && !restore_done) begin
+      $error("tb_jk_ad: case %0d: restore point %0d never reached", cases_run, restore_at);
+      errors++;
+    end
     if (result_index != request_count) begin
       $error("tb_jk_ad: case %0d: %0d results, expected %0d", cases_run, result_index,
              request_count);
@@ -426,9 +521,9 @@ module tb_jk_ad;
     end
     $fclose(file);
 
-    $display("tb_jk_ad: %0d cases, %0d bins checked, %0d wait cycles, %0d cycles", cases_run,
-             bins_checked, waits_total, cycle);
-    if (errors == 0 && cases_run == case_total && bins_checked > 0) begin
+    $display("tb_jk_ad: %0d cases, %0d restores, %0d bins checked, %0d wait cycles, %0d cycles",
+             cases_run, restores_run, bins_checked, waits_total, cycle);
+    if (errors == 0 && cases_run == case_total && bins_checked > 0 && restores_run > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("tb_jk_ad: %0d errors", errors);
