@@ -77,7 +77,13 @@ module jk_pe_front #(
     input  wire [    `JK_WINDOW_BITS-1:0] bits_poison_read,
     input  wire                           bits_length_zero,
     input  wire                           bits_at_end,
-    output wire [                    5:0] bits_consume
+    output wire [                    5:0] bits_consume,
+    // Decoder state read-out and restore
+    output wire [                    8:0] decoder_range,
+    output wire [                    8:0] decoder_offset,
+    input  wire                           decoder_restore_valid,
+    input  wire [                    8:0] decoder_restore_range,
+    input  wire [                    8:0] decoder_restore_offset
 );
 
   // ===========================================================================
@@ -154,7 +160,12 @@ module jk_pe_front #(
       .bits_poison_read  (bits_poison_read),
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
-      .bits_consume      (bits_consume)
+      .bits_consume      (bits_consume),
+      .state_range       (decoder_range),
+      .state_offset      (decoder_offset),
+      .restore_valid     (decoder_restore_valid),
+      .restore_range     (decoder_restore_range),
+      .restore_offset    (decoder_restore_offset)
   );
 
   wire request_fire = s_bin_valid && s_bin_ready;

@@ -59,7 +59,13 @@ module jk_pe_prediction (
     input  wire [    `JK_WINDOW_BITS-1:0] bits_poison_read,
     input  wire                           bits_length_zero,
     input  wire                           bits_at_end,
-    output wire [                    5:0] bits_consume
+    output wire [                    5:0] bits_consume,
+    // Decoder state read-out and restore
+    output wire [                    8:0] decoder_range,
+    output wire [                    8:0] decoder_offset,
+    input  wire                           decoder_restore_valid,
+    input  wire [                    8:0] decoder_restore_range,
+    input  wire [                    8:0] decoder_restore_offset
 );
 
   // ===========================================================================
@@ -193,7 +199,12 @@ module jk_pe_prediction (
       .bits_poison_read  (bits_poison_read),
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
-      .bits_consume      (bits_consume)
+      .bits_consume      (bits_consume),
+      .decoder_range     (decoder_range),
+      .decoder_offset    (decoder_offset),
+      .decoder_restore_valid(decoder_restore_valid),
+      .decoder_restore_range(decoder_restore_range),
+      .decoder_restore_offset(decoder_restore_offset)
   );
 
   wire                       result_bin = result_values[0];

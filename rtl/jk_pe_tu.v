@@ -46,6 +46,11 @@ module jk_pe_tu (
     input  wire                           transform_bits_length_zero,
     input  wire                           transform_bits_at_end,
     output wire [                    5:0] transform_bits_consume,
+    output wire [                    8:0] transform_decoder_range,
+    output wire [                    8:0] transform_decoder_offset,
+    input  wire                           transform_decoder_restore_valid,
+    input  wire [                    8:0] transform_decoder_restore_range,
+    input  wire [                    8:0] transform_decoder_restore_offset,
     // Partition 3: slice, stop point and reports
     input  wire                           significance_slice_start,
     input  wire [          `JK_ROW_W-1:0] significance_slice_first_row,
@@ -84,6 +89,11 @@ module jk_pe_tu (
     input  wire                           significance_bits_length_zero,
     input  wire                           significance_bits_at_end,
     output wire [                    5:0] significance_bits_consume,
+    output wire [                    8:0] significance_decoder_range,
+    output wire [                    8:0] significance_decoder_offset,
+    input  wire                           significance_decoder_restore_valid,
+    input  wire [                    8:0] significance_decoder_restore_range,
+    input  wire [                    8:0] significance_decoder_restore_offset,
     // CU descriptors in, groups out
     input  wire                           s_cu_valid,
     output wire                           s_cu_ready,
@@ -150,7 +160,12 @@ module jk_pe_tu (
       .bits_poison_read(transform_bits_poison_read),
       .bits_length_zero(transform_bits_length_zero),
       .bits_at_end(transform_bits_at_end),
-      .bits_consume(transform_bits_consume)
+      .bits_consume(transform_bits_consume),
+      .decoder_range(transform_decoder_range),
+      .decoder_offset(transform_decoder_offset),
+      .decoder_restore_valid(transform_decoder_restore_valid),
+      .decoder_restore_range(transform_decoder_restore_range),
+      .decoder_restore_offset(transform_decoder_restore_offset)
   );
 
   // ===========================================================================
@@ -228,7 +243,12 @@ module jk_pe_tu (
       .bits_poison_read(significance_bits_poison_read),
       .bits_length_zero(significance_bits_length_zero),
       .bits_at_end(significance_bits_at_end),
-      .bits_consume(significance_bits_consume)
+      .bits_consume(significance_bits_consume),
+      .decoder_range(significance_decoder_range),
+      .decoder_offset(significance_decoder_offset),
+      .decoder_restore_valid(significance_decoder_restore_valid),
+      .decoder_restore_range(significance_decoder_restore_range),
+      .decoder_restore_offset(significance_decoder_restore_offset)
   );
 
 endmodule

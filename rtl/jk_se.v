@@ -192,6 +192,15 @@ module jk_se #(
   wire [PARTITIONS*6-1:0] bits_consume;
 
   // ===========================================================================
+  // Decoder and stream state, partition p in field p
+  // ===========================================================================
+  wire [PARTITIONS*9-1:0] decoder_range;
+  wire [PARTITIONS*9-1:0] decoder_offset;
+  wire decoder_restore_valid;
+  wire [PARTITIONS*9-1:0] decoder_restore_range;
+  wire [PARTITIONS*9-1:0] decoder_restore_offset;
+
+  // ===========================================================================
   // Control
   // ===========================================================================
   wire bsfe_header_done;
@@ -474,6 +483,11 @@ module jk_se #(
       .mode_bits_length_zero(bits_length_zero[0]),
       .mode_bits_at_end(bits_at_end[0]),
       .mode_bits_consume(bits_consume[0*6+:6]),
+      .mode_decoder_range(decoder_range[0*9+:9]),
+      .mode_decoder_offset(decoder_offset[0*9+:9]),
+      .mode_decoder_restore_valid(decoder_restore_valid),
+      .mode_decoder_restore_range(decoder_restore_range[0*9+:9]),
+      .mode_decoder_restore_offset(decoder_restore_offset[0*9+:9]),
       .ctu_start_allowed(ctu_start_allowed),
       .s_above_valid(above_valid),
       .s_above_ready(above_ready),
@@ -520,6 +534,11 @@ module jk_se #(
       .prediction_bits_length_zero(bits_length_zero[1]),
       .prediction_bits_at_end(bits_at_end[1]),
       .prediction_bits_consume(bits_consume[1*6+:6]),
+      .prediction_decoder_range(decoder_range[1*9+:9]),
+      .prediction_decoder_offset(decoder_offset[1*9+:9]),
+      .prediction_decoder_restore_valid(decoder_restore_valid),
+      .prediction_decoder_restore_range(decoder_restore_range[1*9+:9]),
+      .prediction_decoder_restore_offset(decoder_restore_offset[1*9+:9]),
       .s_cu_valid(prediction_cu_valid),
       .s_cu_ready(prediction_cu_ready),
       .s_cu_data(prediction_cu_data),
@@ -622,6 +641,11 @@ module jk_se #(
       .transform_bits_length_zero(bits_length_zero[2]),
       .transform_bits_at_end(bits_at_end[2]),
       .transform_bits_consume(bits_consume[2*6+:6]),
+      .transform_decoder_range(decoder_range[2*9+:9]),
+      .transform_decoder_offset(decoder_offset[2*9+:9]),
+      .transform_decoder_restore_valid(decoder_restore_valid),
+      .transform_decoder_restore_range(decoder_restore_range[2*9+:9]),
+      .transform_decoder_restore_offset(decoder_restore_offset[2*9+:9]),
       .significance_slice_start(slice_start),
       .significance_slice_first_row(slice_first_row),
       .significance_slice_row_step(slice_row_step),
@@ -658,6 +682,11 @@ module jk_se #(
       .significance_bits_length_zero(bits_length_zero[3]),
       .significance_bits_at_end(bits_at_end[3]),
       .significance_bits_consume(bits_consume[3*6+:6]),
+      .significance_decoder_range(decoder_range[3*9+:9]),
+      .significance_decoder_offset(decoder_offset[3*9+:9]),
+      .significance_decoder_restore_valid(decoder_restore_valid),
+      .significance_decoder_restore_range(decoder_restore_range[3*9+:9]),
+      .significance_decoder_restore_offset(decoder_restore_offset[3*9+:9]),
       .s_cu_valid(transform_cu_valid),
       .s_cu_ready(transform_cu_ready),
       .s_cu_data(transform_cu_data),
@@ -736,6 +765,11 @@ module jk_se #(
       .bits_length_zero  (bits_length_zero[4]),
       .bits_at_end       (bits_at_end[4]),
       .bits_consume      (bits_consume[4*6+:6]),
+      .decoder_range     (decoder_range[4*9+:9]),
+      .decoder_offset    (decoder_offset[4*9+:9]),
+      .decoder_restore_valid(decoder_restore_valid),
+      .decoder_restore_range(decoder_restore_range[4*9+:9]),
+      .decoder_restore_offset(decoder_restore_offset[4*9+:9]),
       .s_token_valid     (level_token_valid),
       .s_token_ready     (level_token_ready),
       .s_token_data      (level_token_data),
@@ -876,6 +910,18 @@ module jk_se #(
       .done                     (neighbor_done),
       .progress                 (neighbor_progress)
   );
+
+  // ===========================================================================
+  // Preemption
+  // ===========================================================================
+  // Restore held inactive
+  assign decoder_restore_valid  = 1'b0;
+  assign decoder_restore_range  = {(PARTITIONS * 9) {1'b0}};
+  assign decoder_restore_offset = {(PARTITIONS * 9) {1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_preemption = &{1'b0, decoder_range, decoder_offset};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Statistics

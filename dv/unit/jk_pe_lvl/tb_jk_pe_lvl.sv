@@ -122,7 +122,12 @@ module tb_jk_pe_lvl;
       .bits_poison_read  (bits_poison_read),
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
-      .bits_consume      (bits_consume)
+      .bits_consume      (bits_consume),
+      .decoder_range     (),
+      .decoder_offset    (),
+      .decoder_restore_valid(1'b0),
+      .decoder_restore_range(9'd0),
+      .decoder_restore_offset(9'd0)
   );
 
   // ===========================================================================
