@@ -57,7 +57,13 @@ module jk_bsfe #(
     output wire [159:0] bits_poison_read,
     output wire [  4:0] bits_length_zero,
     output wire [  4:0] bits_at_end,
-    input  wire [ 29:0] bits_consume
+    input  wire [ 29:0] bits_consume,
+    // Stream positions and resume, stream p in field p
+    input  wire         stream_resume,
+    input  wire         stream_restore_valid,
+    input  wire [159:0] stream_restore_bit_count,
+    output wire [159:0] stream_bit_count,
+    output wire [ 34:0] stream_remaining_bits
 );
 
   // ===========================================================================
@@ -124,6 +130,17 @@ module jk_bsfe #(
   reg [  4:0] entry_placement_bad_reg;
   reg         header_done_reg;
   reg         header_error_reg;
+
+  // Resume: the streams of nonzero length wait for their bit counts
+  reg         resume_reg;
+  reg         restore_wait_reg;
+  reg         restart_reg;
+  reg [ 31:0] restore_count_reg        [0:STREAMS-1];
+
+  // Remaining bits, summed in two steps
+  reg [ 36:0] remaining_first_reg;
+  reg [ 35:0] remaining_second_reg;
+  reg [ 34:0] remaining_reg;
 
   // ===========================================================================
   // Returned beats, registered once at the port
@@ -438,25 +455,64 @@ module jk_bsfe #(
   end
 
   // ===========================================================================
+  // Resume
+  // ===========================================================================
+  // On a resume the header and table are read and checked as at a start.
+  // Streams of length zero then start as usual, and the others wait for the
+  // restore, which starts each of them a cycle later at its bit count.
+  wire restore_take = stream_restore_valid && restore_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resume_reg       <= 1'b0;
+      restore_wait_reg <= 1'b0;
+      restart_reg      <= 1'b0;
+    end else begin
+      if (start) begin
+        resume_reg <= stream_resume;
+      end
+      if (start || abort || restore_take) begin
+        restore_wait_reg <= 1'b0;
+      end else if (stream_start && resume_reg) begin
+        restore_wait_reg <= 1'b1;
+      end
+      restart_reg <= restore_take && !start && !abort;
+    end
+  end
+
+  integer restore_index;
+  always @(posedge clk) begin
+    if (restore_take) begin
+      for (restore_index = 0; restore_index < STREAMS; restore_index = restore_index + 1) begin
+        restore_count_reg[restore_index] <= stream_restore_bit_count[32*restore_index+:32];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Streams
   // ===========================================================================
   wire [STREAMS-1:0] stream_idle;
+  wire [STREAMS*35-1:0] stream_remaining;
 
   genvar stream;
   generate
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_stream
       localparam [2:0] KIND = `JK_READ_STREAM_0 + stream;
       wire stream_return = return_valid_reg && return_mine_reg && (return_kind_reg == KIND);
+      wire stream_first = stream_start && (!resume_reg || !entry_nonempty_reg[stream]);
+      wire stream_restart = restart_reg && entry_nonempty_reg[stream] && !abort && !start;
 
       jk_bsfe_stream u_stream (
           .clk                 (clk),
           .rst_n               (rst_n),
-          .start               (stream_start),
+          .start               (stream_first || stream_restart),
           .clear               (abort || start),
           .start_line          (entry_line_reg[stream]),
           .start_length        (entry_reg[stream][63:32]),
           .start_beats         (entry_beats_reg[stream]),
           .start_channel       (channel_reg),
+          .start_count         (stream_restart ? restore_count_reg[stream] : 32'd0),
           .reads_idle          (stream_idle[stream]),
           .m_read_valid        (m_stream_read_valid[stream]),
           .m_read_ready        (m_stream_read_ready[stream]),
@@ -474,14 +530,33 @@ module jk_bsfe #(
           .bits_poison_read    (bits_poison_read[32*stream+:32]),
           .bits_length_zero    (bits_length_zero[stream]),
           .bits_at_end         (bits_at_end[stream]),
-          .bits_consume        (bits_consume[6*stream+:6])
+          .bits_consume        (bits_consume[6*stream+:6]),
+          .bit_count           (stream_bit_count[32*stream+:32]),
+          .remaining_bits      (stream_remaining[35*stream+:35])
       );
     end
   endgenerate
 
+  // The sum saturates, and only a partition of 2^29 bytes or more reaches it
+  wire [37:0] remaining_sum = {1'b0, remaining_first_reg} + {2'b00, remaining_second_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      remaining_first_reg  <= 37'd0;
+      remaining_second_reg <= 36'd0;
+      remaining_reg        <= 35'd0;
+    end else begin
+      remaining_first_reg <= {2'b00, stream_remaining[0+:35]} + {2'b00, stream_remaining[35+:35]} +
+          {2'b00, stream_remaining[70+:35]};
+      remaining_second_reg <= {1'b0, stream_remaining[105+:35]} + {1'b0, stream_remaining[140+:35]};
+      remaining_reg <= (remaining_sum[37:35] != 3'd0) ? {35{1'b1}} : remaining_sum[34:0];
+    end
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  assign stream_remaining_bits = remaining_reg;
   assign header_done = header_done_reg;
   assign header_error = header_error_reg;
   assign width = width_field;

@@ -15,6 +15,7 @@ module jk_bsfe_stream (
     input  wire [ 31:0] start_length,
     input  wire [ 27:0] start_beats,
     input  wire [  3:0] start_channel,
+    input  wire [ 31:0] start_count,
     output wire         reads_idle,
     // Read requests
     output wire         m_read_valid,
@@ -35,7 +36,10 @@ module jk_bsfe_stream (
     output wire [ 31:0] bits_poison_read,
     output wire         bits_length_zero,
     output wire         bits_at_end,
-    input  wire [  5:0] bits_consume
+    input  wire [  5:0] bits_consume,
+    // Bits consumed and remaining
+    output wire [ 31:0] bit_count,
+    output wire [ 34:0] remaining_bits
 );
 
   // ===========================================================================
@@ -99,6 +103,25 @@ module jk_bsfe_stream (
   reg [31:0] poison_window_reg;
   reg [31:0] poison_read_reg;
   reg at_end_reg;
+
+  // Bit count C, which takes the consume a cycle late, and 8 x L - C
+  reg [5:0] consume_reg;
+  reg [31:0] count_reg;
+  reg [34:0] remaining_reg;
+
+  // ===========================================================================
+  // Start position
+  // ===========================================================================
+  // A stream starts at bit C = start_count, zero at a slice start. Reads
+  // begin at the beat that holds byte C / 8, with a single beat when that is
+  // the second half of its line, and words at the word that holds it.
+  wire [35:0] start_left = {1'b0, start_length, 3'b000} - {4'd0, start_count};
+  wire [32:0] start_word_bytes = {1'b0, start_length} - {4'd0, start_count[31:5], 2'b00};
+  wire start_bytes_none = start_word_bytes[32] || (start_word_bytes[31:0] == 32'd0);
+  wire [31:0] start_bytes_left = start_bytes_none ? 32'd0 : start_word_bytes[31:0];
+  wire [BEAT_COUNT_W-1:0] start_beats_left = start_bytes_none ? {BEAT_COUNT_W{1'b0}} :
+      start_beats - {4'd0, start_count[31:8]};
+  wire [39:6] start_issue_line = start_line + {11'd0, start_count[31:9]};
 
   // ===========================================================================
   // Read issue
@@ -241,8 +264,12 @@ module jk_bsfe_stream (
   wire [1:0] words_appended = words_reg + {1'b0, append};
   wire [1:0] words_next = words_appended - {1'b0, advance};
 
+  // A restart sets the read position inside a word before the word is
+  // there, so an empty ring holds no bits whatever the offset
+  wire [4:0] held_offset = (words_appended == 2'd0) ? 5'd0 : offset_reg;
+
   // Bits held from the read position on, at most 32 offered
-  wire [6:0] bits_held = {words_appended, 5'd0} - {2'd0, offset_reg};
+  wire [6:0] bits_held = {words_appended, 5'd0} - {2'd0, held_offset};
   wire [6:0] bits_left = bits_held - {1'b0, bits_consume};
   wire [5:0] valid_next = (bits_left[6:5] != 2'b00) ? 6'd32 : bits_left[5:0];
 
@@ -282,10 +309,10 @@ module jk_bsfe_stream (
       active_reg           <= 1'b1;
       length_zero_reg      <= (start_length == 32'd0);
       channel_reg          <= start_channel;
-      issue_line_reg       <= start_line;
-      issue_half_reg       <= 1'b0;
+      issue_line_reg       <= start_issue_line;
+      issue_half_reg       <= start_count[8];
       issue_primed_reg     <= 1'b0;
-      issue_beats_left_reg <= start_beats;
+      issue_beats_left_reg <= start_beats_left;
       slots_used_reg       <= 2'd0;
     end else if (clear) begin
       active_reg           <= 1'b0;
@@ -340,7 +367,7 @@ module jk_bsfe_stream (
   always @(*) begin
     bytes_left_next = bytes_left_reg;
     if (start) begin
-      bytes_left_next = start_length;
+      bytes_left_next = start_bytes_left;
     end else if (clear) begin
       bytes_left_next = 32'd0;
     end else if (take_word) begin
@@ -372,7 +399,7 @@ module jk_bsfe_stream (
       half_full_reg  <= 2'b00;
       write_half_reg <= 1'b0;
       read_half_reg  <= 1'b0;
-      read_word_reg  <= 3'd0;
+      read_word_reg  <= start ? start_count[7:5] : 3'd0;
     end else begin
       if (return_valid && active_reg) begin
         half_full_reg[write_half_reg]          <= 1'b1;
@@ -419,16 +446,16 @@ module jk_bsfe_stream (
       at_end_reg        <= 1'b0;
     end else if (start || clear) begin
       words_reg         <= 2'd0;
-      offset_reg        <= 5'd0;
+      offset_reg        <= start ? start_count[4:0] : 5'd0;
       head_reg          <= 3'b001;
-      left_low_reg      <= start ? {start_length[2:0], 3'b000} : 6'd0;
-      left_high_reg     <= start ? {1'b0, start_length[31:3]} : 30'd0;
+      left_low_reg      <= start ? start_left[5:0] : 6'd0;
+      left_high_reg     <= start ? start_left[35:6] : 30'd0;
       left_borrow_reg   <= 1'b0;
       valid_reg         <= 6'd0;
       past_end_reg      <= 32'd0;
       poison_window_reg <= 32'd0;
       poison_read_reg   <= 32'd0;
-      at_end_reg        <= start && (start_length == 32'd0);
+      at_end_reg        <= start && (start_left[35:3] == 33'd0);
     end else if (active_reg) begin
       words_reg         <= words_next;
       offset_reg        <= offset_next;
@@ -473,6 +500,29 @@ module jk_bsfe_stream (
   end
 
   // ===========================================================================
+  // Bit count and remaining bits
+  // ===========================================================================
+  // The consume is registered before the 32-bit add, because it arrives late
+  // from the decoder. Bits past 8 x L count as none remaining.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      consume_reg   <= 6'd0;
+      count_reg     <= 32'd0;
+      remaining_reg <= 35'd0;
+    end else begin
+      consume_reg   <= (start || clear || !active_reg) ? 6'd0 : bits_consume;
+      remaining_reg <= left_high_negative ? 35'd0 : {left_high[28:0], left_low_reg};
+      if (start) begin
+        count_reg <= start_count;
+      end else if (clear) begin
+        count_reg <= 32'd0;
+      end else begin
+        count_reg <= count_reg + {26'd0, consume_reg};
+      end
+    end
+  end
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
   assign reads_idle = !request_valid_reg && (in_flight_reg == 2'd0);
@@ -489,5 +539,8 @@ module jk_bsfe_stream (
   assign bits_poison_read = poison_read_reg;
   assign bits_length_zero = length_zero_reg;
   assign bits_at_end = at_end_reg;
+
+  assign bit_count = count_reg;
+  assign remaining_bits = remaining_reg;
 
 endmodule

@@ -199,6 +199,11 @@ module jk_se #(
   wire decoder_restore_valid;
   wire [PARTITIONS*9-1:0] decoder_restore_range;
   wire [PARTITIONS*9-1:0] decoder_restore_offset;
+  wire [PARTITIONS*32-1:0] stream_bit_count;
+  wire [34:0] stream_remaining_bits;
+  wire stream_resume;
+  wire stream_restore_valid;
+  wire [PARTITIONS*32-1:0] stream_restore_bit_count;
 
   // ===========================================================================
   // Control
@@ -372,7 +377,12 @@ module jk_se #(
       .bits_poison_read     (bits_poison_read),
       .bits_length_zero     (bits_length_zero),
       .bits_at_end          (bits_at_end),
-      .bits_consume         (bits_consume)
+      .bits_consume         (bits_consume),
+      .stream_resume        (stream_resume),
+      .stream_restore_valid (stream_restore_valid),
+      .stream_restore_bit_count(stream_restore_bit_count),
+      .stream_bit_count     (stream_bit_count),
+      .stream_remaining_bits(stream_remaining_bits)
   );
 
   // ===========================================================================
@@ -918,9 +928,14 @@ module jk_se #(
   assign decoder_restore_valid  = 1'b0;
   assign decoder_restore_range  = {(PARTITIONS * 9) {1'b0}};
   assign decoder_restore_offset = {(PARTITIONS * 9) {1'b0}};
+  assign stream_resume = 1'b0;
+  assign stream_restore_valid = 1'b0;
+  assign stream_restore_bit_count = {(PARTITIONS * 32) {1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_preemption = &{1'b0, decoder_range, decoder_offset};
+  wire unused_preemption = &{
+    1'b0, decoder_range, decoder_offset, stream_bit_count, stream_remaining_bits
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

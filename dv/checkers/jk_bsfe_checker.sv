@@ -20,7 +20,10 @@ module jk_bsfe_checker (
     input wire [ 3:0] m_header_read_channel,
     input wire        header_return,
     input wire [ 2:0] header_in_flight,
-    input wire [ 2:0] header_beats_taken
+    input wire [ 2:0] header_beats_taken,
+    input wire        stream_restore_valid,
+    input wire        restore_wait,
+    input wire        restart
 );
 
   // Checks run once the unit's own reset has been seen, because the unit's
@@ -77,6 +80,19 @@ module jk_bsfe_checker (
   assert property (header_error |-> header_done)
   else $error("jk_bsfe: header_error without header_done");
 
+  // ===========================================================================
+  // Resume
+  // ===========================================================================
+  // The bit counts come once, after the header and table of a resumed slice
+  // passed their checks, and before the slice ends
+  restore_when_waiting :
+  assert property (stream_restore_valid |-> restore_wait)
+  else $error("jk_bsfe: stream restore without a resumed slice waiting for it");
+
+  restart_after_restore :
+  assert property (restart |-> $past(stream_restore_valid && restore_wait))
+  else $error("jk_bsfe: streams restarted without a restore");
+
 endmodule
 
 module jk_bsfe_stream_checker (
@@ -95,7 +111,11 @@ module jk_bsfe_stream_checker (
     input wire [ 1:0] in_flight,
     input wire [ 1:0] half_full,
     input wire [ 1:0] words,
-    input wire [ 4:0] offset
+    input wire [ 4:0] offset,
+    input wire        start,
+    input wire        clear,
+    input wire [31:0] start_count,
+    input wire [31:0] bit_count
 );
 
   // Checks run once the unit's own reset has been seen, because the unit's
@@ -173,6 +193,19 @@ module jk_bsfe_stream_checker (
   assert property (!active |-> bits_valid == 6'd0)
   else $error("jk_bsfe_stream: bits offered by an idle stream");
 
+  // ===========================================================================
+  // Bit count
+  // ===========================================================================
+  count_from_start :
+  assert property (start |=> bit_count == $past(start_count))
+  else $error("jk_bsfe_stream: bit count %0d after a start at %0d", bit_count, $past(start_count));
+
+  // Each consume is counted a cycle after it is registered
+  count_follows_consume :
+  assert property (active && !start && !clear ##1 active && !start && !clear |=>
+                   bit_count == $past(bit_count) + {26'd0, $past(bits_consume, 2)})
+  else $error("jk_bsfe_stream: bit count %0d does not follow the consumes", bit_count);
+
 endmodule
 
 bind jk_bsfe jk_bsfe_checker u_jk_bsfe_checker (
@@ -190,7 +223,10 @@ bind jk_bsfe jk_bsfe_checker u_jk_bsfe_checker (
     .m_header_read_channel(m_header_read_channel),
     .header_return        (header_return),
     .header_in_flight     (in_flight_reg),
-    .header_beats_taken   (beat_count_reg)
+    .header_beats_taken   (beat_count_reg),
+    .stream_restore_valid (stream_restore_valid),
+    .restore_wait         (restore_wait_reg),
+    .restart              (restart_reg)
 );
 
 bind jk_bsfe_stream jk_bsfe_stream_checker u_jk_bsfe_stream_checker (
@@ -209,5 +245,9 @@ bind jk_bsfe_stream jk_bsfe_stream_checker u_jk_bsfe_stream_checker (
     .in_flight     (in_flight_reg),
     .half_full     (half_full_reg),
     .words         (words_reg),
-    .offset        (offset_reg)
+    .offset        (offset_reg),
+    .start         (start),
+    .clear         (clear),
+    .start_count   (start_count),
+    .bit_count     (count_reg)
 );

@@ -16,13 +16,17 @@ hexadecimal words separated by white space:
       frame_address frame_length slice_index slices_log2 rows
       header_error width height image_address mode abort_after
       five pairs (offset, length) of the slice's table entries
+      resume restore_delay and five bit counts C
 
 mode 0 runs random latency and backpressure, mode 1 a fixed 200-cycle
 latency with every read taken at once and every valid bit consumed, which is
 the throughput measurement. A nonzero abort_after aborts the slice that many
-cycles after header_done.
+cycles after header_done. A resumed slice restores its streams
+restore_delay cycles after header_done, each at its bit count C, and is then
+checked from bit C on exactly as a slice started at bit 0.
 """
 
+import random
 import struct
 import sys
 from pathlib import Path
@@ -48,6 +52,9 @@ POISON_READ = 2
 
 MODE_RANDOM = 0
 MODE_THROUGHPUT = 1
+
+# Bits the testbench consumes past 8 x L
+TAIL_BITS = 64
 
 
 class Image:
@@ -86,7 +93,7 @@ def slice_problems(frame, length, slice_index, slices_log2, rows):
 
 
 def make_case(image, frame_address, frame, slice_index, slices_log2, rows, length=None,
-              mode=MODE_RANDOM, abort_after=0):
+              mode=MODE_RANDOM, abort_after=0, restore=None):
     length = len(frame) if length is None else length
     problems = slice_problems(frame, length, slice_index, slices_log2, rows)
     beats = [frame_address // BEAT, frame_address // BEAT + 1]
@@ -101,7 +108,39 @@ def make_case(image, frame_address, frame, slice_index, slices_log2, rows, lengt
              fields["context_address"], mode, abort_after]
     for offset, size in entries:
         words += [offset, size]
+    if restore is None:
+        words += [0, 0] + [0] * PARTITIONS
+    else:
+        delay, counts = restore
+        words += [1, delay] + [count if size else 0
+                               for count, (_, size) in zip(counts, entries)]
     return words
+
+
+def restore_counts(rng, lengths, kinds):
+    """Bit counts C of a resume, one of the given kinds per partition."""
+    counts = []
+    for length, kind in zip(lengths, kinds):
+        limit = 8 * length
+        if length == 0:
+            counts.append(0)
+        elif kind == "zero":
+            counts.append(0)
+        elif kind == "seven":
+            counts.append(8 * rng.randrange(length) + 7)
+        elif kind == "line":
+            counts.append(512 * rng.randrange((limit + 511) // 512))
+        elif kind == "half" and limit >= 256:
+            counts.append(256 + 512 * rng.randrange((limit + 256) // 512))
+        elif kind == "length":
+            counts.append(limit)
+        elif kind == "past":
+            counts.append(limit + rng.randint(1, TAIL_BITS - 1))
+        elif kind == "last_word":
+            counts.append(max(0, limit - rng.randint(1, 40)))
+        else:
+            counts.append(rng.randrange(limit + 1))
+    return counts
 
 
 def picture_frame(width, height, slices, seed, params="typical", **layout):
@@ -117,6 +156,7 @@ def edit(frame, offset, fmt, value):
 
 
 def main():
+    rng = random.Random(SEED)
     out_dir = Path(sys.argv[1])
     image = Image()
     cases = []
@@ -167,6 +207,42 @@ def main():
         raise ValueError("high frame overlaps the placed frames")
     image.place_wrapped(HIGH_FRAME, encoded.data)
     cases.append(make_case(image, HIGH_FRAME, encoded.data, 0, 0, encoded.rows))
+
+    # Resumed slices: every stream restarts at its own bit count, of every
+    # kind, and is checked from there as a continuous stream
+    kinds = ["zero", "seven", "line", "half", "length", "past", "last_word", "any"]
+    for index, (width, height, slices, seed) in enumerate((
+            (256, 192, 1, 41), (320, 128, 2, 42), (128, 64, 4, 43), (256, 128, 1, 44),
+            (200, 136, 1, 45), (256, 192, 2, 46), (128, 128, 1, 47), (256, 128, 4, 48))):
+        encoded = picture_frame(width, height, slices, seed, "fine")
+        address = image.place(encoded.data)
+        log_slices = slices.bit_length() - 1
+        for s in range(slices):
+            lengths = [size for _, size in encoded.table[s]]
+            for round_index in range(3):
+                chosen = [kinds[(index + round_index * 3 + p) % len(kinds)]
+                          for p in range(PARTITIONS)]
+                counts = restore_counts(rng, lengths, chosen)
+                delay = rng.choice([1, 2, 5, 40])
+                cases.append(make_case(image, address, encoded.data, s, log_slices,
+                                       encoded.rows, restore=(delay, counts)))
+    # Poisoned beats seen from a restart, and a resume aborted before its restore
+    encoded = picture_frame(256, 128, 1, 49, "fine")
+    address = image.place(encoded.data)
+    for partition in range(PARTITIONS):
+        offset, size = encoded.table[0][partition]
+        if size > 3 * BEAT:
+            image.poison_beat(address + offset + BEAT * 2, POISON_WINDOW if partition % 2
+                              else POISON_READ)
+    lengths = [size for _, size in encoded.table[0]]
+    for round_index in range(4):
+        counts = [rng.randrange(8 * 3 * BEAT) if size > 3 * BEAT else 0 for size in lengths]
+        cases.append(make_case(image, address, encoded.data, 0, 0, encoded.rows,
+                               restore=(rng.choice([1, 3]), counts)))
+    counts = restore_counts(rng, lengths, ["any"] * PARTITIONS)
+    cases.append(make_case(image, address, encoded.data, 0, 0, encoded.rows, abort_after=3,
+                           restore=(20, counts)))
+    cases.append(make_case(image, address, encoded.data, 0, 0, encoded.rows))
 
     # Header checks, each violated once on a clean two-slice frame
     base = picture_frame(128, 128, 2, 29, "typical")
@@ -246,7 +322,8 @@ def main():
     (out_dir / "cases.txt").write_text(
         f"{len(cases):x}\n" + "\n".join(" ".join(f"{w:x}" for w in c) for c in cases) + "\n")
     errors = sum(c[5] for c in cases)
-    print(f"gen.py: {len(cases)} cases, {errors} with a header error")
+    resumes = sum(c[21] for c in cases)
+    print(f"gen.py: {len(cases)} cases, {errors} with a header error, {resumes} resumed")
 
 
 if __name__ == "__main__":

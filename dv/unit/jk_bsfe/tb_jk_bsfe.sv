@@ -23,6 +23,12 @@ module tb_jk_bsfe;
   localparam int LatencyFixed = 200;
   localparam longint TailBits = 64;
 
+  // Cycles from a consume to the bit count and to the remaining-bits sum,
+  // and the cycles after a start or restart before either is checked
+  localparam int CountLag = 1;
+  localparam int RemainingLag = 3;
+  localparam int SettleCycles = 6;
+
   localparam int ModeThroughput = 1;
   localparam int PoisonWindow = 1;
   localparam int PoisonRead = 2;
@@ -73,50 +79,60 @@ module tb_jk_bsfe;
   logic [  4:0] bits_length_zero;
   logic [  4:0] bits_at_end;
   logic [ 29:0] bits_consume = '0;
+  logic         stream_resume = 1'b0;
+  logic         stream_restore_valid = 1'b0;
+  logic [159:0] stream_restore_bit_count = '0;
+  logic [159:0] stream_bit_count;
+  logic [ 34:0] stream_remaining_bits;
 
   jk_bsfe #(
       .MAX_WIDTH(MaxWidth)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .start                (start),
-      .frame_address        (frame_address),
-      .frame_length         (frame_length),
-      .channel              (channel),
-      .slice_index          (slice_index),
-      .slices_log2          (slices_log2),
-      .rows                 (rows),
-      .abort                (abort),
-      .header_done          (header_done),
-      .header_error         (header_error),
-      .width                (width),
-      .height               (height),
-      .image_address        (image_address),
-      .reads_idle           (reads_idle),
-      .m_header_read_valid  (m_header_read_valid),
-      .m_header_read_ready  (m_header_read_ready),
-      .m_header_read_address(m_header_read_address),
-      .m_header_read_beats  (m_header_read_beats),
-      .m_header_read_channel(m_header_read_channel),
-      .m_stream_read_valid  (m_stream_read_valid),
-      .m_stream_read_ready  (m_stream_read_ready),
-      .m_stream_read_address(m_stream_read_address),
-      .m_stream_read_beats  (m_stream_read_beats),
-      .m_stream_read_channel(m_stream_read_channel),
-      .return_valid         (return_valid),
-      .return_kind          (return_kind),
-      .return_mine          (return_mine),
-      .return_data          (return_data),
-      .return_poison        (return_poison),
-      .return_poison_window (return_poison_window),
-      .bits_window          (bits_window),
-      .bits_valid           (bits_valid),
-      .bits_past_end        (bits_past_end),
-      .bits_poison_window   (bits_poison_window),
-      .bits_poison_read     (bits_poison_read),
-      .bits_length_zero     (bits_length_zero),
-      .bits_at_end          (bits_at_end),
-      .bits_consume         (bits_consume)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .start                   (start),
+      .frame_address           (frame_address),
+      .frame_length            (frame_length),
+      .channel                 (channel),
+      .slice_index             (slice_index),
+      .slices_log2             (slices_log2),
+      .rows                    (rows),
+      .abort                   (abort),
+      .header_done             (header_done),
+      .header_error            (header_error),
+      .width                   (width),
+      .height                  (height),
+      .image_address           (image_address),
+      .reads_idle              (reads_idle),
+      .m_header_read_valid     (m_header_read_valid),
+      .m_header_read_ready     (m_header_read_ready),
+      .m_header_read_address   (m_header_read_address),
+      .m_header_read_beats     (m_header_read_beats),
+      .m_header_read_channel   (m_header_read_channel),
+      .m_stream_read_valid     (m_stream_read_valid),
+      .m_stream_read_ready     (m_stream_read_ready),
+      .m_stream_read_address   (m_stream_read_address),
+      .m_stream_read_beats     (m_stream_read_beats),
+      .m_stream_read_channel   (m_stream_read_channel),
+      .return_valid            (return_valid),
+      .return_kind             (return_kind),
+      .return_mine             (return_mine),
+      .return_data             (return_data),
+      .return_poison           (return_poison),
+      .return_poison_window    (return_poison_window),
+      .bits_window             (bits_window),
+      .bits_valid              (bits_valid),
+      .bits_past_end           (bits_past_end),
+      .bits_poison_window      (bits_poison_window),
+      .bits_poison_read        (bits_poison_read),
+      .bits_length_zero        (bits_length_zero),
+      .bits_at_end             (bits_at_end),
+      .bits_consume            (bits_consume),
+      .stream_resume           (stream_resume),
+      .stream_restore_valid    (stream_restore_valid),
+      .stream_restore_bit_count(stream_restore_bit_count),
+      .stream_bit_count        (stream_bit_count),
+      .stream_remaining_bits   (stream_remaining_bits)
   );
 
   // ===========================================================================
@@ -285,6 +301,11 @@ module tb_jk_bsfe;
   int     abort_after;
   longint entry_offset     [Streams];
   longint entry_length     [Streams];
+  int     resume;
+  int     restore_delay;
+  longint restore_count    [Streams];
+  logic   restored;
+  logic   first_read       [Streams];
 
   int     file;
   int     cases_run = 0;
@@ -314,6 +335,9 @@ module tb_jk_bsfe;
       entry_offset[p] = longint'(read_word());
       entry_length[p] = longint'(read_word());
     end
+    resume        = int'(read_word());
+    restore_delay = int'(read_word());
+    for (int p = 0; p < Streams; p++) restore_count[p] = longint'(read_word());
   endtask
 
   function automatic void check_stream_read(int p, read_t request);
@@ -326,17 +350,43 @@ module tb_jk_bsfe;
              request.address, first, beyond);
       errors++;
     end
+    // A restarted stream reads from the line that holds byte C / 8 on, and
+    // never a beat before the one that holds it
+    if (resume != 0 && entry_length[p] != 0) begin
+      if (!restored) begin
+        $error("tb_jk_bsfe: stream %0d read at %h before its restore", p, request.address);
+        errors++;
+      end else begin
+        if (first_read[p] && (request.address >> 6) != ((first + restore_count[p] / 8) >> 6)) begin
+          $error("tb_jk_bsfe: stream %0d restarted at bit %0d reads first at %h", p,
+                 restore_count[p], request.address);
+          errors++;
+        end
+        if (request.address < first + 32 * (restore_count[p] / 256)) begin
+          $error("tb_jk_bsfe: stream %0d restarted at bit %0d reads at %h", p, restore_count[p],
+                 request.address);
+          errors++;
+        end
+      end
+      first_read[p] = 1'b0;
+    end
   endfunction
 
   // ===========================================================================
   // Consumers, one a partition
   // ===========================================================================
-  longint consumed  [Streams];
-  longint taken     [Streams];
-  longint done_cycle[Streams];
-  longint busy_cycles[Streams];
-  longint empty_cycles[Streams];
+  longint consumed           [Streams];
+  longint taken              [Streams];
+  longint done_cycle         [Streams];
+  longint busy_cycles        [Streams];
+  longint empty_cycles       [Streams];
   logic   consuming;
+
+  // Bits consumed as they stood before each of the last clock edges, the
+  // newest first, and the cycles since the stream's last start
+  longint history            [Streams] [RemainingLag+1];
+  int     settle             [Streams];
+  longint counts_checked = 0;
 
   function automatic int expected_kind(int p, longint position);
     longint byte_address;
@@ -372,7 +422,8 @@ module tb_jk_bsfe;
                  entry_length[p]);
           errors++;
         end
-        if (bits_at_end[p] !== ((consumed[p] > limit - 8) && (consumed[p] <= limit))) begin
+        if (settle[p] >= 2 &&
+            bits_at_end[p] !== ((consumed[p] > limit - 8) && (consumed[p] <= limit))) begin
           $error("tb_jk_bsfe: stream %0d at_end %0d at bit %0d of %0d", p, bits_at_end[p],
                  consumed[p], limit);
           errors++;
@@ -402,6 +453,14 @@ module tb_jk_bsfe;
           busy_cycles[p]++;
           if (valid == 0) empty_cycles[p]++;
         end
+        // The bit count takes each consume CountLag cycles late
+        if (settle[p] >= SettleCycles &&
+            longint'(stream_bit_count[32*p+:32]) != history[p][CountLag]) begin
+          $error("tb_jk_bsfe: stream %0d bit count %0d, expected %0d", p,
+                 stream_bit_count[32*p+:32], history[p][CountLag]);
+          errors++;
+        end
+        counts_checked++;
       end
       bits_consume[6*p+:6] <= 6'(count);
       taken[p] = count;
@@ -409,8 +468,48 @@ module tb_jk_bsfe;
   end
 
   always @(posedge clk) begin
-    for (int p = 0; p < Streams; p++) consumed[p] += taken[p];
+    for (int p = 0; p < Streams; p++) begin
+      consumed[p] += taken[p];
+      for (int i = RemainingLag; i > 0; i--) history[p][i] = history[p][i-1];
+      history[p][0] = consumed[p];
+      if (settle[p] < SettleCycles) settle[p]++;
+    end
   end
+
+  // The remaining bits of every stream, 8 x L - C or zero past the end,
+  // summed RemainingLag cycles late
+  function automatic longint expected_remaining();
+    longint total;
+    longint left;
+    total = 0;
+    for (int p = 0; p < Streams; p++) begin
+      left = 8 * entry_length[p] - history[p][RemainingLag];
+      if (left > 0) total += left;
+    end
+    return total;
+  endfunction
+
+  task automatic check_remaining();
+    logic ready;
+    ready = 1'b1;
+    for (int p = 0; p < Streams; p++) if (settle[p] < SettleCycles) ready = 1'b0;
+    if (ready) begin
+      if (longint'(stream_remaining_bits) != expected_remaining()) begin
+        $error("tb_jk_bsfe: case %0d remaining bits %0d, expected %0d", cases_run,
+               stream_remaining_bits, expected_remaining());
+        errors++;
+      end
+      counts_checked++;
+    end
+  endtask
+
+  // Positions of a stream that starts at bit C
+  task automatic set_position(int p, longint count);
+    consumed[p] = count;
+    taken[p]    = 0;
+    for (int i = 0; i <= RemainingLag; i++) history[p][i] = count;
+    settle[p] = 0;
+  endtask
 
   // ===========================================================================
   // One case
@@ -429,20 +528,29 @@ module tb_jk_bsfe;
     slice_index   <= 3'(case_slice);
     slices_log2   <= 2'(case_slices_log2);
     rows          <= 7'(case_rows);
+    stream_resume <= resume != 0;
     start         <= 1'b1;
+    restored = 1'b0;
     for (int p = 0; p < Streams; p++) begin
-      consumed[p]     = 0;
-      taken[p]        = 0;
+      set_position(p, 0);
       done_cycle[p]   = 0;
       busy_cycles[p]  = 0;
       empty_cycles[p] = 0;
+      first_read[p]   = 1'b1;
     end
     @(negedge clk);
-    start <= 1'b0;
+    start         <= 1'b0;
+    stream_resume <= 1'b0;
     start_cycle = cycle;
 
+    // Nothing remains before the length table is read
     while (!header_done) begin
       @(negedge clk);
+      if (cycle - start_cycle > SettleCycles && stream_remaining_bits !== '0) begin
+        $error("tb_jk_bsfe: case %0d: %0d bits remaining before the length table", cases_run,
+               stream_remaining_bits);
+        errors++;
+      end
       if (cycle - start_cycle > HeaderCycles)
         $fatal(1, "tb_jk_bsfe: case %0d header hangs", cases_run);
     end
@@ -460,9 +568,11 @@ module tb_jk_bsfe;
     end
     if (expect_error != 0 || header_error) return;
 
-    // Streams
+    // Streams; a resumed slice's streams of nonzero length wait for the
+    // restore with nothing offered, and then start at their bit counts
     consuming = 1'b1;
     all_done  = 1'b0;
+    for (int p = 0; p < Streams; p++) settle[p] = 0;
     while (!all_done) begin
       @(negedge clk);
       if (abort_after != 0 && cycle - header_cycle == longint'(abort_after)) begin
@@ -472,6 +582,29 @@ module tb_jk_bsfe;
         consuming = 1'b0;
         break;
       end
+      if (resume != 0 && !restored) begin
+        for (int p = 0; p < Streams; p++) begin
+          if (entry_length[p] != 0) begin
+            settle[p] = 0;
+            if (bits_valid[6*p+:6] != 6'd0 || bits_consume[6*p+:6] != 6'd0) begin
+              $error("tb_jk_bsfe: stream %0d offers bits before its restore", p);
+              errors++;
+            end
+          end
+        end
+        if (cycle - header_cycle == longint'(restore_delay)) begin
+          stream_restore_valid <= 1'b1;
+          for (int p = 0; p < Streams; p++) begin
+            stream_restore_bit_count[32*p+:32] <= 32'(restore_count[p]);
+            if (entry_length[p] != 0) set_position(p, restore_count[p]);
+          end
+          restored = 1'b1;
+          @(negedge clk);
+          stream_restore_valid <= 1'b0;
+          stream_restore_bit_count <= {5{next_random() [31:0]}};
+        end
+      end
+      check_remaining();
       all_done = 1'b1;
       for (int p = 0; p < Streams; p++) begin
         if (consumed[p] < 8 * entry_length[p] + TailBits) all_done = 1'b0;
@@ -555,8 +688,9 @@ module tb_jk_bsfe;
     $fclose(file);
 
     while (!reads_idle) @(negedge clk);
-    $display("tb_jk_bsfe: %0d cases, %0d bits checked", cases_run, bits_checked);
-    if (errors == 0 && cases_run == case_total && bits_checked > 0) begin
+    $display("tb_jk_bsfe: %0d cases, %0d bits checked, %0d counts checked", cases_run,
+             bits_checked, counts_checked);
+    if (errors == 0 && cases_run == case_total && bits_checked > 0 && counts_checked > 0) begin
       $display("TEST PASSED");
     end
     $finish;
