@@ -33,6 +33,7 @@ module jk_pe_modes (
     output wire [       `JK_COLUMN_W-1:0] error_column,
     output wire                           slice_done,
     output wire [                    2:0] bins_decoded,
+    output wire                           ctu_begin_valid,
     // Neighbor properties and CU descriptors
     input  wire                           ctu_start_allowed,
     input  wire                           s_above_valid,
@@ -688,6 +689,8 @@ module jk_pe_modes (
           {{(UNIT_COUNT_W - 1) {1'b0}}, unit_pop};
     end
   end
+
+  assign ctu_begin_valid = ctu_begin;
 
   // Done once the outputs and reports are out
   assign slice_done = (state_reg == STATE_DONE) &&

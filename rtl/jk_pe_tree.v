@@ -95,6 +95,7 @@ module jk_pe_tree (
     input  wire [                    8:0] prediction_decoder_restore_range,
     input  wire [                    8:0] prediction_decoder_restore_offset,
     // Neighbor properties and CU descriptors
+    output wire                           mode_ctu_begin_valid,
     input  wire                           ctu_start_allowed,
     input  wire                           s_above_valid,
     output wire                           s_above_ready,
@@ -162,6 +163,7 @@ module jk_pe_tree (
       .decoder_restore_valid(mode_decoder_restore_valid),
       .decoder_restore_range(mode_decoder_restore_range),
       .decoder_restore_offset(mode_decoder_restore_offset),
+      .ctu_begin_valid   (mode_ctu_begin_valid),
       .ctu_start_allowed (ctu_start_allowed),
       .s_above_valid     (s_above_valid),
       .s_above_ready     (s_above_ready),
