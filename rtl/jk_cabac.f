@@ -36,6 +36,8 @@ rtl/jk_pe_lvl.v
 rtl/jk_se_control.v
 rtl/jk_se_assembler.v
 rtl/jk_se_neighbor.v
+rtl/jk_se_suspend.v
+rtl/jk_se_resume.v
 rtl/jk_se.v
 rtl/jk_memif_read.v
 rtl/jk_memif_write.v

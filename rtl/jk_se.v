@@ -143,18 +143,27 @@ module jk_se #(
   // Engine index and the return bus
   // ===========================================================================
   // Slice s of a gang runs on engine gang_base + s
-  reg [  NUM_ENGINES-1:0] engine_select_reg;
-  reg [  NUM_ENGINES-1:0] gang_mask_reg;
+  reg [NUM_ENGINES-1:0] engine_select_reg;
+  reg [NUM_ENGINES-1:0] gang_mask_reg;
   reg [`JK_CHANNEL_W-1:0] channel_reg;
+  reg first_engine_reg;
+  reg [2:0] slice_index_reg;
+  reg [1:0] slices_log2_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       engine_select_reg <= {NUM_ENGINES{1'b0}};
       gang_mask_reg     <= {NUM_ENGINES{1'b0}};
       channel_reg       <= {`JK_CHANNEL_W{1'b0}};
+      first_engine_reg  <= 1'b0;
+      slice_index_reg   <= 3'd0;
+      slices_log2_reg   <= 2'd0;
     end else if (start_valid) begin
       engine_select_reg <= {{(NUM_ENGINES - 1) {1'b0}}, 1'b1} << (start_gang_base + start_slice_index);
       gang_mask_reg <= start_gang_mask;
       channel_reg <= start_channel;
+      first_engine_reg <= start_first;
+      slice_index_reg <= start_slice_index;
+      slices_log2_reg <= start_slices_log2;
     end
   end
 
@@ -201,24 +210,21 @@ module jk_se #(
   // ===========================================================================
   // Preemption
   // ===========================================================================
-  // Save and restore ports, idle
-  wire save_read_enable = 1'b0;
-  wire [7:0] save_read_index = 8'd0;
-  wire restore_write_enable = 1'b0;
-  wire [7:0] restore_write_index = 8'd0;
-  wire [29:0] restore_write_data = 30'd0;
-  wire line_read_enable = 1'b0;
-  wire [6:0] line_read_index = 7'd0;
-  wire line_write_enable = 1'b0;
-  wire [6:0] line_write_index = 7'd0;
-  wire [63:0] line_write_data = 64'd0;
-  wire line_row_loaded = 1'b0;
+  // Save and restore ports of the banks and the line buffer
+  wire save_read_enable;
+  wire [7:0] save_read_index;
   wire [29:0] save_read_data;
+  wire restore_write_enable;
+  wire [7:0] restore_write_index;
+  wire [29:0] restore_write_data;
+  wire line_read_enable;
+  wire [6:0] line_read_index;
   wire [63:0] line_read_data;
+  wire line_write_enable;
+  wire [6:0] line_write_index;
+  wire [63:0] line_write_data;
+  wire line_row_loaded;
   wire line_row_end;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_preemption = &{1'b0, save_read_data, line_read_data, line_row_end};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [PARTITIONS*`JK_WINDOW_BITS-1:0] bits_window;
   wire [PARTITIONS*6-1:0] bits_valid;
@@ -242,6 +248,29 @@ module jk_se #(
   wire stream_resume;
   wire stream_restore_valid;
   wire [PARTITIONS*32-1:0] stream_restore_bit_count;
+
+  // ===========================================================================
+  // Preemption signals
+  // ===========================================================================
+  wire tree_ctu_begin;
+  wire start_hold;
+  wire boundary_valid;
+  wire [`JK_ROW_W-1:0] boundary_row;
+  wire lane_end_hold;
+  wire save_end;
+  wire watchdog_pause;
+  wire save_start;
+  wire save_finished;
+  wire restore_start;
+  wire restore_stop;
+  wire restore_done;
+  wire restore_ended;
+  wire restore_error;
+  wire restore_quiet;
+  wire [7:0] resume_group;
+  wire [31:0] resume_bytes;
+  wire [15:0] resume_ctus;
+  wire resuming;
 
   // ===========================================================================
   // Control
@@ -290,6 +319,7 @@ module jk_se #(
   wire [`JK_ROW_W-1:0] current_row;
   wire [`JK_COLUMN_W-1:0] current_column;
   wire ctu_start_allowed;
+  wire commit_start_allowed;
   wire assembler_done;
   wire assembler_progress;
   wire neighbor_done;
@@ -310,6 +340,7 @@ module jk_se #(
       .start_region_bytes    (start_region_bytes),
       .start_first           (start_first),
       .watchdog_limit        (watchdog_limit),
+      .start_resume          (start_resume),
       .abort                 (abort),
       .frame_stop_valid      (frame_stop_valid),
       .frame_stop_row        (frame_stop_row),
@@ -354,6 +385,19 @@ module jk_se #(
       .assembler_done        (assembler_done),
       .neighbor_done         (neighbor_done),
       .progress              (engine_progress),
+      .boundary_valid        (boundary_valid),
+      .boundary_row          (boundary_row),
+      .watchdog_pause        (watchdog_pause),
+      .save_start            (save_start),
+      .save_finished         (save_finished),
+      .restore_start         (restore_start),
+      .restore_stop          (restore_stop),
+      .restore_done          (restore_done),
+      .restore_ended         (restore_ended),
+      .restore_error         (restore_error),
+      .restore_quiet         (restore_quiet),
+      .resume_group          (resume_group[`JK_ROW_W-1:0]),
+      .resuming              (resuming),
       .stop_valid            (stop_valid),
       .stop_row              (stop_row),
       .stop_column           (stop_column),
@@ -376,51 +420,51 @@ module jk_se #(
   jk_bsfe #(
       .MAX_WIDTH(MAX_WIDTH)
   ) bsfe (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .start                (start_valid),
-      .frame_address        (start_frame_address),
-      .frame_length         (start_frame_length),
-      .channel              (start_channel),
-      .slice_index          (start_slice_index),
-      .slices_log2          (start_slices_log2),
-      .rows                 (start_rows),
-      .abort                (bsfe_abort),
-      .header_done          (bsfe_header_done),
-      .header_error         (bsfe_header_error),
-      .width                (bsfe_width),
-      .height               (bsfe_height),
-      .image_address        (bsfe_image_address),
-      .reads_idle           (bsfe_reads_idle),
-      .m_header_read_valid  (m_header_read_valid),
-      .m_header_read_ready  (m_header_read_ready),
-      .m_header_read_address(m_header_read_address),
-      .m_header_read_beats  (m_header_read_beats),
-      .m_header_read_channel(m_header_read_channel),
-      .m_stream_read_valid  (m_stream_read_valid),
-      .m_stream_read_ready  (m_stream_read_ready),
-      .m_stream_read_address(m_stream_read_address),
-      .m_stream_read_beats  (m_stream_read_beats),
-      .m_stream_read_channel(m_stream_read_channel),
-      .return_valid         (return_valid),
-      .return_kind          (return_kind),
-      .return_mine          (return_mine),
-      .return_data          (return_data),
-      .return_poison        (return_poison),
-      .return_poison_window (return_poison_window),
-      .bits_window          (bits_window),
-      .bits_valid           (bits_valid),
-      .bits_past_end        (bits_past_end),
-      .bits_poison_window   (bits_poison_window),
-      .bits_poison_read     (bits_poison_read),
-      .bits_length_zero     (bits_length_zero),
-      .bits_at_end          (bits_at_end),
-      .bits_consume         (bits_consume),
-      .stream_resume        (stream_resume),
-      .stream_restore_valid (stream_restore_valid),
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .start                   (start_valid),
+      .frame_address           (start_frame_address),
+      .frame_length            (start_frame_length),
+      .channel                 (start_channel),
+      .slice_index             (start_slice_index),
+      .slices_log2             (start_slices_log2),
+      .rows                    (start_rows),
+      .abort                   (bsfe_abort),
+      .header_done             (bsfe_header_done),
+      .header_error            (bsfe_header_error),
+      .width                   (bsfe_width),
+      .height                  (bsfe_height),
+      .image_address           (bsfe_image_address),
+      .reads_idle              (bsfe_reads_idle),
+      .m_header_read_valid     (m_header_read_valid),
+      .m_header_read_ready     (m_header_read_ready),
+      .m_header_read_address   (m_header_read_address),
+      .m_header_read_beats     (m_header_read_beats),
+      .m_header_read_channel   (m_header_read_channel),
+      .m_stream_read_valid     (m_stream_read_valid),
+      .m_stream_read_ready     (m_stream_read_ready),
+      .m_stream_read_address   (m_stream_read_address),
+      .m_stream_read_beats     (m_stream_read_beats),
+      .m_stream_read_channel   (m_stream_read_channel),
+      .return_valid            (return_valid),
+      .return_kind             (return_kind),
+      .return_mine             (return_mine),
+      .return_data             (return_data),
+      .return_poison           (return_poison),
+      .return_poison_window    (return_poison_window),
+      .bits_window             (bits_window),
+      .bits_valid              (bits_valid),
+      .bits_past_end           (bits_past_end),
+      .bits_poison_window      (bits_poison_window),
+      .bits_poison_read        (bits_poison_read),
+      .bits_length_zero        (bits_length_zero),
+      .bits_at_end             (bits_at_end),
+      .bits_consume            (bits_consume),
+      .stream_resume           (stream_resume),
+      .stream_restore_valid    (stream_restore_valid),
       .stream_restore_bit_count(stream_restore_bit_count),
-      .stream_bit_count     (stream_bit_count),
-      .stream_remaining_bits(stream_remaining_bits)
+      .stream_bit_count        (stream_bit_count),
+      .stream_remaining_bits   (stream_remaining_bits)
   );
 
   // ===========================================================================
@@ -430,6 +474,11 @@ module jk_se #(
   // and load with the gang's image beats; the first engine issues once its
   // header is checked
   wire load_start = (start_valid && !start_first) || load_start_issue;
+  wire image_read_valid;
+  wire [`JK_ADDR_W-1:0] image_read_address;
+  wire image_read_beats;
+  wire [`JK_CHANNEL_W-1:0] image_read_channel;
+  wire [NUM_ENGINES-1:0] image_read_mask;
   wire load_issue = start_valid ? start_first : load_issuer;
 
   jk_ctx #(
@@ -447,12 +496,12 @@ module jk_se #(
       .load_status         (load_status),
       .image_request       (image_request),
       .image_grant         (image_grant),
-      .m_read_valid        (m_context_read_valid),
+      .m_read_valid        (image_read_valid),
       .m_read_ready        (m_context_read_ready),
-      .m_read_address      (m_context_read_address),
-      .m_read_beats        (m_context_read_beats),
-      .m_read_channel      (m_context_read_channel),
-      .m_read_mask         (m_context_read_mask),
+      .m_read_address      (image_read_address),
+      .m_read_beats        (image_read_beats),
+      .m_read_channel      (image_read_channel),
+      .m_read_mask         (image_read_mask),
       .return_valid        (return_valid),
       .return_kind         (return_kind),
       .return_mine         (return_mine),
@@ -542,6 +591,7 @@ module jk_se #(
       .mode_decoder_restore_valid(decoder_restore_valid),
       .mode_decoder_restore_range(decoder_restore_range[0*9+:9]),
       .mode_decoder_restore_offset(decoder_restore_offset[0*9+:9]),
+      .mode_ctu_begin_valid(tree_ctu_begin),
       .ctu_start_allowed(ctu_start_allowed),
       .s_above_valid(above_valid),
       .s_above_ready(above_ready),
@@ -781,56 +831,56 @@ module jk_se #(
   wire level_record_end;
 
   jk_pe_lvl level (
-      .clk               (clk),
-      .rst_n             (partition_rst_n),
-      .slice_start       (slice_start),
-      .slice_first_row   (slice_first_row),
-      .slice_row_step    (slice_row_step),
-      .slice_ctus        (slice_ctus),
-      .frame_columns     (frame_columns),
-      .frame_rows        (frame_rows),
-      .frame_width8      (frame_width8),
-      .frame_height8     (frame_height8),
-      .bin_cap           (bin_cap),
-      .stop_valid        (stop_valid),
-      .stop_row          (stop_row),
-      .stop_column       (stop_column),
-      .stop_rank         (stop_rank),
-      .ctu_done_valid    (part_ctu_done_valid[4]),
-      .ctu_done_row      (part_ctu_done_row[4*`JK_ROW_W+:`JK_ROW_W]),
-      .ctu_done_column   (part_ctu_done_column[4*`JK_COLUMN_W+:`JK_COLUMN_W]),
-      .error_valid       (part_error_valid[4]),
-      .error_status      (part_error_status[4*`JK_STATUS_W+:`JK_STATUS_W]),
-      .error_row         (part_error_row[4*`JK_ROW_W+:`JK_ROW_W]),
-      .error_column      (part_error_column[4*`JK_COLUMN_W+:`JK_COLUMN_W]),
-      .slice_done        (part_slice_done[4]),
-      .bins_decoded      (part_bins[4*3+:3]),
-      .bank_read_enable  (bank_read_enable[4]),
-      .bank_read_address (bank_read_address[4*`JK_CONTEXT_INDEX_W+:`JK_CONTEXT_INDEX_W]),
-      .bank_read_data    (bank_read_data[4*`JK_CONTEXT_STATE_W+:`JK_CONTEXT_STATE_W]),
-      .bank_write_enable (bank_write_enable[4]),
-      .bank_write_address(bank_write_address[4*`JK_CONTEXT_INDEX_W+:`JK_CONTEXT_INDEX_W]),
-      .bank_write_data   (bank_write_data[4*`JK_CONTEXT_STATE_W+:`JK_CONTEXT_STATE_W]),
-      .bits_window       (bits_window[4*`JK_WINDOW_BITS+:`JK_WINDOW_BITS]),
-      .bits_valid        (bits_valid[4*6+:6]),
-      .bits_past_end     (bits_past_end[4*`JK_WINDOW_BITS+:`JK_WINDOW_BITS]),
-      .bits_poison_window(bits_poison_window[4*`JK_WINDOW_BITS+:`JK_WINDOW_BITS]),
-      .bits_poison_read  (bits_poison_read[4*`JK_WINDOW_BITS+:`JK_WINDOW_BITS]),
-      .bits_length_zero  (bits_length_zero[4]),
-      .bits_at_end       (bits_at_end[4]),
-      .bits_consume      (bits_consume[4*6+:6]),
-      .decoder_range     (decoder_range[4*9+:9]),
-      .decoder_offset    (decoder_offset[4*9+:9]),
-      .decoder_restore_valid(decoder_restore_valid),
-      .decoder_restore_range(decoder_restore_range[4*9+:9]),
+      .clk                   (clk),
+      .rst_n                 (partition_rst_n),
+      .slice_start           (slice_start),
+      .slice_first_row       (slice_first_row),
+      .slice_row_step        (slice_row_step),
+      .slice_ctus            (slice_ctus),
+      .frame_columns         (frame_columns),
+      .frame_rows            (frame_rows),
+      .frame_width8          (frame_width8),
+      .frame_height8         (frame_height8),
+      .bin_cap               (bin_cap),
+      .stop_valid            (stop_valid),
+      .stop_row              (stop_row),
+      .stop_column           (stop_column),
+      .stop_rank             (stop_rank),
+      .ctu_done_valid        (part_ctu_done_valid[4]),
+      .ctu_done_row          (part_ctu_done_row[4*`JK_ROW_W+:`JK_ROW_W]),
+      .ctu_done_column       (part_ctu_done_column[4*`JK_COLUMN_W+:`JK_COLUMN_W]),
+      .error_valid           (part_error_valid[4]),
+      .error_status          (part_error_status[4*`JK_STATUS_W+:`JK_STATUS_W]),
+      .error_row             (part_error_row[4*`JK_ROW_W+:`JK_ROW_W]),
+      .error_column          (part_error_column[4*`JK_COLUMN_W+:`JK_COLUMN_W]),
+      .slice_done            (part_slice_done[4]),
+      .bins_decoded          (part_bins[4*3+:3]),
+      .bank_read_enable      (bank_read_enable[4]),
+      .bank_read_address     (bank_read_address[4*`JK_CONTEXT_INDEX_W+:`JK_CONTEXT_INDEX_W]),
+      .bank_read_data        (bank_read_data[4*`JK_CONTEXT_STATE_W+:`JK_CONTEXT_STATE_W]),
+      .bank_write_enable     (bank_write_enable[4]),
+      .bank_write_address    (bank_write_address[4*`JK_CONTEXT_INDEX_W+:`JK_CONTEXT_INDEX_W]),
+      .bank_write_data       (bank_write_data[4*`JK_CONTEXT_STATE_W+:`JK_CONTEXT_STATE_W]),
+      .bits_window           (bits_window[4*`JK_WINDOW_BITS+:`JK_WINDOW_BITS]),
+      .bits_valid            (bits_valid[4*6+:6]),
+      .bits_past_end         (bits_past_end[4*`JK_WINDOW_BITS+:`JK_WINDOW_BITS]),
+      .bits_poison_window    (bits_poison_window[4*`JK_WINDOW_BITS+:`JK_WINDOW_BITS]),
+      .bits_poison_read      (bits_poison_read[4*`JK_WINDOW_BITS+:`JK_WINDOW_BITS]),
+      .bits_length_zero      (bits_length_zero[4]),
+      .bits_at_end           (bits_at_end[4]),
+      .bits_consume          (bits_consume[4*6+:6]),
+      .decoder_range         (decoder_range[4*9+:9]),
+      .decoder_offset        (decoder_offset[4*9+:9]),
+      .decoder_restore_valid (decoder_restore_valid),
+      .decoder_restore_range (decoder_restore_range[4*9+:9]),
       .decoder_restore_offset(decoder_restore_offset[4*9+:9]),
-      .s_token_valid     (level_token_valid),
-      .s_token_ready     (level_token_ready),
-      .s_token_data      (level_token_data),
-      .m_record_valid    (level_record_valid),
-      .m_record_ready    (level_record_ready),
-      .m_record_data     (level_record_data),
-      .m_record_end      (level_record_end)
+      .s_token_valid         (level_token_valid),
+      .s_token_ready         (level_token_ready),
+      .s_token_data          (level_token_data),
+      .m_record_valid        (level_record_valid),
+      .m_record_ready        (level_record_ready),
+      .m_record_data         (level_record_data),
+      .m_record_end          (level_record_end)
   );
 
   // ===========================================================================
@@ -881,6 +931,10 @@ module jk_se #(
   // ===========================================================================
   // Record assembly and commit
   // ===========================================================================
+  wire record_lane_valid;
+  wire [`JK_RECORD_W-1:0] record_lane_data;
+  wire record_lane_end;
+
   jk_se_assembler assembler (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -891,6 +945,10 @@ module jk_se #(
       .slice_ctus        (slice_ctus),
       .frame_columns     (frame_columns),
       .region_bytes      (region_bytes),
+      .base_bytes        (resuming ? resume_bytes : 32'd0),
+      .base_ctus         (resuming ? resume_ctus[13:0] : 14'd0),
+      .lane_end_hold     (lane_end_hold),
+      .lane_end_saved    (save_end),
       .stop_valid        (stop_valid),
       .stop_row          (stop_row),
       .stop_column       (stop_column),
@@ -904,10 +962,10 @@ module jk_se #(
       .s_level_ready     (level_out_ready),
       .s_level_data      (level_out_entry[`JK_RECORD_W-1:0]),
       .s_level_end       (level_out_entry[`JK_RECORD_W]),
-      .m_lane_valid      (m_lane_valid),
+      .m_lane_valid      (record_lane_valid),
       .m_lane_ready      (m_lane_ready),
-      .m_lane_data       (m_lane_data),
-      .m_lane_end        (m_lane_end),
+      .m_lane_data       (record_lane_data),
+      .m_lane_end        (record_lane_end),
       .budget_valid      (budget_valid),
       .budget_row        (budget_row),
       .budget_column     (budget_column),
@@ -916,7 +974,7 @@ module jk_se #(
       .commit_column     (commit_column),
       .current_row       (current_row),
       .current_column    (current_column),
-      .ctu_start_allowed (ctu_start_allowed),
+      .ctu_start_allowed (commit_start_allowed),
       .committed_bytes   (committed_bytes),
       .committed_ctus    (committed_ctus),
       .done              (assembler_done),
@@ -976,31 +1034,153 @@ module jk_se #(
   // ===========================================================================
   // Preemption
   // ===========================================================================
-  // Held low until the save and restore sequencers are in place
-  assign suspend_ready        = 1'b0;
-  assign remaining_bits       = 35'd0;
-  assign suspend_answer_valid = 1'b0;
-  assign suspend_answer_take  = 1'b0;
-  assign suspend_answer_group = 8'd0;
-  assign suspend_done         = 1'b0;
-  assign m_lane_save          = 1'b0;
-  assign m_lane_address       = 37'd0;
-  assign m_lane_seek          = 1'b0;
+  // Held low until the whole engine side has run at the top level
+  assign suspend_ready = 1'b0;
 
-  // Restore held inactive
-  assign decoder_restore_valid  = 1'b0;
-  assign decoder_restore_range  = {(PARTITIONS * 9) {1'b0}};
-  assign decoder_restore_offset = {(PARTITIONS * 9) {1'b0}};
-  assign stream_resume = 1'b0;
-  assign stream_restore_valid = 1'b0;
-  assign stream_restore_bit_count = {(PARTITIONS * 32) {1'b0}};
+  // A resume holds the streams until the restore
+  assign stream_resume = start_resume;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_sequencers = &{
-    1'b0, start_resume, start_save_address, suspend_request, suspend_group_valid, suspend_group,
-    decoder_range, decoder_offset, stream_bit_count, stream_remaining_bits
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The save area starts on a 4 KB granule
+  wire unused_save_offset = &{1'b0, start_save_address[11:0]};
+
+  // CTU counts and groups stop below 2^14 and 2^7
+  wire unused_position_top = &{1'b0, resume_ctus[15:14], resume_group[7]};
+
+  assign remaining_bits = stream_remaining_bits;
+
+  // Partition 0 waits while the first engine answers a request
+  assign ctu_start_allowed = commit_start_allowed && !start_hold;
+
+  // The engine has ended its row of the target group
+  assign watchdog_pause = boundary_valid && (current_row == boundary_row);
+
+  // Boundary and save
+  wire save_valid;
+  wire [63:0] save_data;
+  wire [36:0] save_address;
+  wire unused_ready;
+
+  jk_se_suspend suspend (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start_valid         (start_valid),
+      .start_save_granule  (start_save_address[`JK_ADDR_W-1:12]),
+      .first_engine        (first_engine_reg),
+      .slice_index         (slice_index_reg),
+      .slices_log2         (slices_log2_reg),
+      .slice_start         (slice_start),
+      .slice_first_row     (slice_first_row),
+      .frame_rows          (frame_rows),
+      .frame_columns       (frame_columns),
+      .frame_width8        (frame_width8),
+      .running             (slice_running),
+      .tree_ctu_begin      (tree_ctu_begin),
+      .suspend_request     (suspend_request),
+      .suspend_group_valid (suspend_group_valid),
+      .suspend_group       (suspend_group),
+      .suspend_ready       (unused_ready),
+      .suspend_answer_valid(suspend_answer_valid),
+      .suspend_answer_take (suspend_answer_take),
+      .suspend_answer_group(suspend_answer_group),
+      .suspend_done        (suspend_done),
+      .start_hold          (start_hold),
+      .boundary_valid      (boundary_valid),
+      .boundary_row        (boundary_row),
+      .lane_end_hold       (lane_end_hold),
+      .save_start          (save_start),
+      .save_stop           (frame_stop_valid || abort),
+      .save_finished       (save_finished),
+      .committed_bytes     (committed_bytes),
+      .committed_ctus      (committed_ctus),
+      .decoder_range       (decoder_range),
+      .decoder_offset      (decoder_offset),
+      .stream_bit_count    (stream_bit_count),
+      .save_read_enable    (save_read_enable),
+      .save_read_index     (save_read_index),
+      .save_read_data      (save_read_data),
+      .line_read_enable    (line_read_enable),
+      .line_read_index     (line_read_index),
+      .line_read_data      (line_read_data),
+      .line_row_end        (line_row_end),
+      .m_save_valid        (save_valid),
+      .m_save_ready        (m_lane_ready),
+      .m_save_data         (save_data),
+      .m_save_address      (save_address),
+      .m_save_end          (save_end)
+  );
+
+  // Restore
+  wire resume_read_valid;
+  wire [`JK_ADDR_W-1:0] resume_read_address;
+  wire resume_read_beats;
+  wire [`JK_CHANNEL_W-1:0] resume_read_channel;
+  wire [NUM_ENGINES-1:0] resume_read_mask;
+  wire seek_valid;
+  wire [63:0] seek_data;
+
+  jk_se_resume #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) resume (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .start_valid             (start_valid),
+      .start_save_granule      (start_save_address[`JK_ADDR_W-1:12]),
+      .start_channel           (start_channel),
+      .engine_select           (engine_select_reg),
+      .first_engine            (first_engine_reg),
+      .slice_index             (slice_index_reg),
+      .frame_columns           (frame_columns),
+      .restore_start           (restore_start),
+      .restore_stop            (restore_stop),
+      .restore_done            (restore_done),
+      .restore_ended           (restore_ended),
+      .restore_error           (restore_error),
+      .restore_quiet           (restore_quiet),
+      .m_read_valid            (resume_read_valid),
+      .m_read_ready            (m_context_read_ready),
+      .m_read_address          (resume_read_address),
+      .m_read_beats            (resume_read_beats),
+      .m_read_channel          (resume_read_channel),
+      .m_read_mask             (resume_read_mask),
+      .return_valid            (return_valid),
+      .return_kind             (return_kind),
+      .return_mine             (return_mine),
+      .return_data             (return_data),
+      .return_poison           (return_poison),
+      .restore_write_enable    (restore_write_enable),
+      .restore_write_index     (restore_write_index),
+      .restore_write_data      (restore_write_data),
+      .line_write_enable       (line_write_enable),
+      .line_write_index        (line_write_index),
+      .line_write_data         (line_write_data),
+      .line_row_loaded         (line_row_loaded),
+      .decoder_restore_valid   (decoder_restore_valid),
+      .decoder_restore_range   (decoder_restore_range),
+      .decoder_restore_offset  (decoder_restore_offset),
+      .stream_restore_valid    (stream_restore_valid),
+      .stream_restore_bit_count(stream_restore_bit_count),
+      .resume_group            (resume_group),
+      .resume_bytes            (resume_bytes),
+      .resume_ctus             (resume_ctus),
+      .m_seek_valid            (seek_valid),
+      .m_seek_ready            (m_lane_ready),
+      .m_seek_data             (seek_data)
+  );
+
+  // Context read requester: the image load, then the save area
+  assign m_context_read_valid = image_read_valid || resume_read_valid;
+  assign m_context_read_address = resume_read_valid ? resume_read_address : image_read_address;
+  assign m_context_read_beats = resume_read_valid ? resume_read_beats : image_read_beats;
+  assign m_context_read_channel = resume_read_valid ? resume_read_channel : image_read_channel;
+  assign m_context_read_mask = resume_read_valid ? resume_read_mask : image_read_mask;
+
+  // Record lane: the seek word, the records, then the save words
+  assign m_lane_valid = record_lane_valid || save_valid || seek_valid;
+  assign m_lane_data = save_valid ? save_data : (seek_valid ? seek_data : record_lane_data);
+  assign m_lane_end = record_lane_end || save_end;
+  assign m_lane_save = save_valid;
+  assign m_lane_address = save_address;
+  assign m_lane_seek = seek_valid;
 
   // ===========================================================================
   // Statistics

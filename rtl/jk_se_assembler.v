@@ -17,6 +17,10 @@ module jk_se_assembler (
     input wire [         13:0] slice_ctus,
     input wire [          7:0] frame_columns,
     input wire [         31:0] region_bytes,
+    input wire [         31:0] base_bytes,
+    input wire [         13:0] base_ctus,
+    input wire                 lane_end_hold,
+    input wire                 lane_end_saved,
 
     // Stop point
     input wire                    stop_valid,
@@ -99,6 +103,7 @@ module jk_se_assembler (
   reg [13:0] row_ctus_reg, row_ctus_next;
   reg [31:0] committed_bytes_reg;
   reg [13:0] committed_ctus_reg;
+  reg [13:0] ctu_base_reg, ctu_base_next;
 
   reg lane_valid_reg, lane_valid_next;
   reg [`JK_RECORD_W-1:0] lane_data_reg, lane_data_next;
@@ -152,6 +157,7 @@ module jk_se_assembler (
   wire take_over = in_section && !stop_reached && source_valid && !source_end && !region_has_room;
   wire take = take_end || take_record || take_over;
   wire discarding = (state_reg == STATE_DISCARD) || (state_reg == STATE_END);
+  wire [31:0] region_left = region_bytes - base_bytes;
 
   // ===========================================================================
   // Next state
@@ -166,6 +172,7 @@ module jk_se_assembler (
     room_next = room_reg;
     last_bytes_next = last_bytes_reg;
     last_ctus_next = last_ctus_reg;
+    ctu_base_next = ctu_base_reg;
     row_bytes_next = row_bytes_reg;
     row_ctus_next = row_ctus_reg;
     lane_valid_next = lane_valid_reg && !m_lane_ready;
@@ -208,12 +215,12 @@ module jk_se_assembler (
           commit_column_next = ctu_column_reg;
           ctu_index_next = ctu_index_reg + 14'd1;
           last_bytes_next = passed_bytes_reg;
-          last_ctus_next = ctu_index_reg + 14'd1;
+          last_ctus_next = ctu_base_reg + ctu_index_reg + 14'd1;
           if (last_column) begin
             ctu_column_next = {`JK_COLUMN_W{1'b0}};
             ctu_row_next = ctu_row_reg + {3'd0, slice_row_step};
             row_bytes_next = passed_bytes_reg;
-            row_ctus_next = ctu_index_reg + 14'd1;
+            row_ctus_next = ctu_base_reg + ctu_index_reg + 14'd1;
           end else begin
             ctu_column_next = ctu_column_reg + 7'd1;
           end
@@ -222,8 +229,13 @@ module jk_se_assembler (
       end
 
       STATE_DISCARD, STATE_END: begin
-        if (!lane_valid_reg && !lane_end_sent_reg) begin
+        // A suspension ends the lane after its save words
+        if (!lane_valid_reg && !lane_end_sent_reg && !lane_end_hold) begin
           lane_end_next = 1'b1;
+          lane_end_sent_next = 1'b1;
+        end
+        // The save sequence ended the lane in place of the records
+        if (lane_end_saved) begin
           lane_end_sent_next = 1'b1;
         end
       end
@@ -237,13 +249,15 @@ module jk_se_assembler (
       ctu_index_next = 14'd0;
       ctu_row_next = slice_first_row;
       ctu_column_next = {`JK_COLUMN_W{1'b0}};
-      passed_bytes_next = 32'd0;
-      remaining_next = region_bytes;
-      room_next = |region_bytes[31:3];
-      last_bytes_next = 32'd0;
-      last_ctus_next = 14'd0;
-      row_bytes_next = 32'd0;
-      row_ctus_next = 14'd0;
+      // A resumed slice continues from its committed counts
+      passed_bytes_next = base_bytes;
+      remaining_next = region_left;
+      room_next = |region_left[31:3];
+      last_bytes_next = base_bytes;
+      last_ctus_next = base_ctus;
+      row_bytes_next = base_bytes;
+      row_ctus_next = base_ctus;
+      ctu_base_next = base_ctus;
       lane_end_sent_next = 1'b0;
     end
   end
@@ -287,6 +301,7 @@ module jk_se_assembler (
       last_ctus_reg     <= 14'd0;
       row_bytes_reg     <= 32'd0;
       row_ctus_reg      <= 14'd0;
+      ctu_base_reg      <= 14'd0;
     end else begin
       state_reg         <= state_next;
       ahead_reg         <= ahead_next;
@@ -306,6 +321,7 @@ module jk_se_assembler (
       last_ctus_reg     <= last_ctus_next;
       row_bytes_reg     <= row_bytes_next;
       row_ctus_reg      <= row_ctus_next;
+      ctu_base_reg      <= ctu_base_next;
     end
   end
 
@@ -360,7 +376,7 @@ module jk_se_assembler (
   assign ctu_start_allowed = start_allowed;
   assign committed_bytes = committed_bytes_reg;
   assign committed_ctus = {2'd0, committed_ctus_reg};
-  assign done = discarding && lane_end_sent_reg && !lane_valid_reg;
+  assign done = discarding && (lane_end_sent_reg || lane_end_hold) && !lane_valid_reg;
   assign progress = take || (lane_valid_reg && m_lane_ready) || commit_now;
 
 endmodule

@@ -18,6 +18,7 @@ module jk_se_control (
     input wire [             31:0] start_region_bytes,
     input wire                     start_first,
     input wire [             31:0] watchdog_limit,
+    input wire                     start_resume,
     // The scheduler contract names this port; it is no C++ symbol here
     /* verilator lint_off SYMRSVDWORD */
     input wire                     abort,
@@ -78,6 +79,21 @@ module jk_se_control (
     input wire                    neighbor_done,
     input wire                    progress,
 
+    // Suspension and resume
+    input  wire                 boundary_valid,
+    input  wire [`JK_ROW_W-1:0] boundary_row,
+    input  wire                 watchdog_pause,
+    output wire                 save_start,
+    input  wire                 save_finished,
+    output wire                 restore_start,
+    output wire                 restore_stop,
+    input  wire                 restore_done,
+    input  wire                 restore_ended,
+    input  wire                 restore_error,
+    input  wire                 restore_quiet,
+    input  wire [`JK_ROW_W-1:0] resume_group,
+    output wire                 resuming,
+
     // Stop point to the partitions and the assembler
     output wire                    stop_valid,
     output wire [   `JK_ROW_W-1:0] stop_row,
@@ -100,15 +116,19 @@ module jk_se_control (
   // ===========================================================================
   // Encodings
   // ===========================================================================
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
-  localparam [STATE_W-1:0] STATE_HEADER = 3'd1;
-  localparam [STATE_W-1:0] STATE_GEOMETRY = 3'd2;
-  localparam [STATE_W-1:0] STATE_SIZE = 3'd3;
-  localparam [STATE_W-1:0] STATE_LOAD = 3'd4;
-  localparam [STATE_W-1:0] STATE_RUN = 3'd5;
-  localparam [STATE_W-1:0] STATE_FINISH = 3'd6;
-  localparam [STATE_W-1:0] STATE_DONE = 3'd7;
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] STATE_IDLE = 4'd0;
+  localparam [STATE_W-1:0] STATE_HEADER = 4'd1;
+  localparam [STATE_W-1:0] STATE_GEOMETRY = 4'd2;
+  localparam [STATE_W-1:0] STATE_SIZE = 4'd3;
+  localparam [STATE_W-1:0] STATE_LOAD = 4'd4;
+  localparam [STATE_W-1:0] STATE_RUN = 4'd5;
+  localparam [STATE_W-1:0] STATE_FINISH = 4'd6;
+  localparam [STATE_W-1:0] STATE_DONE = 4'd7;
+  localparam [STATE_W-1:0] STATE_RESTORE = 4'd8;
+  localparam [STATE_W-1:0] STATE_RESIZE = 4'd9;
+  localparam [STATE_W-1:0] STATE_SAVE = 4'd10;
+  localparam [STATE_W-1:0] STATE_SUSPENDED = 4'd11;
 
   // Error sources: five partitions, then the assembler's BUDGET
   localparam SOURCES = `JK_PARTITIONS + 1;
@@ -131,6 +151,11 @@ module jk_se_control (
   reg [`JK_BIN_CAP_W-1:0] bin_cap_reg, bin_cap_next;
   reg [31:0] region_bytes_reg, region_bytes_next;
   reg [31:0] watchdog_limit_reg, watchdog_limit_next;
+  reg resume_reg, resume_next;
+  reg [`JK_ROW_W-1:0] first_row_reg, first_row_next;
+  reg save_start_reg, save_start_next;
+  reg restore_start_reg, restore_start_next;
+  reg dropped_reg, dropped_next;
 
   reg [`JK_ROW_W-1:0] slice_rows_reg, slice_rows_next;
   reg [7:0] frame_columns_reg, frame_columns_next;
@@ -202,11 +227,21 @@ module jk_se_control (
   wire [15:0] height_in = bsfe_height;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A resume begins at row (j + 1) S + s, after j + 1 rows of the slice
+  wire [`JK_ROW_W-1:0] resume_rows = resume_group + 7'd1;
+  wire [`JK_ROW_W-1:0] resume_first_row = (resume_rows << slices_log2_reg) +
+      {4'd0, slice_index_reg};
+
   // ===========================================================================
   // Watchdog
   // ===========================================================================
-  wire working = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE);
-  wire watchdog_fire = working && !progress && !own_locked_reg &&
+  wire working = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE) &&
+      (state_reg != STATE_SUSPENDED);
+  // The watchdog rests from the boundary until the gang is freed, and
+  // through a restore
+  wire watchdog_rest = watchdog_pause || (state_reg == STATE_SAVE) ||
+      (state_reg == STATE_RESTORE) || (state_reg == STATE_RESIZE);
+  wire watchdog_fire = working && !progress && !own_locked_reg && !watchdog_rest &&
       (watchdog_limit_reg != 32'd0) && (watchdog_count_reg == watchdog_limit_reg);
 
   // ===========================================================================
@@ -225,6 +260,11 @@ module jk_se_control (
     bin_cap_next = bin_cap_reg;
     region_bytes_next = region_bytes_reg;
     watchdog_limit_next = watchdog_limit_reg;
+    resume_next = resume_reg;
+    first_row_next = first_row_reg;
+    save_start_next = 1'b0;
+    restore_start_next = 1'b0;
+    dropped_next = dropped_reg || frame_stop_valid || abort;
     slice_rows_next = slice_rows_reg;
     frame_columns_next = frame_columns_reg;
     slice_ctus_next = slice_ctus_reg;
@@ -283,7 +323,7 @@ module jk_se_control (
     end
 
     // Watchdog
-    if (!working || progress || own_locked_reg) begin
+    if (!working || progress || own_locked_reg || watchdog_rest) begin
       watchdog_count_next = 32'd0;
     end else begin
       watchdog_count_next = watchdog_count_reg + 32'd1;
@@ -308,7 +348,18 @@ module jk_se_control (
           bsfe_abort_next = 1'b1;
         end else if (bsfe_header_done) begin
           header_done_next = 1'b1;
-          if (bsfe_header_error) begin
+          if (bsfe_header_error && resume_reg) begin
+            // A header that fails at a resume ends the frame as RESTORE
+            if (!own_locked_reg) begin
+              own_valid_next  = 1'b1;
+              own_status_next = `JK_STATUS_RESTORE;
+              own_key_next    = {KEY_W{1'b0}};
+            end
+            state_next = STATE_FINISH;
+            settle_next = SETTLE_CYCLES;
+            slice_skip_next = 1'b1;
+            bsfe_abort_next = 1'b1;
+          end else if (bsfe_header_error) begin
             header_error_next = 1'b1;
             state_next = STATE_FINISH;
             settle_next = SETTLE_CYCLES;
@@ -359,13 +410,16 @@ module jk_se_control (
             // Image errors are located at CTU (0, 0), partition 0
             if (!own_locked_reg) begin
               own_valid_next  = 1'b1;
-              own_status_next = load_status;
+              own_status_next = resume_reg ? `JK_STATUS_RESTORE : load_status;
               own_key_next    = {KEY_W{1'b0}};
             end
             state_next = STATE_FINISH;
             settle_next = SETTLE_CYCLES;
             slice_skip_next = 1'b1;
             bsfe_abort_next = 1'b1;
+          end else if (resume_reg) begin
+            state_next = STATE_RESTORE;
+            restore_start_next = 1'b1;
           end else begin
             state_next = STATE_RUN;
             settle_next = SETTLE_CYCLES;
@@ -375,17 +429,66 @@ module jk_se_control (
         end
       end
 
+      STATE_RESTORE: begin
+        if (restore_done) begin
+          slice_rows_next = slice_rows_reg - resume_rows;
+          first_row_next = resume_first_row;
+          state_next = STATE_RESIZE;
+        end else if (restore_ended) begin
+          if (restore_error && !own_locked_reg) begin
+            own_valid_next  = 1'b1;
+            own_status_next = `JK_STATUS_RESTORE;
+            own_key_next    = {KEY_W{1'b0}};
+          end
+          state_next = STATE_FINISH;
+          settle_next = SETTLE_CYCLES;
+          slice_skip_next = 1'b1;
+          bsfe_abort_next = 1'b1;
+        end
+      end
+
+      STATE_RESIZE: begin
+        slice_ctus_next = ctus_product[13:0];
+        state_next = STATE_RUN;
+        settle_next = SETTLE_CYCLES;
+        slice_start_next = 1'b1;
+        started_next = 1'b1;
+      end
+
       STATE_RUN: begin
         if ((settle_reg == 2'd0) && all_partitions_done && assembler_done && neighbor_done) begin
-          state_next = STATE_FINISH;
+          settle_next = SETTLE_CYCLES;
+          // The streams run on through the save, so that every idle decoder
+          // can take its pending shift before its state is read
+          if (boundary_valid && !halt_reg && !own_valid_reg && !dropped_reg) begin
+            state_next = STATE_SAVE;
+            save_start_next = 1'b1;
+          end else begin
+            state_next = STATE_FINISH;
+            bsfe_abort_next = 1'b1;
+          end
+        end
+      end
+
+      STATE_SAVE: begin
+        if (save_finished) begin
+          state_next = dropped_reg ? STATE_FINISH : STATE_SUSPENDED;
           settle_next = SETTLE_CYCLES;
           bsfe_abort_next = 1'b1;
         end
       end
 
+      STATE_SUSPENDED: begin
+        // A frame stop after the save ends the slice with its counts
+        if (dropped_reg || halt_reg) begin
+          state_next  = STATE_FINISH;
+          settle_next = SETTLE_CYCLES;
+        end
+      end
+
       STATE_FINISH: begin
         if ((settle_reg == 2'd0) && bsfe_reads_idle && partition_fifos_empty &&
-            assembler_done && neighbor_done && !load_pending_reg) begin
+            assembler_done && neighbor_done && !load_pending_reg && restore_quiet) begin
           state_next = STATE_DONE;
         end
       end
@@ -405,6 +508,11 @@ module jk_se_control (
       bin_cap_next = start_bin_cap;
       region_bytes_next = start_region_bytes;
       watchdog_limit_next = watchdog_limit;
+      resume_next = start_resume;
+      first_row_next = {4'd0, start_slice_index};
+      save_start_next = 1'b0;
+      restore_start_next = 1'b0;
+      dropped_next = 1'b0;
       slice_rows_next = 7'd0;
       slice_ctus_next = 14'd0;
       header_done_next = 1'b0;
@@ -427,6 +535,7 @@ module jk_se_control (
   // is held until the next start, because the frame broadcast ends when the
   // gang is released.
   wire [KEY_W-1:0] frame_stop_key = {frame_stop_row, frame_stop_column, frame_stop_rank};
+  wire [KEY_W-1:0] boundary_key = {boundary_row, {`JK_COLUMN_W{1'b0}}, 3'd0};
   wire own_stop_earlier = own_valid_reg && (!stop_valid_reg || (own_key_reg < stop_key_reg));
   reg held_valid;
   reg [KEY_W-1:0] held_key;
@@ -438,6 +547,11 @@ module jk_se_control (
     stop_key_next = held_key;
     if (frame_stop_valid && (!held_valid || (frame_stop_key < held_key))) begin
       stop_key_next = frame_stop_key;
+    end
+    // The suspension boundary stops the slice before row (j + 1) S + s
+    if (boundary_valid && (!stop_valid_next || (boundary_key < stop_key_next))) begin
+      stop_valid_next = 1'b1;
+      stop_key_next   = boundary_key;
     end
     if (halt_reg || abort) begin
       stop_valid_next = 1'b1;
@@ -470,6 +584,9 @@ module jk_se_control (
       own_locked_reg     <= 1'b0;
       stop_valid_reg     <= 1'b0;
       watchdog_count_reg <= 32'd0;
+      save_start_reg     <= 1'b0;
+      restore_start_reg  <= 1'b0;
+      dropped_reg        <= 1'b0;
     end else begin
       state_reg          <= state_next;
       settle_reg         <= settle_next;
@@ -488,6 +605,9 @@ module jk_se_control (
       own_locked_reg     <= own_locked_next;
       stop_valid_reg     <= stop_valid_next;
       watchdog_count_reg <= watchdog_count_next;
+      save_start_reg     <= save_start_next;
+      restore_start_reg  <= restore_start_next;
+      dropped_reg        <= dropped_next;
     end
   end
 
@@ -501,6 +621,8 @@ module jk_se_control (
       bin_cap_reg        <= {`JK_BIN_CAP_W{1'b0}};
       region_bytes_reg   <= 32'd0;
       watchdog_limit_reg <= 32'd0;
+      resume_reg         <= 1'b0;
+      first_row_reg      <= {`JK_ROW_W{1'b0}};
       slice_rows_reg     <= {`JK_ROW_W{1'b0}};
       frame_columns_reg  <= 8'd0;
       slice_ctus_reg     <= 14'd0;
@@ -514,6 +636,8 @@ module jk_se_control (
       bin_cap_reg        <= bin_cap_next;
       region_bytes_reg   <= region_bytes_next;
       watchdog_limit_reg <= watchdog_limit_next;
+      resume_reg         <= resume_next;
+      first_row_reg      <= first_row_next;
       slice_rows_reg     <= slice_rows_next;
       frame_columns_reg  <= frame_columns_next;
       slice_ctus_reg     <= slice_ctus_next;
@@ -544,9 +668,16 @@ module jk_se_control (
   assign slice_running = (state_reg == STATE_RUN) && (settle_reg == 2'd0);
   assign neighbor_keep = !halt_reg && ((state_reg == STATE_HEADER) ||
       (state_reg == STATE_GEOMETRY) || (state_reg == STATE_SIZE) ||
-      (state_reg == STATE_LOAD) || (state_reg == STATE_RUN));
+      (state_reg == STATE_LOAD) || (state_reg == STATE_RUN) ||
+      (state_reg == STATE_RESTORE) || (state_reg == STATE_RESIZE) ||
+      (state_reg == STATE_SAVE) || (state_reg == STATE_SUSPENDED));
 
-  assign slice_first_row = {4'd0, slice_index_reg};
+  assign save_start = save_start_reg;
+  assign restore_start = restore_start_reg;
+  assign restore_stop = halt_reg || dropped_reg;
+  assign resuming = resume_reg;
+
+  assign slice_first_row = first_row_reg;
   assign slice_row_step = row_step;
   assign slice_rows = slice_rows_reg;
   assign slice_ctus = slice_ctus_reg;

@@ -34,6 +34,8 @@ rtl/jk_pe_lvl.v
 rtl/jk_se_control.v
 rtl/jk_se_assembler.v
 rtl/jk_se_neighbor.v
+rtl/jk_se_suspend.v
+rtl/jk_se_resume.v
 rtl/jk_se.v
 dv/checkers/jk_fifo_checker.sv
 dv/checkers/jk_ad_checker.sv
