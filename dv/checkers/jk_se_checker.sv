@@ -50,6 +50,20 @@ module jk_se_checker (
     input wire m_lane_ready,
     input wire [`JK_RECORD_W-1:0] m_lane_data,
     input wire m_lane_end,
+    input wire m_lane_save,
+    input wire m_lane_seek,
+    input wire [31:0] base_bytes,
+
+    input wire first_engine,
+    input wire [1:0] slices_log2,
+    input wire suspend_request,
+    input wire suspend_answer_valid,
+    input wire suspend_answer_take,
+    input wire [7:0] suspend_answer_group,
+    input wire suspend_done,
+    input wire boundary_valid,
+    input wire lane_end_hold,
+    input wire line_row_loaded,
 
     input wire m_neighbor_valid,
     input wire m_neighbor_ready,
@@ -268,6 +282,11 @@ module jk_se_checker (
     end else begin
       if (s_neighbor_valid && s_neighbor_ready) words_in <= words_in + 16'd1;
       if (s_neighbor_row_end && (!s_neighbor_valid || s_neighbor_ready)) ends_in <= ends_in + 7'd1;
+      // A resume's line-buffer block is a whole row above the first one
+      if (line_row_loaded) begin
+        words_in <= words_in + 16'(frame_columns);
+        ends_in  <= ends_in + 7'd1;
+      end
       if (above_valid && above_ready) begin
         above_count <= above_count + 16'd1;
         if (last_column(above_column)) begin
@@ -322,18 +341,77 @@ module jk_se_checker (
       lane_bytes <= '0;
       words_out  <= '0;
     end else begin
-      if (m_lane_valid && m_lane_ready) lane_bytes <= lane_bytes + 32'd8;
+      if (m_lane_valid && m_lane_ready && !m_lane_save && !m_lane_seek) begin
+        lane_bytes <= lane_bytes + 32'd8;
+      end
       if (m_neighbor_valid && m_neighbor_ready) words_out <= words_out + 14'd1;
     end
   end
 
   lane_in_region :
-  assert property (slice_on |-> lane_bytes <= region_bytes)
+  assert property (slice_on |-> base_bytes + lane_bytes <= region_bytes)
   else $error("jk_se: %0d record bytes passed into a region of %0d", lane_bytes, region_bytes);
 
   neighbor_committed :
   assert property (slice_on && m_neighbor_valid |-> words_out < commits_out)
   else $error("jk_se: neighbor word %0d offered before its CTU committed", words_out);
+
+  // ===========================================================================
+  // Suspension
+  // ===========================================================================
+  // Every request to the first engine is answered within four cycles, and
+  // an answer only follows a request
+  answer_bound :
+  assert property (disable iff (!$sampled(rst_n) || $sampled(start_valid))
+                   suspend_request && first_engine |-> ##[0:4] suspend_answer_valid)
+  else $error("jk_se: suspension request not answered within four cycles");
+
+  answer_after_request :
+  assert property (suspend_answer_valid |-> $past(suspend_request) && first_engine)
+  else $error("jk_se: suspension answer without a request");
+
+  answer_pulse :
+  assert property (suspend_answer_valid |=> !suspend_answer_valid)
+  else $error("jk_se: suspension answer held");
+
+  // A boundary is taken only with two row groups after it
+  wire [7:0] group_rows_rounded = {1'b0, frame_rows} + (8'd1 << slices_log2) - 8'd1;
+  wire [7:0] group_count = group_rows_rounded >> slices_log2;
+
+  answer_take_limit :
+  assert property (suspend_answer_valid && suspend_answer_take |->
+                   {1'b0, suspend_answer_group} + 9'd3 <= {1'b0, group_count})
+  else $error("jk_se: boundary taken at group %0d of %0d", suspend_answer_group, group_count);
+
+  save_and_seek :
+  assert property (m_lane_valid |-> !(m_lane_save && m_lane_seek))
+  else $error("jk_se: lane word both save and seek");
+
+  // Records and save words: every record before the first save word
+  reg saving;
+  always @(posedge clk) begin
+    if (!rst_n || start_valid) begin
+      saving <= 1'b0;
+    end else if (m_lane_valid && m_lane_save) begin
+      saving <= 1'b1;
+    end
+  end
+
+  record_before_save :
+  assert property (saving && m_lane_valid |-> m_lane_save)
+  else $error("jk_se: record issued after a save word");
+
+  save_needs_boundary :
+  assert property (m_lane_valid && m_lane_save |-> lane_end_hold)
+  else $error("jk_se: save word without a suspension");
+
+  done_after_end :
+  assert property (suspend_done |-> $past(m_lane_end) && saving)
+  else $error("jk_se: suspension done before the lane ended");
+
+  suspend_done_pulse :
+  assert property (suspend_done |=> !suspend_done)
+  else $error("jk_se: suspension done held");
 
   done_quiet :
   assert property (slice_done |-> !m_lane_valid && !busy && !m_neighbor_valid)
@@ -380,6 +458,19 @@ bind jk_se jk_se_checker jk_se_checker_instance (
     .m_lane_ready          (m_lane_ready),
     .m_lane_data           (m_lane_data),
     .m_lane_end            (m_lane_end),
+    .m_lane_save           (m_lane_save),
+    .m_lane_seek           (m_lane_seek),
+    .base_bytes            (resuming ? resume_bytes : 32'd0),
+    .first_engine          (first_engine_reg),
+    .slices_log2           (slices_log2_reg),
+    .suspend_request       (suspend_request),
+    .suspend_answer_valid  (suspend_answer_valid),
+    .suspend_answer_take   (suspend_answer_take),
+    .suspend_answer_group  (suspend_answer_group),
+    .suspend_done          (suspend_done),
+    .boundary_valid        (boundary_valid),
+    .lane_end_hold         (lane_end_hold),
+    .line_row_loaded       (line_row_loaded),
     .m_neighbor_valid      (m_neighbor_valid),
     .m_neighbor_ready      (m_neighbor_ready),
     .m_neighbor_data       (m_neighbor_data),

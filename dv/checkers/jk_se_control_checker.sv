@@ -9,7 +9,7 @@ module jk_se_control_checker (
     input wire                    clk,
     input wire                    unit_rst_n,
     input wire                    start_valid,
-    input wire [             2:0] state_reg,
+    input wire [             3:0] state_reg,
     input wire                    slice_start,
     input wire                    slice_skip,
     input wire                    started_reg,
@@ -23,7 +23,13 @@ module jk_se_control_checker (
     input wire [`JK_STATUS_W-1:0] own_status_reg,
     input wire                    halt,
     input wire                    slice_done,
-    input wire                    header_error
+    input wire                    header_error,
+    input wire                    save_start,
+    input wire                    save_finished,
+    input wire                    restore_start,
+    input wire                    restore_done,
+    input wire                    resume_reg,
+    input wire                    boundary_valid
 );
 
   // Checks run once the unit's own reset has been seen, because the unit's
@@ -42,14 +48,19 @@ module jk_se_control_checker (
   endclocking
   default disable iff (!$sampled(rst_n));
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_LOAD = 3'd4;
-  localparam [2:0] STATE_RUN = 3'd5;
-  localparam [2:0] STATE_FINISH = 3'd6;
-  localparam [2:0] STATE_DONE = 3'd7;
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_LOAD = 4'd4;
+  localparam [3:0] STATE_RUN = 4'd5;
+  localparam [3:0] STATE_FINISH = 4'd6;
+  localparam [3:0] STATE_DONE = 4'd7;
+  localparam [3:0] STATE_RESTORE = 4'd8;
+  localparam [3:0] STATE_RESIZE = 4'd9;
+  localparam [3:0] STATE_SAVE = 4'd10;
+  localparam [3:0] STATE_SUSPENDED = 4'd11;
 
   start_from_load :
-  assert property (slice_start |-> $past(state_reg) == STATE_LOAD && state_reg == STATE_RUN)
+  assert property (slice_start |-> ($past(state_reg) == STATE_LOAD ||
+                                    $past(state_reg) == STATE_RESIZE) && state_reg == STATE_RUN)
   else $error("jk_se_control: slice started outside the image load");
 
   start_once :
@@ -61,7 +72,7 @@ module jk_se_control_checker (
   else $error("jk_se_control: slice both started and skipped");
 
   abort_on_finish :
-  assert property (bsfe_abort |-> state_reg == STATE_FINISH)
+  assert property (bsfe_abort |-> state_reg == STATE_FINISH || state_reg == STATE_SUSPENDED)
   else $error("jk_se_control: header reader aborted outside the finish");
 
   header_error_no_slice :
@@ -84,6 +95,28 @@ module jk_se_control_checker (
   done_level :
   assert property (slice_done |-> (state_reg == STATE_DONE) || (state_reg == STATE_IDLE))
   else $error("jk_se_control: slice done while working");
+
+  save_from_run :
+  assert property (save_start |-> $past(state_reg) == STATE_RUN && state_reg == STATE_SAVE &&
+                   $past(boundary_valid))
+  else $error("jk_se_control: save started outside a suspension");
+
+  save_ends :
+  assert property (state_reg == STATE_SAVE && save_finished |=> state_reg != STATE_SAVE)
+  else $error("jk_se_control: save finished and still saving");
+
+  restore_only_resume :
+  assert property (restore_start |-> resume_reg && state_reg == STATE_RESTORE)
+  else $error("jk_se_control: restore outside a resume");
+
+  resume_starts_after_restore :
+  assert property (slice_start && resume_reg |-> $past(state_reg) == STATE_RESIZE)
+  else $error("jk_se_control: resumed slice started before its restore");
+
+  restore_done_in_restore :
+  assert property (state_reg == STATE_RESIZE |-> $past(state_reg) == STATE_RESTORE &&
+                   $past(restore_done))
+  else $error("jk_se_control: slice resized without a restore");
 
   issue_once :
   assert property (load_start_issue |-> load_pending_reg ##1 !load_start_issue)
@@ -109,5 +142,11 @@ bind jk_se_control jk_se_control_checker jk_se_control_checker_instance (
     .own_status_reg    (own_status_reg),
     .halt              (halt),
     .slice_done        (slice_done),
-    .header_error      (header_error)
+    .header_error      (header_error),
+    .save_start        (save_start),
+    .save_finished     (save_finished),
+    .restore_start     (restore_start),
+    .restore_done      (restore_done),
+    .resume_reg        (resume_reg),
+    .boundary_valid    (boundary_valid)
 );
