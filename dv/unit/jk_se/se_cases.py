@@ -20,7 +20,14 @@ records_N.hex       64-bit committed records of the slice, in order
 neighbor_in_N.hex   72-bit {row_end, column[6:0], data[63:0]}: the previous
                     engine's properties, sent in this order
 neighbor_out_N.hex  72-bit, the same for the properties this engine must send
+save_N.hex          101-bit {word address[36:0], data[63:0]}: the save words of a
+                    suspension case, in lane order, for every row group that
+                    can be a boundary in turn (save_words of them each)
 ==================  ===========================================================
+
+A suspension case requests a suspension once the slice has committed
+suspend_at CTUs. The engine answers with its target group, so the expected
+save words are given for every boundary, from the model's state there.
 """
 
 import os
@@ -37,7 +44,11 @@ from dv.model import corrupt  # noqa: E402
 from dv.model.errors import (BUDGET, HEADER, LOCATION_SLICE, OK, READ, SYNTAX,  # noqa: E402
                              WINDOW, STATUS_NAMES)
 from dv.model.frame import encode_frame, region_bytes  # noqa: E402
+from dv.model.frame import open_frame  # noqa: E402
 from dv.model.generate import generate_picture, with_parameters  # noqa: E402
+from dv.model.preempt import boundaries, capture_state, row_groups  # noqa: E402
+from dv.model.save_area import (CONTEXT_BYTES, LINE_OFFSET, STATE_BYTES,  # noqa: E402
+                                save_words)
 from dv.model.syntax import INTRA, SKIP, PropertyMap, ctu_columns  # noqa: E402
 
 BEAT_BYTES = 32
@@ -49,6 +60,7 @@ MEMORY_BASE = CONTEXT_ADDRESS
 NO_BIN_CAP = 0xF_FFFF
 NO_REGION = 0x7FFF_FFC0
 MAX_BEATS = 1 << 16
+SAVE_ADDRESS = WINDOW_BASE + 0x10_0000
 
 # Expected-error modes
 EXPECT_NONE = 0
@@ -79,7 +91,8 @@ FIELDS = ("memory_beats", "window_base", "window_limit", "frame_address", "frame
           "watchdog_limit", "latency_fixed", "dead_after", "lane_mode", "neighbor_mode",
           "stop_valid", "stop_row", "stop_column", "stop_rank", "expect", "status", "row",
           "column", "rank", "bytes", "ctus", "neighbor_in", "neighbor_out", "flags",
-          "memory_base", "stop_delay", "neighbor_all", "abort_at")
+          "memory_base", "stop_delay", "neighbor_all", "abort_at", "save_address",
+          "suspend_at", "groups", "save_words")
 
 
 @dataclass
@@ -98,7 +111,9 @@ class SliceCase:
     expect_watchdog: bool = False
     stop_delay: int = 0
     abort_at: int = 0
+    suspend_at: int = 0
     fields: dict = field(default_factory=dict)
+    saves: list = field(default_factory=list)
     records: list = field(default_factory=list)
     neighbor_in: list = field(default_factory=list)
     neighbor_out: list = field(default_factory=list)
@@ -249,11 +264,57 @@ def finish(case):
         "memory_base": MEMORY_BASE,
         "stop_delay": case.stop_delay,
     }
+    groups = row_groups(rows, slices)
+    case.saves = suspension_saves(case) if case.suspend_at else []
+    case.fields.update({
+        "save_address": SAVE_ADDRESS,
+        "suspend_at": case.suspend_at,
+        "groups": groups,
+        "save_words": len(case.saves) // max(1, groups - 2) if case.saves else 0,
+    })
     case.summary = (f"{case.name}: {encoded.width}x{encoded.height} S={slices} slice {s},"
                     f" model {STATUS_NAMES[status]}"
                     + (f" at ({stop[0]}, {stop[1]}) rank {stop[2]}" if stop else "")
                     + f", {len(records)} records, {ctus} CTUs, {encoded.bins} bins")
     return case
+
+
+# =============================================================================
+# Suspension
+# =============================================================================
+def slice_save_words(state, width, s):
+    """The 64-bit save words of slice s at a boundary, in the engine's order.
+
+    The context block comes first, then the state block, then (first engine
+    only) the line-buffer block. Each is (word address from the area, data).
+    """
+    words = save_words(state, width)
+    blocks = [(CONTEXT_BYTES * s, CONTEXT_BYTES), (8192 + STATE_BYTES * s, STATE_BYTES)]
+    if s == 0:
+        blocks.append((LINE_OFFSET, 8 * ((width + 63) // 64)))
+    out = []
+    for start, size in blocks:
+        for offset in range(start, start + size, 8):
+            out.append((offset // 8, words[offset] | words[offset + 4] << 32))
+    return out
+
+
+def suspension_saves(case):
+    """Save words of the case's slice at every group that the engine can take."""
+    frame = case.frame
+    s = case.slice_index
+    width = frame.encoded.width
+    saves = []
+    slices = frame.descriptor.slices
+    for group in boundaries(frame.encoded.rows, slices):
+        if group > row_groups(frame.encoded.rows, slices) - 3:
+            break
+        decode = open_frame(frame.memory, frame.descriptor, frame.bin_cap, frame.max_width)
+        if not decode.decode_rows((group + 1) * slices):
+            raise SystemExit(f"{case.name}: frame fails before group {group}")
+        state = capture_state(decode, group)
+        saves.extend(slice_save_words(state, width, s))
+    return saves
 
 
 # =============================================================================
@@ -294,6 +355,10 @@ def write_cases(cases, folder):
                 with open(os.path.join(folder, f"neighbor_{kind}_{number}.hex"), "w") as out:
                     out.write("".join(f"{end << 71 | column << 64 | word:018x}\n"
                                       for end, column, word in items) or "0\n")
+            area = SAVE_ADDRESS // 8
+            with open(os.path.join(folder, f"save_{number}.hex"), "w") as out:
+                out.write("".join(f"{area + word:010x}{data:016x}\n"
+                                  for word, data in case.saves) or "0\n")
             values = " ".join(f"{case.fields[name]:x}" for name in FIELDS)
             listing.write(f"{case.name} {values}\n")
             print(case.summary)
@@ -394,6 +459,25 @@ def main_cases():
         stream = frame_case(256, 128, 1, seed, preset, "rate_" + preset)
         add(SliceCase("rate_" + preset, stream), latency_fixed=1, lane_mode=LANE_READY,
             flags=REPORT_RATE)
+    return cases
+
+
+def preempt_cases():
+    cases = []
+
+    def add(case, **settings):
+        for key, value in settings.items():
+            setattr(case, key, value)
+        cases.append(finish(case))
+
+    # One slice of eight rows, suspended in several groups and resumed
+    tall = frame_case(192, 512, 1, 41, "typical", "tall")
+    for at in (1, 7, 10, 16):
+        add(SliceCase(f"suspend_at_{at}", tall), suspend_at=at)
+    add(SliceCase("suspend_stalls", tall), suspend_at=13, lane_mode=LANE_STALLS)
+
+    # A request in the last two groups lapses and the slice runs on
+    add(SliceCase("suspend_lapse", tall), suspend_at=20)
     return cases
 
 

@@ -131,7 +131,7 @@ module tb_jk_se #(
   wire  [`JK_IMAGE_FIELDS_W-1:0] image_write_fields;
   wire                        image_written;
 
-  // Preemption, idle in these cases
+  // Preemption: the testbench plays the scheduler's part
   logic                       start_resume = 1'b0;
   logic [     `JK_ADDR_W-1:0] start_save_address = '0;
   logic                       suspend_request = 1'b0;
@@ -283,6 +283,10 @@ module tb_jk_se #(
     int          stop_delay;
     int          neighbor_all;
     int          abort_at;
+    logic [39:0] save_address;
+    int          suspend_at;
+    int          groups;
+    int          save_words;
   } case_t;
 
   case_t          cs;
@@ -290,6 +294,7 @@ module tb_jk_se #(
   logic   [ 63:0] expected_records   [MAX_RECORDS];
   logic   [ 71:0] neighbor_in        [  MAX_WORDS];
   logic   [ 71:0] neighbor_out       [  MAX_WORDS];
+  logic   [103:0] expected_saves     [  MAX_WORDS];
   logic           case_active = 1'b0;
   int             errors = 0;
   longint         cycle = 0;
@@ -502,11 +507,27 @@ module tb_jk_se #(
   int lane_after_end = 0;
   int stall_left = 0;
 
+  // Save words go to their own list, and a seek word sets the place of the
+  // next record
+  logic [100:0] lane_saves[MAX_WORDS];
+  int save_count = 0;
+  int seek_count = 0;
+  logic [63:0] seek_word = '0;
+
   always @(posedge clk) begin
     if (case_active && m_lane_valid && m_lane_ready) begin
-      if (lane_count < MAX_RECORDS) lane_records[lane_count] <= m_lane_data;
-      lane_count <= lane_count + 1;
-      if (lane_ends != 0) lane_after_end <= lane_after_end + 1;
+      if (m_lane_save) begin
+        if (save_count < MAX_WORDS) lane_saves[save_count] <= {m_lane_address, m_lane_data};
+        save_count <= save_count + 1;
+      end else if (m_lane_seek) begin
+        seek_count <= seek_count + 1;
+        seek_word  <= m_lane_data;
+        lane_count <= int'(m_lane_data[31:3]);
+      end else begin
+        if (lane_count < MAX_RECORDS) lane_records[lane_count] <= m_lane_data;
+        lane_count <= lane_count + 1;
+      end
+      if (lane_ends != 0 && !m_lane_seek) lane_after_end <= lane_after_end + 1;
     end
     if (case_active && m_lane_end) lane_ends <= lane_ends + 1;
     case (cs.lane_mode)
@@ -683,7 +704,7 @@ module tb_jk_se #(
     int n;
     n = $fscanf(
         fd,
-        "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+        "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
         cs.name,
         cs.memory_beats,
         cs.window_base,
@@ -718,9 +739,13 @@ module tb_jk_se #(
         cs.memory_base,
         cs.stop_delay,
         cs.neighbor_all,
-        cs.abort_at
+        cs.abort_at,
+        cs.save_address,
+        cs.suspend_at,
+        cs.groups,
+        cs.save_words
     );
-    ok = (n == 35);
+    ok = (n == 39);
   endtask
 
   task automatic reset_engine();
@@ -744,6 +769,8 @@ module tb_jk_se #(
     int slices;
     int width_columns;
     int records_checked;
+    int suspended;
+    int first_ends;
 
     slices = 1 << cs.slices_log2;
     for (int i = 0; i < MAX_BEATS; i++) memory[i] = '0;
@@ -755,6 +782,8 @@ module tb_jk_se #(
     if (cs.neighbor_in != 0) $readmemh(file, neighbor_in, 0, cs.neighbor_in - 1);
     $sformat(file, "neighbor_out_%0d.hex", number);
     if (cs.neighbor_all != 0) $readmemh(file, neighbor_out, 0, cs.neighbor_all - 1);
+    $sformat(file, "save_%0d.hex", number);
+    if (cs.save_words != 0) $readmemh(file, expected_saves, 0, cs.save_words * (cs.groups - 2) - 1);
 
     // Frame width from the header, for the line buffer feed rule
     width_columns = (int'(memory[(cs.frame_address-cs.memory_base)>>5][79:64]) + 63) / 64;
@@ -766,6 +795,10 @@ module tb_jk_se #(
     end
     accepted_reads = 0;
     lane_count = 0;
+    save_count = 0;
+    seek_count = 0;
+    suspended = 0;
+    first_ends = 0;
     lane_ends = 0;
     lane_after_end = 0;
     out_count = 0;
@@ -808,8 +841,12 @@ module tb_jk_se #(
     start_gang_mask <= NE'((1 << slices) - 1);
     start_gang_base <= 3'd0;
     watchdog_limit <= 32'(cs.watchdog_limit);
+    start_resume <= 1'b0;
+    start_save_address <= cs.save_address;
     @(posedge clk);
     start_valid <= 1'b0;
+
+    if (cs.suspend_at != 0) suspend_and_resume(suspended, first_ends);
 
     // Wait for the end
     repeat (3) @(posedge clk);
@@ -871,6 +908,7 @@ module tb_jk_se #(
       check("committed_bytes", longint'(committed_bytes), cs.bytes);
       check("committed_ctus", longint'(committed_ctus), cs.ctus);
       check("lane_end pulses", lane_ends, 1);
+      check("first run lane_end pulses", first_ends, suspended);
       check("records after lane_end", lane_after_end, 0);
       check("busy", longint'(busy), 0);
       if (longint'(lane_count) * 8 > cs.region_bytes) begin
@@ -918,6 +956,110 @@ module tb_jk_se #(
     case_active <= 1'b0;
     @(posedge clk);
     if (cs.expect_mode == EXPECT_WATCHDOG) reset_engine();
+  endtask
+
+  // ===========================================================================
+  // Suspension and resume
+  // ===========================================================================
+  // The request goes in once suspend_at CTUs have committed. A boundary that
+  // the engine takes is checked against the model's save words of its group,
+  // which are then written to memory and read back by a fresh start.
+  task automatic suspend_and_resume(output int suspended, output int first_ends);
+    int answered;
+    int take;
+    int group;
+    int base;
+    int mismatches;
+    longint index;
+    logic [39:0] byte_address;
+    suspended = 0;
+    first_ends = 0;
+    repeat (3) @(posedge clk);
+    while (committed_ctus_seen < longint'(cs.suspend_at) && !slice_done) @(posedge clk);
+    if (slice_done) begin
+      $error("%s: slice ended before %0d commits", cs.name, cs.suspend_at);
+      errors++;
+      return;
+    end
+    suspend_request <= 1'b1;
+    @(posedge clk);
+    suspend_request <= 1'b0;
+    answered = 0;
+    for (int wait_cycles = 0; wait_cycles < 5 && !answered; wait_cycles++) begin
+      @(posedge clk);
+      if (suspend_answer_valid) begin
+        answered = 1;
+        take = int'(suspend_answer_take);
+        group = int'(suspend_answer_group);
+      end
+    end
+    if (!answered) begin
+      $error("%s: no answer to the suspension request", cs.name);
+      errors++;
+      return;
+    end
+    $display("case %s: request after %0d commits answered with group %0d, %s", cs.name,
+             committed_ctus_seen, group, take ? "taken" : "lapsed");
+    check("answer take", take, longint'(group + 3 <= cs.groups));
+    if (!take) return;
+
+    // The scheduler passes the group to every engine of the gang
+    suspend_group_valid <= 1'b1;
+    suspend_group <= 8'(group);
+    @(posedge clk);
+    suspend_group_valid <= 1'b0;
+    while (!suspend_done && !slice_done) @(posedge clk);
+    if (!suspend_done) begin
+      $error("%s: slice ended instead of suspending", cs.name);
+      errors++;
+      return;
+    end
+    while (reads_pending()) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // Save words, word by word
+    base = group * cs.save_words;
+    check("save words", save_count, cs.save_words);
+    mismatches = 0;
+    for (int i = 0; i < save_count && i < cs.save_words; i++) begin
+      if (lane_saves[i] != expected_saves[base+i][100:0]) begin
+        if (mismatches < 8) begin
+          $error("%s: save word %0d is %h at %h, expected %h at %h", cs.name, i,
+                 lane_saves[i][63:0], lane_saves[i][100:64], expected_saves[base+i][63:0],
+                 expected_saves[base+i][100:64]);
+        end
+        mismatches++;
+        errors++;
+      end
+    end
+    check("records before the boundary", longint'(lane_count) * 8,
+          longint'(expected_saves[base+128][31:0]));
+    check("lane_end pulses at the suspension", lane_ends, 1);
+    check("slice_done while suspended", longint'(slice_done), 0);
+
+    // The save area goes to memory as the record writer would put it
+    for (int i = 0; i < save_count && i < MAX_WORDS; i++) begin
+      byte_address = {lane_saves[i][100:64], 3'b000};
+      index = longint'((byte_address - cs.memory_base) >> 5);
+      memory[index][64*byte_address[4:3]+:64] = lane_saves[i][63:0];
+    end
+    if (cs.memory_beats < int'(index) + 1) cs.memory_beats = int'(index) + 1;
+
+    // Resume on the same engine
+    suspended = 1;
+    first_ends = lane_ends;
+    lane_ends = 0;
+    lane_after_end = 0;
+    ahead = 0;
+    @(posedge clk);
+    start_valid <= 1'b1;
+    start_resume <= 1'b1;
+    @(posedge clk);
+    start_valid <= 1'b0;
+    start_resume <= 1'b0;
+    while (seek_count == 0 && !slice_done) @(posedge clk);
+    check("seek words", seek_count, 1);
+    check("seek offset", longint'(seek_word[31:0]), longint'(expected_saves[base+128][31:0]));
   endtask
 
   // Inputs and outputs seen at the engine level; partition 3's input is
