@@ -27,7 +27,10 @@ save_N.hex          101-bit {word address[36:0], data[63:0]}: the save words of 
 
 A suspension case requests a suspension once the slice has committed
 suspend_at CTUs. The engine answers with its target group, so the expected
-save words are given for every boundary, from the model's state there.
+save words are given for every boundary, from the model's state there. An
+engine other than the first takes the group from the testbench instead,
+which sends suspend_group - 1 as the scheduler would (suspend_group 0 asks
+the engine).
 """
 
 import os
@@ -92,7 +95,7 @@ FIELDS = ("memory_beats", "window_base", "window_limit", "frame_address", "frame
           "stop_valid", "stop_row", "stop_column", "stop_rank", "expect", "status", "row",
           "column", "rank", "bytes", "ctus", "neighbor_in", "neighbor_out", "flags",
           "memory_base", "stop_delay", "neighbor_all", "abort_at", "save_address",
-          "suspend_at", "groups", "save_words")
+          "suspend_at", "groups", "save_words", "suspend_group")
 
 
 @dataclass
@@ -112,6 +115,7 @@ class SliceCase:
     stop_delay: int = 0
     abort_at: int = 0
     suspend_at: int = 0
+    suspend_group: int = 0
     fields: dict = field(default_factory=dict)
     saves: list = field(default_factory=list)
     records: list = field(default_factory=list)
@@ -271,6 +275,7 @@ def finish(case):
         "suspend_at": case.suspend_at,
         "groups": groups,
         "save_words": len(case.saves) // max(1, groups - 2) if case.saves else 0,
+        "suspend_group": case.suspend_group,
     })
     case.summary = (f"{case.name}: {encoded.width}x{encoded.height} S={slices} slice {s},"
                     f" model {STATUS_NAMES[status]}"
@@ -478,6 +483,11 @@ def preempt_cases():
 
     # A request in the last two groups lapses and the slice runs on
     add(SliceCase("suspend_lapse", tall), suspend_at=20)
+
+    # The second engine of a gang of two, told the group by the scheduler
+    pair = frame_case(192, 512, 2, 42, "typical", "pair")
+    add(SliceCase("suspend_slice1_of_2", pair, slice_index=1, neighbor_mode=NEIGHBOR_FIFO),
+        suspend_at=2, suspend_group=2)
     return cases
 
 

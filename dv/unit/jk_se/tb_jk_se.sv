@@ -287,6 +287,7 @@ module tb_jk_se #(
     int          suspend_at;
     int          groups;
     int          save_words;
+    int          suspend_group;
   } case_t;
 
   case_t          cs;
@@ -319,6 +320,7 @@ module tb_jk_se #(
     logic [39:0] address;
     logic [2:0]  kind;
     logic        gang;
+    logic [NE-1:0] mask;
     logic        window_refused;
   } beat_t;
 
@@ -336,7 +338,7 @@ module tb_jk_se #(
   endfunction
 
   task automatic issue(int requester, logic [39:0] address, logic beats, logic [2:0] kind,
-                       logic gang);
+                       logic gang, logic [NE-1:0] mask = '0);
     beat_t beat;
     longint due;
     int count;
@@ -350,6 +352,7 @@ module tb_jk_se #(
       beat.address = address + 40'(32 * i);
       beat.kind = kind;
       beat.gang = gang;
+      beat.mask = mask;
       beat.window_refused = !in_window(address, 32 * count);
       pending[requester].push_back(beat);
     end
@@ -423,7 +426,13 @@ module tb_jk_se #(
       .bank_read_data      (),
       .bank_write_enable   (5'd0),
       .bank_write_address  (35'd0),
-      .bank_write_data     (320'd0)
+      .bank_write_data     (320'd0),
+      .save_read_enable    (1'b0),
+      .save_read_index     (8'd0),
+      .save_read_data      (),
+      .restore_write_enable(1'b0),
+      .restore_write_index (8'd0),
+      .restore_write_data  (30'd0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -434,7 +443,8 @@ module tb_jk_se #(
         issue(0, m_header_read_address, m_header_read_beats, `JK_READ_HEADER, 1'b0);
       end
       if (m_context_read_valid && m_context_read_ready) begin
-        issue(1, m_context_read_address, m_context_read_beats, `JK_READ_CONTEXT, 1'b1);
+        issue(1, m_context_read_address, m_context_read_beats, `JK_READ_CONTEXT, 1'b1,
+              m_context_read_mask);
       end
       for (int p = 0; p < 5; p++) begin
         if (m_stream_read_valid[p] && m_stream_read_ready[p]) begin
@@ -487,7 +497,10 @@ module tb_jk_se #(
           memory[index] : '0;
       return_valid <= 1'b1;
       return_kind <= beat.kind;
-      return_engine_mask <= beat.gang ? start_gang_mask : NE'(1) << cs.slice_index;
+      // Context reads return to the requester's mask: the gang for the image,
+      // the engine alone for its save area
+      return_engine_mask <= (beat.mask != '0) ? beat.mask :
+          beat.gang ? start_gang_mask : NE'(1) << cs.slice_index;
       return_data <= line[255:0];
       if (beat.window_refused || line[259:256] == 4'(`JK_STATUS_WINDOW)) begin
         return_poison <= 1'b1;
@@ -556,6 +569,7 @@ module tb_jk_se #(
   longint in_done_cycle = -1;
   logic sink_ready = 1'b0;
   int columns = 1;
+  int feed_limit = 0;
   logic feed_valid = 1'b0;
   logic [71:0] feed_word = '0;
 
@@ -604,7 +618,7 @@ module tb_jk_se #(
         feed_valid <= 1'b0;
         in_sent <= in_sent + 1;
         if (in_sent + 1 == cs.neighbor_in) in_done_cycle <= case_cycle;
-      end else if (!feed_valid && in_sent < cs.neighbor_in && $urandom_range(
+      end else if (!feed_valid && in_sent < feed_limit && $urandom_range(
               9
           ) < 3 && (cs.neighbor_mode == NEIGHBOR_FIFO || in_sent < above_pops + columns)) begin
         feed_valid <= 1'b1;
@@ -704,7 +718,7 @@ module tb_jk_se #(
     int n;
     n = $fscanf(
         fd,
-        "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+        "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
         cs.name,
         cs.memory_beats,
         cs.window_base,
@@ -743,9 +757,10 @@ module tb_jk_se #(
         cs.save_address,
         cs.suspend_at,
         cs.groups,
-        cs.save_words
+        cs.save_words,
+        cs.suspend_group
     );
-    ok = (n == 39);
+    ok = (n == 40);
   endtask
 
   task automatic reset_engine();
@@ -822,6 +837,9 @@ module tb_jk_se #(
       part_blocked[p] = 0;
     end
     context_issue_at = (cs.slice_index != 0) ? 100 + int'($urandom_range(500)) : -1;
+    // The previous engine of a suspended gang stops at the end of its row of
+    // the group
+    feed_limit = (cs.suspend_group != 0) ? cs.suspend_group * columns : cs.neighbor_in;
     s_neighbor_to_line_buffer <= (cs.neighbor_mode != NEIGHBOR_FIFO);
 
     // Start the slice
@@ -981,27 +999,33 @@ module tb_jk_se #(
       errors++;
       return;
     end
-    suspend_request <= 1'b1;
-    @(posedge clk);
-    suspend_request <= 1'b0;
-    answered = 0;
-    for (int wait_cycles = 0; wait_cycles < 5 && !answered; wait_cycles++) begin
+    if (cs.suspend_group != 0) begin
+      // Not the first engine: the group comes from the first one's answer
+      take = 1;
+      group = cs.suspend_group - 1;
+    end else begin
+      suspend_request <= 1'b1;
       @(posedge clk);
-      if (suspend_answer_valid) begin
-        answered = 1;
-        take = int'(suspend_answer_take);
-        group = int'(suspend_answer_group);
+      suspend_request <= 1'b0;
+      answered = 0;
+      for (int wait_cycles = 0; wait_cycles < 5 && !answered; wait_cycles++) begin
+        @(posedge clk);
+        if (suspend_answer_valid) begin
+          answered = 1;
+          take = int'(suspend_answer_take);
+          group = int'(suspend_answer_group);
+        end
       end
+      if (!answered) begin
+        $error("%s: no answer to the suspension request", cs.name);
+        errors++;
+        return;
+      end
+      $display("case %s: request after %0d commits answered with group %0d, %s", cs.name,
+               committed_ctus_seen, group, take ? "taken" : "lapsed");
+      check("answer take", take, longint'(group + 3 <= cs.groups));
+      if (!take) return;
     end
-    if (!answered) begin
-      $error("%s: no answer to the suspension request", cs.name);
-      errors++;
-      return;
-    end
-    $display("case %s: request after %0d commits answered with group %0d, %s", cs.name,
-             committed_ctus_seen, group, take ? "taken" : "lapsed");
-    check("answer take", take, longint'(group + 3 <= cs.groups));
-    if (!take) return;
 
     // The scheduler passes the group to every engine of the gang
     suspend_group_valid <= 1'b1;
@@ -1051,6 +1075,8 @@ module tb_jk_se #(
     lane_ends = 0;
     lane_after_end = 0;
     ahead = 0;
+    feed_limit = cs.neighbor_in;
+    if (cs.slice_index != 0) context_issue_at = int'(case_cycle) + 100 + int'($urandom_range(500));
     @(posedge clk);
     start_valid <= 1'b1;
     start_resume <= 1'b1;
