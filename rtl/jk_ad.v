@@ -42,6 +42,7 @@ module jk_ad (
     input  wire        bits_at_end,
     output wire [ 5:0] bits_consume,
     // Decoder state read-out and restore
+    input  wire        settle,
     output wire [ 8:0] state_range,
     output wire [ 8:0] state_offset,
     input  wire        restore_valid,
@@ -552,12 +553,15 @@ module jk_ad (
   wire bypass_present = {1'b0, bits_valid} >= {3'b000, bypass_shift};
   wire init_present = bits_valid >= {2'b00, INIT_BITS[3:0]};
 
-  // An idle decoder takes its pending shift as soon as the bits are in the
-  // window, so that its range, offset and the stream's bit count agree
-  // whenever no request is in the stage
-  wire idle_flush = !decode_valid_reg && !stop_reg && (shift_reg != 3'd0) &&
+  // While settle is high an idle decoder takes its pending shift as soon as
+  // the bits are in the window, so that its range, offset and the stream's
+  // bit count agree with the decoder state of the Bitstream Format. The
+  // shift waits for the next request otherwise, which keeps the consume
+  // timing of normal decoding.
+  wire idle_flush = settle && !decode_valid_reg && !stop_reg && (shift_reg != 3'd0) &&
       (bits_valid >= {3'b000, shift_reg});
-  wire idle_consume = !decode_valid_reg && !stop_reg && (bits_valid >= {3'b000, consume_shift_reg});
+  wire idle_consume = settle && !decode_valid_reg && !stop_reg &&
+      (bits_valid >= {3'b000, consume_shift_reg});
 
   reg [5:0] consume;
   always @(*) begin

@@ -79,6 +79,7 @@ module jk_pe_front #(
     input  wire                           bits_at_end,
     output wire [                    5:0] bits_consume,
     // Decoder state read-out and restore
+    input  wire                           decoder_settle,
     output wire [                    8:0] decoder_range,
     output wire [                    8:0] decoder_offset,
     input  wire                           decoder_restore_valid,
@@ -161,6 +162,7 @@ module jk_pe_front #(
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
       .bits_consume      (bits_consume),
+      .settle            (decoder_settle),
       .state_range       (decoder_range),
       .state_offset      (decoder_offset),
       .restore_valid     (decoder_restore_valid),

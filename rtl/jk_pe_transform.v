@@ -60,6 +60,7 @@ module jk_pe_transform (
     input  wire                           bits_at_end,
     output wire [                    5:0] bits_consume,
     // Decoder state read-out and restore
+    input  wire                           decoder_settle,
     output wire [                    8:0] decoder_range,
     output wire [                    8:0] decoder_offset,
     input  wire                           decoder_restore_valid,
@@ -252,6 +253,7 @@ module jk_pe_transform (
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
       .bits_consume      (bits_consume),
+      .decoder_settle    (decoder_settle),
       .decoder_range     (decoder_range),
       .decoder_offset    (decoder_offset),
       .decoder_restore_valid(decoder_restore_valid),

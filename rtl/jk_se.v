@@ -194,6 +194,7 @@ module jk_se #(
   // ===========================================================================
   // Decoder and stream state, partition p in field p
   // ===========================================================================
+  wire decoder_settle;
   wire [PARTITIONS*9-1:0] decoder_range;
   wire [PARTITIONS*9-1:0] decoder_offset;
   wire decoder_restore_valid;
@@ -493,6 +494,7 @@ module jk_se #(
       .mode_bits_length_zero(bits_length_zero[0]),
       .mode_bits_at_end(bits_at_end[0]),
       .mode_bits_consume(bits_consume[0*6+:6]),
+      .mode_decoder_settle(decoder_settle),
       .mode_decoder_range(decoder_range[0*9+:9]),
       .mode_decoder_offset(decoder_offset[0*9+:9]),
       .mode_decoder_restore_valid(decoder_restore_valid),
@@ -544,6 +546,7 @@ module jk_se #(
       .prediction_bits_length_zero(bits_length_zero[1]),
       .prediction_bits_at_end(bits_at_end[1]),
       .prediction_bits_consume(bits_consume[1*6+:6]),
+      .prediction_decoder_settle(decoder_settle),
       .prediction_decoder_range(decoder_range[1*9+:9]),
       .prediction_decoder_offset(decoder_offset[1*9+:9]),
       .prediction_decoder_restore_valid(decoder_restore_valid),
@@ -651,6 +654,7 @@ module jk_se #(
       .transform_bits_length_zero(bits_length_zero[2]),
       .transform_bits_at_end(bits_at_end[2]),
       .transform_bits_consume(bits_consume[2*6+:6]),
+      .transform_decoder_settle(decoder_settle),
       .transform_decoder_range(decoder_range[2*9+:9]),
       .transform_decoder_offset(decoder_offset[2*9+:9]),
       .transform_decoder_restore_valid(decoder_restore_valid),
@@ -692,6 +696,7 @@ module jk_se #(
       .significance_bits_length_zero(bits_length_zero[3]),
       .significance_bits_at_end(bits_at_end[3]),
       .significance_bits_consume(bits_consume[3*6+:6]),
+      .significance_decoder_settle(decoder_settle),
       .significance_decoder_range(decoder_range[3*9+:9]),
       .significance_decoder_offset(decoder_offset[3*9+:9]),
       .significance_decoder_restore_valid(decoder_restore_valid),
@@ -775,6 +780,7 @@ module jk_se #(
       .bits_length_zero  (bits_length_zero[4]),
       .bits_at_end       (bits_at_end[4]),
       .bits_consume      (bits_consume[4*6+:6]),
+      .decoder_settle    (decoder_settle),
       .decoder_range     (decoder_range[4*9+:9]),
       .decoder_offset    (decoder_offset[4*9+:9]),
       .decoder_restore_valid(decoder_restore_valid),
@@ -924,7 +930,8 @@ module jk_se #(
   // ===========================================================================
   // Preemption
   // ===========================================================================
-  // Restore held inactive
+  // Settle and restore held inactive
+  assign decoder_settle         = 1'b0;
   assign decoder_restore_valid  = 1'b0;
   assign decoder_restore_range  = {(PARTITIONS * 9) {1'b0}};
   assign decoder_restore_offset = {(PARTITIONS * 9) {1'b0}};

@@ -38,6 +38,7 @@ module jk_ad_checker (
     input wire       decode_fire,
     input wire       decode_drop,
     // Restore
+    input wire       settle,
     input wire       restore_valid,
     input wire [8:0] restore_range,
     input wire [8:0] restore_offset,
@@ -211,9 +212,10 @@ module jk_ad_checker (
   assert property (restored && decode_valid && decode_kind == `JK_BIN_INIT |-> bits_consume == 6'd0)
   else $error("jk_ad: INIT after a restore consumed %0d bits", bits_consume);
 
-  // With the stage empty the pending shift goes as soon as its bits are in
+  // While settling with the stage empty the pending shift goes as soon as
+  // its bits are in
   idle_shift_taken :
-  assert property (!decode_valid && !stopped && shift_value != 3'd0 &&
+  assert property (settle && !decode_valid && !stopped && shift_value != 3'd0 &&
                    bits_valid >= {3'b000, shift_value} |=> shift_value == 3'd0)
   else $error("jk_ad: idle decoder kept its pending shift");
 
@@ -254,6 +256,7 @@ bind jk_ad jk_ad_checker u_jk_ad_checker (
     .decode_kind       ({decode_terminate | decode_init, decode_bypass | decode_init}),
     .decode_fire       (decode_fire),
     .decode_drop       (decode_drop),
+    .settle            (settle),
     .restore_valid     (restore_valid),
     .restore_range     (restore_range),
     .restore_offset    (restore_offset),

@@ -54,6 +54,7 @@ module tb_jk_ad;
   logic        bits_length_zero = 1'b0;
   logic        bits_at_end = 1'b0;
   logic [ 5:0] bits_consume;
+  logic        settle = 1'b0;
   logic [ 8:0] state_range;
   logic [ 8:0] state_offset;
   logic        restore_valid = 1'b0;
@@ -87,6 +88,7 @@ module tb_jk_ad;
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
       .bits_consume      (bits_consume),
+      .settle            (settle),
       .state_range       (state_range),
       .state_offset      (state_offset),
       .restore_valid     (restore_valid),
@@ -294,6 +296,7 @@ module tb_jk_ad;
     logic [8:0] read_offset;
     repeat (RestoreWait) begin
       @(negedge clk);
+      settle <= 1'b1;
       drive_window();
       @(posedge clk);
       consumed = consumed + bits_consume;
@@ -385,8 +388,10 @@ module tb_jk_ad;
         case_start   = int'(cycle);
       end
 
-      // Drive
+      // Drive; settle is raised at random once the case's INIT is out, where
+      // it must change no result
       @(negedge clk);
+      settle <= (issue_index > 0) && ((case_flags & FlagThroughput) == 0) && (random_below(4) == 0);
       drive_window();
       if (!s_bin_valid) begin
         if (gap > 0) begin

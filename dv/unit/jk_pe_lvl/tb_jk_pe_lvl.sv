@@ -123,6 +123,7 @@ module tb_jk_pe_lvl;
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
       .bits_consume      (bits_consume),
+      .decoder_settle    (1'b0),
       .decoder_range     (),
       .decoder_offset    (),
       .decoder_restore_valid(1'b0),
