@@ -155,16 +155,16 @@ module tb_jk_ad;
   longint       saved_count;
   int           given_range;
   int           given_offset;
-  logic   [7:0] data               [   MaxBytes];
-  logic   [3:0] poison_status      [   MaxBytes];
-  logic   [1:0] request_kind       [MaxRequests];
-  logic   [6:0] request_context    [MaxRequests];
-  logic   [2:0] request_count_field[MaxRequests];
-  logic   [3:0] expected_values    [MaxRequests];
-  logic   [2:0] expected_count     [MaxRequests];
-  logic         expected_error     [MaxRequests];
-  logic   [3:0] expected_status    [MaxRequests];
-  longint       accept_cycle       [MaxRequests];
+  logic   [7:0] data                   [   MaxBytes];
+  logic   [3:0] poison_status          [   MaxBytes];
+  logic   [1:0] request_kind           [MaxRequests];
+  logic   [6:0] request_context        [MaxRequests];
+  logic   [2:0] request_count_field    [MaxRequests];
+  logic   [3:0] expected_values        [MaxRequests];
+  logic   [2:0] expected_count         [MaxRequests];
+  logic         expected_error         [MaxRequests];
+  logic   [3:0] expected_status        [MaxRequests];
+  longint       accept_cycle           [MaxRequests];
 
   int           file;
   int           errors = 0;
@@ -173,6 +173,10 @@ module tb_jk_ad;
   longint       cycle = 0;
   int           waits_total = 0;
   int           restores_run = 0;
+  logic         restore_pending = 1'b0;
+  int           inits_with_restore = 0;
+  logic   [8:0] restore_range_value;
+  logic   [8:0] restore_offset_value;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -324,21 +328,12 @@ module tb_jk_ad;
       rst_n <= 1'b1;
     end
 
-    // The bit feeder starts again at C with nothing delivered
-    delivered = consumed;
-    drive_window();
-    restore_valid  <= 1'b1;
-    restore_range  <= (case_length == 0) ? 9'(given_range) : read_range;
-    restore_offset <= (case_length == 0) ? 9'(given_offset) : read_offset;
-    @(posedge clk);
-    consumed = consumed + bits_consume;
-    @(negedge clk);
-    restore_valid <= 1'b0;
-    if (case_length == 0 && (state_range !== 9'd510 || state_offset !== 9'd0)) begin
-      $error("tb_jk_ad: case %0d: zero-length decoder took a restore, R %0d V %0d", cases_run,
-             state_range, state_offset);
-      errors++;
-    end
+    // The bit feeder starts again at C with nothing delivered, and the
+    // restore goes with the next drive, where the INIT may come with it
+    delivered            = consumed;
+    restore_pending      = 1'b1;
+    restore_range_value  = (case_length == 0) ? 9'(given_range) : read_range;
+    restore_offset_value = (case_length == 0) ? 9'(given_offset) : read_offset;
     restores_run++;
   endtask
 
@@ -386,6 +381,7 @@ module tb_jk_ad;
         restore_decoder();
         restore_done = 1'b1;
         case_start   = int'(cycle);
+        gap          = int'(random_below(3));
       end
 
       // Drive; settle is raised at random once the case's INIT is out, where
@@ -393,6 +389,12 @@ module tb_jk_ad;
       @(negedge clk);
       settle <= (issue_index > 0) && ((case_flags & FlagThroughput) == 0) && (random_below(4) == 0);
       drive_window();
+      restore_valid <= restore_pending;
+      if (restore_pending) begin
+        restore_range  <= restore_range_value;
+        restore_offset <= restore_offset_value;
+      end
+      restore_pending = 1'b0;
       if (!s_bin_valid) begin
         if (gap > 0) begin
           gap--;
@@ -445,6 +447,7 @@ module tb_jk_ad;
         result_index++;
       end
       if (accepted) begin
+        if (restore_valid) inits_with_restore++;
         accept_cycle[issue_index] = cycle;
         if (request_kind[issue_index] == `JK_BIN_TERMINATE) terminates++;
         issue_index++;
@@ -478,6 +481,13 @@ module tb_jk_ad;
       end
     end
 
+    // A zero-length partition keeps R = 510 and V = 0 through its restore
+    if (restore_at != NoRestore && case_length == 0 &&
+        (state_range !== 9'd510 || state_offset !== 9'd0)) begin
+      $error("tb_jk_ad: case %0d: zero-length decoder took a restore, R %0d V %0d", cases_run,
+             state_range, state_offset);
+      errors++;
+    end
     if (restore_at != NoRestore && !restore_done) begin
       $error("tb_jk_ad: case %0d: restore point %0d never reached", cases_run, restore_at);
       errors++;
@@ -526,9 +536,11 @@ module tb_jk_ad;
     end
     $fclose(file);
 
-    $display("tb_jk_ad: %0d cases, %0d restores, %0d bins checked, %0d wait cycles, %0d cycles",
-             cases_run, restores_run, bins_checked, waits_total, cycle);
-    if (errors == 0 && cases_run == case_total && bins_checked > 0 && restores_run > 0) begin
+    $display(
+        "tb_jk_ad: %0d cases, %0d restores (%0d INITs with the restore), %0d bins checked, %0d wait cycles, %0d cycles",
+        cases_run, restores_run, inits_with_restore, bins_checked, waits_total, cycle);
+    if (errors == 0 && cases_run == case_total && bins_checked > 0 && restores_run > 0 &&
+        inits_with_restore > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("tb_jk_ad: %0d errors", errors);
