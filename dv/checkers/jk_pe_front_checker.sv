@@ -38,7 +38,9 @@ module jk_pe_front_checker #(
     input logic [   `JK_COLUMN_W-1:0] stop_column,
     input logic [`JK_PARTITION_W-1:0] stop_rank,
     input logic [      `JK_ROW_W-1:0] row,
-    input logic                       allowed
+    input logic                       allowed,
+    // Decoder restore
+    input logic                       decoder_restore_valid
 );
 
   // Checks run once the unit's own reset has been seen, because the unit's
@@ -106,6 +108,15 @@ module jk_pe_front_checker #(
   assert_bins_counted :
   assert property (bins_decoded != 3'd0 |-> m_bin_valid && !m_bin_error && (bins_decoded <= 3'd4))
   else $error("%0d bins counted without a good result", bins_decoded);
+
+  // ===========================================================================
+  // Decoder restore
+  // ===========================================================================
+  // A restore comes before the partition issues its first request, so no
+  // request of the partition is in flight to the decoder
+  assert_restore_idle :
+  assert property (decoder_restore_valid |-> tag_count == 3'd0)
+  else $error("decoder restored with %0d requests in flight", tag_count);
 
   // ===========================================================================
   // CTU position
@@ -191,5 +202,6 @@ bind jk_pe_front jk_pe_front_checker checker_instance (
     .stop_column    (stop_column),
     .stop_rank      (stop_rank),
     .row            (row_reg),
-    .allowed        (allowed)
+    .allowed        (allowed),
+    .decoder_restore_valid(decoder_restore_valid)
 );
