@@ -238,6 +238,7 @@ module jk_se #(
   // ===========================================================================
   // Decoder and stream state, partition p in field p
   // ===========================================================================
+  wire decoder_settle;
   wire [PARTITIONS*9-1:0] decoder_range;
   wire [PARTITIONS*9-1:0] decoder_offset;
   wire decoder_restore_valid;
@@ -258,6 +259,7 @@ module jk_se #(
   wire [`JK_ROW_W-1:0] boundary_row;
   wire lane_end_hold;
   wire save_end;
+  wire save_settle;
   wire watchdog_pause;
   wire save_start;
   wire save_finished;
@@ -586,6 +588,7 @@ module jk_se #(
       .mode_bits_length_zero(bits_length_zero[0]),
       .mode_bits_at_end(bits_at_end[0]),
       .mode_bits_consume(bits_consume[0*6+:6]),
+      .mode_decoder_settle(decoder_settle),
       .mode_decoder_range(decoder_range[0*9+:9]),
       .mode_decoder_offset(decoder_offset[0*9+:9]),
       .mode_decoder_restore_valid(decoder_restore_valid),
@@ -638,6 +641,7 @@ module jk_se #(
       .prediction_bits_length_zero(bits_length_zero[1]),
       .prediction_bits_at_end(bits_at_end[1]),
       .prediction_bits_consume(bits_consume[1*6+:6]),
+      .prediction_decoder_settle(decoder_settle),
       .prediction_decoder_range(decoder_range[1*9+:9]),
       .prediction_decoder_offset(decoder_offset[1*9+:9]),
       .prediction_decoder_restore_valid(decoder_restore_valid),
@@ -745,6 +749,7 @@ module jk_se #(
       .transform_bits_length_zero(bits_length_zero[2]),
       .transform_bits_at_end(bits_at_end[2]),
       .transform_bits_consume(bits_consume[2*6+:6]),
+      .transform_decoder_settle(decoder_settle),
       .transform_decoder_range(decoder_range[2*9+:9]),
       .transform_decoder_offset(decoder_offset[2*9+:9]),
       .transform_decoder_restore_valid(decoder_restore_valid),
@@ -786,6 +791,7 @@ module jk_se #(
       .significance_bits_length_zero(bits_length_zero[3]),
       .significance_bits_at_end(bits_at_end[3]),
       .significance_bits_consume(bits_consume[3*6+:6]),
+      .significance_decoder_settle(decoder_settle),
       .significance_decoder_range(decoder_range[3*9+:9]),
       .significance_decoder_offset(decoder_offset[3*9+:9]),
       .significance_decoder_restore_valid(decoder_restore_valid),
@@ -869,6 +875,7 @@ module jk_se #(
       .bits_length_zero      (bits_length_zero[4]),
       .bits_at_end           (bits_at_end[4]),
       .bits_consume          (bits_consume[4*6+:6]),
+      .decoder_settle        (decoder_settle),
       .decoder_range         (decoder_range[4*9+:9]),
       .decoder_offset        (decoder_offset[4*9+:9]),
       .decoder_restore_valid (decoder_restore_valid),
@@ -1035,10 +1042,13 @@ module jk_se #(
   // Preemption
   // ===========================================================================
   // Held low until the whole engine side has run at the top level
-  assign suspend_ready = 1'b0;
+  assign suspend_ready  = 1'b0;
 
   // A resume holds the streams until the restore
-  assign stream_resume = start_resume;
+  assign stream_resume  = start_resume;
+
+  // Idle decoders take their pending shifts through the save
+  assign decoder_settle = save_settle;
 
   // The save area starts on a 4 KB granule
   wire unused_save_offset = &{1'b0, start_save_address[11:0]};
@@ -1090,6 +1100,7 @@ module jk_se #(
       .save_start          (save_start),
       .save_stop           (frame_stop_valid || abort),
       .save_finished       (save_finished),
+      .save_settle         (save_settle),
       .committed_bytes     (committed_bytes),
       .committed_ctus      (committed_ctus),
       .decoder_range       (decoder_range),

@@ -41,6 +41,7 @@ module jk_se_suspend (
     input  wire                 save_start,
     input  wire                 save_stop,
     output wire                 save_finished,
+    output wire                 save_settle,
 
     // Slice state at the boundary
     input wire [                 31:0] committed_bytes,
@@ -439,6 +440,7 @@ module jk_se_suspend (
   assign boundary_row         = boundary_row_reg;
   assign lane_end_hold        = armed_reg || saving_reg;
   assign save_finished        = (phase_reg == PHASE_DONE);
+  assign save_settle          = saving_reg && (phase_reg != PHASE_DONE);
 
   assign save_read_enable     = context_read;
   assign save_read_index      = index_reg[7:0];
