@@ -237,10 +237,9 @@ module jk_se_control (
   // ===========================================================================
   wire working = (state_reg != STATE_IDLE) && (state_reg != STATE_DONE) &&
       (state_reg != STATE_SUSPENDED);
-  // The watchdog rests from the boundary until the gang is freed, and
-  // through a restore
-  wire watchdog_rest = watchdog_pause || (state_reg == STATE_SAVE) ||
-      (state_reg == STATE_RESTORE) || (state_reg == STATE_RESIZE);
+  // The watchdog rests from the boundary until the gang is freed, and from
+  // a resume until the slice starts on its restored state
+  wire watchdog_rest = watchdog_pause || (state_reg == STATE_SAVE) || (resume_reg && !started_reg);
   wire watchdog_fire = working && !progress && !own_locked_reg && !watchdog_rest &&
       (watchdog_limit_reg != 32'd0) && (watchdog_count_reg == watchdog_limit_reg);
 
