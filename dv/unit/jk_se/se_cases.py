@@ -72,6 +72,12 @@ EXPECT_OWN = 2
 EXPECT_OTHER = 3
 EXPECT_WATCHDOG = 4
 EXPECT_ABORT = 5
+EXPECT_RESTORE = 6
+
+# Faults of a suspension case
+FAULT_NONE = 0
+FAULT_ABORT_IN_SAVE = 1
+FAULT_SAVE_POISONED = 2
 
 # Lane modes
 LANE_READY = 0
@@ -95,7 +101,7 @@ FIELDS = ("memory_beats", "window_base", "window_limit", "frame_address", "frame
           "stop_valid", "stop_row", "stop_column", "stop_rank", "expect", "status", "row",
           "column", "rank", "bytes", "ctus", "neighbor_in", "neighbor_out", "flags",
           "memory_base", "stop_delay", "neighbor_all", "abort_at", "save_address",
-          "suspend_at", "groups", "save_words", "suspend_group")
+          "suspend_at", "groups", "save_words", "suspend_group", "suspend_fault")
 
 
 @dataclass
@@ -116,6 +122,7 @@ class SliceCase:
     abort_at: int = 0
     suspend_at: int = 0
     suspend_group: int = 0
+    suspend_fault: int = FAULT_NONE
     fields: dict = field(default_factory=dict)
     saves: list = field(default_factory=list)
     records: list = field(default_factory=list)
@@ -201,8 +208,10 @@ def finish(case):
         expect = EXPECT_OWN if result.row % slices == s else EXPECT_OTHER
     if case.expect_watchdog:
         expect = EXPECT_WATCHDOG
-    if case.abort_at:
+    if case.abort_at or case.suspend_fault == FAULT_ABORT_IN_SAVE:
         expect = EXPECT_ABORT
+    if case.suspend_fault == FAULT_SAVE_POISONED:
+        expect = EXPECT_RESTORE
 
     records = result.records[s] if s < len(result.records) else []
     ctus = result.ctus[s] if s < len(result.ctus) else 0
@@ -276,6 +285,7 @@ def finish(case):
         "groups": groups,
         "save_words": len(case.saves) // max(1, groups - 2) if case.saves else 0,
         "suspend_group": case.suspend_group,
+        "suspend_fault": case.suspend_fault,
     })
     case.summary = (f"{case.name}: {encoded.width}x{encoded.height} S={slices} slice {s},"
                     f" model {STATUS_NAMES[status]}"
@@ -483,6 +493,13 @@ def preempt_cases():
 
     # A request in the last two groups lapses and the slice runs on
     add(SliceCase("suspend_lapse", tall), suspend_at=20)
+
+    # An abort in the middle of the save ends the slice at the boundary, and a
+    # poisoned save area ends the resume with RESTORE
+    add(SliceCase("suspend_abort_in_save", tall), suspend_at=7,
+        suspend_fault=FAULT_ABORT_IN_SAVE, abort_at=1)
+    add(SliceCase("suspend_save_poisoned", tall), suspend_at=7,
+        suspend_fault=FAULT_SAVE_POISONED)
 
     # The second engine of a gang of two, told the group by the scheduler
     pair = frame_case(192, 512, 2, 42, "typical", "pair")

@@ -26,6 +26,9 @@ module tb_jk_se #(
   localparam int EXPECT_OTHER = 3;
   localparam int EXPECT_WATCHDOG = 4;
   localparam int EXPECT_ABORT = 5;
+  localparam int EXPECT_RESTORE = 6;
+  localparam int FAULT_ABORT_IN_SAVE = 1;
+  localparam int FAULT_SAVE_POISONED = 2;
   localparam int LANE_READY = 0;
   localparam int LANE_RANDOM = 1;
   localparam int LANE_STALLS = 2;
@@ -288,6 +291,7 @@ module tb_jk_se #(
     int          groups;
     int          save_words;
     int          suspend_group;
+    int          suspend_fault;
   } case_t;
 
   case_t          cs;
@@ -524,6 +528,8 @@ module tb_jk_se #(
   // next record
   logic [100:0] lane_saves[MAX_WORDS];
   int save_count = 0;
+  longint boundary_bytes = 0;
+  int suspend_done_seen = 0;
   int seek_count = 0;
   logic [63:0] seek_word = '0;
 
@@ -543,6 +549,7 @@ module tb_jk_se #(
       if (lane_ends != 0 && !m_lane_seek) lane_after_end <= lane_after_end + 1;
     end
     if (case_active && m_lane_end) lane_ends <= lane_ends + 1;
+    if (case_active && suspend_done) suspend_done_seen <= suspend_done_seen + 1;
     case (cs.lane_mode)
       LANE_READY:  m_lane_ready <= 1'b1;
       LANE_RANDOM: m_lane_ready <= ($urandom_range(9) < 7);
@@ -718,7 +725,7 @@ module tb_jk_se #(
     int n;
     n = $fscanf(
         fd,
-        "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+        "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
         cs.name,
         cs.memory_beats,
         cs.window_base,
@@ -758,9 +765,10 @@ module tb_jk_se #(
         cs.suspend_at,
         cs.groups,
         cs.save_words,
-        cs.suspend_group
+        cs.suspend_group,
+        cs.suspend_fault
     );
-    ok = (n == 40);
+    ok = (n == 41);
   endtask
 
   task automatic reset_engine();
@@ -811,6 +819,7 @@ module tb_jk_se #(
     accepted_reads = 0;
     lane_count = 0;
     save_count = 0;
+    suspend_done_seen = 0;
     seek_count = 0;
     suspended = 0;
     first_ends = 0;
@@ -900,6 +909,16 @@ module tb_jk_se #(
         check("error_column", longint'(error_column), cs.column);
         check("error_rank", longint'(error_rank), cs.rank);
       end
+      EXPECT_RESTORE: begin
+        check("error_valid", longint'(error_valid), 1);
+        check("error_status", longint'(error_status), `JK_STATUS_RESTORE);
+        check("error_row", longint'(error_row), 0);
+        check("error_column", longint'(error_column), 0);
+        check("error_rank", longint'(error_rank), 0);
+        check("lane_end pulses", lane_ends, 1);
+        check("records after the failed restore", longint'(lane_count) * 8, boundary_bytes);
+        check("busy", longint'(busy), 0);
+      end
       EXPECT_OTHER: begin
         if (error_valid && ({error_row, error_column, error_rank} <
                             {7'(cs.row), 7'(cs.column), 3'(cs.rank)})) begin
@@ -922,7 +941,8 @@ module tb_jk_se #(
     end
 
     // Counts, records and neighbor words of the committed CTUs
-    if (cs.expect_mode != EXPECT_WATCHDOG && cs.expect_mode != EXPECT_ABORT) begin
+    if (cs.expect_mode != EXPECT_WATCHDOG && cs.expect_mode != EXPECT_ABORT &&
+        cs.expect_mode != EXPECT_RESTORE) begin
       check("committed_bytes", longint'(committed_bytes), cs.bytes);
       check("committed_ctus", longint'(committed_ctus), cs.ctus);
       check("lane_end pulses", lane_ends, 1);
@@ -1032,6 +1052,25 @@ module tb_jk_se #(
     suspend_group <= 8'(group);
     @(posedge clk);
     suspend_group_valid <= 1'b0;
+
+    // An abort in the save: no suspension, the slice ends with its counts at
+    // the boundary and one lane end
+    if (cs.suspend_fault == FAULT_ABORT_IN_SAVE) begin
+      while (save_count < 40 && !slice_done) @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      while (!slice_done) @(posedge clk);
+      repeat (20) @(posedge clk);
+      check("suspension after the abort", longint'(suspend_done_seen), 0);
+      check("committed_bytes at the abort", longint'(committed_bytes),
+            longint'(expected_saves[group*cs.save_words+128][31:0]));
+      check("committed_ctus at the abort", longint'(committed_ctus),
+            longint'(expected_saves[group*cs.save_words+128][47:32]));
+      check("save words before the abort ended the lane", longint'(save_count < cs.save_words), 1);
+      return;
+    end
+
     while (!suspend_done && !slice_done) @(posedge clk);
     if (!suspend_done) begin
       $error("%s: slice ended instead of suspending", cs.name);
@@ -1069,6 +1108,14 @@ module tb_jk_se #(
     end
     if (cs.memory_beats < int'(index) + 1) cs.memory_beats = int'(index) + 1;
 
+    // A poisoned line of the context block fails the resume
+    boundary_bytes = longint'(expected_saves[base+128][31:0]);
+    if (cs.suspend_fault == FAULT_SAVE_POISONED) begin
+      byte_address = {lane_saves[40][100:64], 3'b000};
+      index = longint'((byte_address - cs.memory_base) >> 5);
+      memory[index][259:256] = 4'(`JK_STATUS_READ);
+    end
+
     // Resume on the same engine
     suspended = 1;
     first_ends = lane_ends;
@@ -1083,6 +1130,7 @@ module tb_jk_se #(
     @(posedge clk);
     start_valid <= 1'b0;
     start_resume <= 1'b0;
+    if (cs.suspend_fault == FAULT_SAVE_POISONED) return;
     while (seek_count == 0 && !slice_done) @(posedge clk);
     check("seek words", seek_count, 1);
     check("seek offset", longint'(seek_word[31:0]), longint'(expected_saves[base+128][31:0]));
