@@ -131,6 +131,7 @@ module jk_se_resume #(
   wire [`JK_AXI_DATA_W-1:0] queue_data;
   wire [COUNT_W-1:0] queue_count;
   wire beat_pop;
+  wire beat_drop;
 
   // Returns have no back-pressure, so a read is issued only with room for
   // both its beats
@@ -186,7 +187,7 @@ module jk_se_resume #(
       .s_ready(queue_in_ready),
       .s_data (return_data),
       .m_valid(queue_valid),
-      .m_ready(beat_pop),
+      .m_ready(beat_pop || beat_drop),
       .m_data (queue_data),
       .count  (queue_count)
   );
@@ -296,6 +297,10 @@ module jk_se_resume #(
     end
   end
 
+  // Beats taken before a failed read or a stop are dropped, so that none
+  // reaches the next resume
+  assign beat_drop = (phase_reg == PHASE_FAILED) && queue_valid;
+
   // ===========================================================================
   // Decoder and stream state from the state block
   // ===========================================================================
@@ -318,7 +323,7 @@ module jk_se_resume #(
   assign restore_done = (phase_reg == PHASE_DONE);
   assign restore_ended = (phase_reg == PHASE_FAILED);
   assign restore_error = (phase_reg == PHASE_FAILED) && failed_reg;
-  assign restore_quiet = all_returned;
+  assign restore_quiet = all_returned && !queue_valid;
 
   assign m_read_valid = issue;
   assign m_read_address = {read_line, 6'd0};
