@@ -33,6 +33,7 @@ module jk_pe_modes (
     output wire [       `JK_COLUMN_W-1:0] error_column,
     output wire                           slice_done,
     output wire [                    2:0] bins_decoded,
+    output wire                           ctu_begin_valid,
     // Neighbor properties and CU descriptors
     input  wire                           ctu_start_allowed,
     input  wire                           s_above_valid,
@@ -59,7 +60,14 @@ module jk_pe_modes (
     input  wire [    `JK_WINDOW_BITS-1:0] bits_poison_read,
     input  wire                           bits_length_zero,
     input  wire                           bits_at_end,
-    output wire [                    5:0] bits_consume
+    output wire [                    5:0] bits_consume,
+    // Decoder state read-out and restore
+    input  wire                           decoder_settle,
+    output wire [                    8:0] decoder_range,
+    output wire [                    8:0] decoder_offset,
+    input  wire                           decoder_restore_valid,
+    input  wire [                    8:0] decoder_restore_range,
+    input  wire [                    8:0] decoder_restore_offset
 );
 
   // ===========================================================================
@@ -220,7 +228,13 @@ module jk_pe_modes (
       .bits_poison_read  (bits_poison_read),
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
-      .bits_consume      (bits_consume)
+      .bits_consume      (bits_consume),
+      .decoder_settle    (decoder_settle),
+      .decoder_range     (decoder_range),
+      .decoder_offset    (decoder_offset),
+      .decoder_restore_valid(decoder_restore_valid),
+      .decoder_restore_range(decoder_restore_range),
+      .decoder_restore_offset(decoder_restore_offset)
   );
 
   wire result_bin = result_values[0];
@@ -677,6 +691,8 @@ module jk_pe_modes (
           {{(UNIT_COUNT_W - 1) {1'b0}}, unit_pop};
     end
   end
+
+  assign ctu_begin_valid = ctu_begin;
 
   // Done once the outputs and reports are out
   assign slice_done = (state_reg == STATE_DONE) &&

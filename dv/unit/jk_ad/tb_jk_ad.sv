@@ -20,6 +20,8 @@ module tb_jk_ad;
   localparam int FlagPastEndValid = 1;
   localparam int FlagFullWindow = 2;
   localparam int FlagThroughput = 4;
+  localparam int NoRestore = 'hFFFF;
+  localparam int RestoreWait = 4;
 
   // ===========================================================================
   // Clock, reset and the decoder
@@ -52,6 +54,12 @@ module tb_jk_ad;
   logic        bits_length_zero = 1'b0;
   logic        bits_at_end = 1'b0;
   logic [ 5:0] bits_consume;
+  logic        settle = 1'b0;
+  logic [ 8:0] state_range;
+  logic [ 8:0] state_offset;
+  logic        restore_valid = 1'b0;
+  logic [ 8:0] restore_range = 9'd0;
+  logic [ 8:0] restore_offset = 9'd0;
 
   jk_ad dut (
       .clk               (clk),
@@ -79,7 +87,13 @@ module tb_jk_ad;
       .bits_poison_read  (bits_poison_read),
       .bits_length_zero  (bits_length_zero),
       .bits_at_end       (bits_at_end),
-      .bits_consume      (bits_consume)
+      .bits_consume      (bits_consume),
+      .settle            (settle),
+      .state_range       (state_range),
+      .state_offset      (state_offset),
+      .restore_valid     (restore_valid),
+      .restore_range     (restore_range),
+      .restore_offset    (restore_offset)
   );
 
   // ===========================================================================
@@ -134,16 +148,23 @@ module tb_jk_ad;
   int           request_count;
   int           extra_count;
   int           check_final;
-  logic   [7:0] data               [   MaxBytes];
-  logic   [3:0] poison_status      [   MaxBytes];
-  logic   [1:0] request_kind       [MaxRequests];
-  logic   [6:0] request_context    [MaxRequests];
-  logic   [2:0] request_count_field[MaxRequests];
-  logic   [3:0] expected_values    [MaxRequests];
-  logic   [2:0] expected_count     [MaxRequests];
-  logic         expected_error     [MaxRequests];
-  logic   [3:0] expected_status    [MaxRequests];
-  longint       accept_cycle       [MaxRequests];
+  int           restore_at;
+  int           restore_reset;
+  int           saved_range;
+  int           saved_offset;
+  longint       saved_count;
+  int           given_range;
+  int           given_offset;
+  logic   [7:0] data                   [   MaxBytes];
+  logic   [3:0] poison_status          [   MaxBytes];
+  logic   [1:0] request_kind           [MaxRequests];
+  logic   [6:0] request_context        [MaxRequests];
+  logic   [2:0] request_count_field    [MaxRequests];
+  logic   [3:0] expected_values        [MaxRequests];
+  logic   [2:0] expected_count         [MaxRequests];
+  logic         expected_error         [MaxRequests];
+  logic   [3:0] expected_status        [MaxRequests];
+  longint       accept_cycle           [MaxRequests];
 
   int           file;
   int           errors = 0;
@@ -151,6 +172,11 @@ module tb_jk_ad;
   longint       bins_checked = 0;
   longint       cycle = 0;
   int           waits_total = 0;
+  int           restores_run = 0;
+  logic         restore_pending = 1'b0;
+  int           inits_with_restore = 0;
+  logic   [8:0] restore_range_value;
+  logic   [8:0] restore_offset_value;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -174,6 +200,13 @@ module tb_jk_ad;
     request_count = int'(read_word());
     extra_count   = int'(read_word());
     check_final   = int'(read_word());
+    restore_at    = int'(read_word());
+    restore_reset = int'(read_word());
+    saved_range   = int'(read_word());
+    saved_offset  = int'(read_word());
+    saved_count   = longint'(read_word());
+    given_range   = int'(read_word());
+    given_offset  = int'(read_word());
     if (case_bytes > MaxBytes || request_count + extra_count > MaxRequests) begin
       $fatal(1, "tb_jk_ad: case larger than the testbench holds");
     end
@@ -260,6 +293,51 @@ module tb_jk_ad;
   endtask
 
   // ===========================================================================
+  // Restore: read the state out, optionally reset, restart the bits at C
+  // ===========================================================================
+  task automatic restore_decoder();
+    logic [8:0] read_range;
+    logic [8:0] read_offset;
+    repeat (RestoreWait) begin
+      @(negedge clk);
+      settle <= 1'b1;
+      drive_window();
+      @(posedge clk);
+      consumed = consumed + bits_consume;
+    end
+    // A zero-length partition is fresh from its frame reset
+    if (case_length == 0) begin
+      @(negedge clk);
+      rst_n <= 1'b0;
+      @(negedge clk);
+      rst_n <= 1'b1;
+    end
+    @(negedge clk);
+    read_range  = state_range;
+    read_offset = state_offset;
+    if (int'(read_range) != saved_range || int'(read_offset) != saved_offset ||
+        consumed != saved_count) begin
+      $error("tb_jk_ad: case %0d restore point %0d: R %0d V %0d C %0d, expected %0d %0d %0d",
+             cases_run, restore_at, read_range, read_offset, consumed, saved_range, saved_offset,
+             saved_count);
+      errors++;
+    end
+    if (restore_reset != 0 && case_length != 0) begin
+      rst_n <= 1'b0;
+      @(negedge clk);
+      rst_n <= 1'b1;
+    end
+
+    // The bit feeder starts again at C with nothing delivered, and the
+    // restore goes with the next drive, where the INIT may come with it
+    delivered            = consumed;
+    restore_pending      = 1'b1;
+    restore_range_value  = (case_length == 0) ? 9'(given_range) : read_range;
+    restore_offset_value = (case_length == 0) ? 9'(given_offset) : read_offset;
+    restores_run++;
+  endtask
+
+  // ===========================================================================
   // One case: requests, results and the final bank
   // ===========================================================================
   task automatic run_case();
@@ -273,6 +351,7 @@ module tb_jk_ad;
     int     terminates;
     logic   error_seen;
     logic   accepted;
+    logic   restore_done;
     longint latency;
 
     // Fresh bank and substream
@@ -292,16 +371,35 @@ module tb_jk_ad;
     waits         = 0;
     terminates    = 0;
     error_seen    = 1'b0;
+    restore_done  = 1'b0;
     case_start    = int'(cycle);
 
     while (quiet < QuietCycles) begin
-      // Drive
+      // Suspend before the restore index once every result is in
+      if (!restore_done && issue_index == restore_at && result_index == issue_index &&
+          !s_bin_valid) begin
+        restore_decoder();
+        restore_done = 1'b1;
+        case_start   = int'(cycle);
+        gap          = int'(random_below(3));
+      end
+
+      // Drive; settle is raised at random once the case's INIT is out, where
+      // it must change no result
       @(negedge clk);
+      settle <= (issue_index > 0) && ((case_flags & FlagThroughput) == 0) && (random_below(4) == 0);
       drive_window();
+      restore_valid <= restore_pending;
+      if (restore_pending) begin
+        restore_range  <= restore_range_value;
+        restore_offset <= restore_offset_value;
+      end
+      restore_pending = 1'b0;
       if (!s_bin_valid) begin
         if (gap > 0) begin
           gap--;
-        end else if (issue_index < issue_total && !error_seen) begin
+        end else if (issue_index < issue_total && !error_seen &&
+                     (issue_index != restore_at || restore_done)) begin
           s_bin_valid   <= 1'b1;
           s_bin_kind    <= request_kind[issue_index];
           s_bin_context <= request_context[issue_index];
@@ -349,6 +447,7 @@ module tb_jk_ad;
         result_index++;
       end
       if (accepted) begin
+        if (restore_valid) inits_with_restore++;
         accept_cycle[issue_index] = cycle;
         if (request_kind[issue_index] == `JK_BIN_TERMINATE) terminates++;
         issue_index++;
@@ -365,7 +464,7 @@ module tb_jk_ad;
           endcase
         end
         // Back to back: present the next request in the same cycle
-        if (gap == 0 && issue_index < issue_total && !error_seen) begin
+        if (gap == 0 && issue_index < issue_total && !error_seen && issue_index != restore_at) begin
           s_bin_valid   <= 1'b1;
           s_bin_kind    <= request_kind[issue_index];
           s_bin_context <= request_context[issue_index];
@@ -382,6 +481,17 @@ module tb_jk_ad;
       end
     end
 
+    // A zero-length partition keeps R = 510 and V = 0 through its restore
+    if (restore_at != NoRestore && case_length == 0 &&
+        (state_range !== 9'd510 || state_offset !== 9'd0)) begin
+      $error("tb_jk_ad: case %0d: zero-length decoder took a restore, R %0d V %0d", cases_run,
+             state_range, state_offset);
+      errors++;
+    end
+    if (restore_at != NoRestore && !restore_done) begin
+      $error("tb_jk_ad: case %0d: restore point %0d never reached", cases_run, restore_at);
+      errors++;
+    end
     if (result_index != request_count) begin
       $error("tb_jk_ad: case %0d: %0d results, expected %0d", cases_run, result_index,
              request_count);
@@ -426,9 +536,11 @@ module tb_jk_ad;
     end
     $fclose(file);
 
-    $display("tb_jk_ad: %0d cases, %0d bins checked, %0d wait cycles, %0d cycles", cases_run,
-             bins_checked, waits_total, cycle);
-    if (errors == 0 && cases_run == case_total && bins_checked > 0) begin
+    $display(
+        "tb_jk_ad: %0d cases, %0d restores (%0d INITs with the restore), %0d bins checked, %0d wait cycles, %0d cycles",
+        cases_run, restores_run, inits_with_restore, bins_checked, waits_total, cycle);
+    if (errors == 0 && cases_run == case_total && bins_checked > 0 && restores_run > 0 &&
+        inits_with_restore > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("tb_jk_ad: %0d errors", errors);

@@ -26,6 +26,9 @@ module tb_jk_se #(
   localparam int EXPECT_OTHER = 3;
   localparam int EXPECT_WATCHDOG = 4;
   localparam int EXPECT_ABORT = 5;
+  localparam int EXPECT_RESTORE = 6;
+  localparam int FAULT_ABORT_IN_SAVE = 1;
+  localparam int FAULT_SAVE_POISONED = 2;
   localparam int LANE_READY = 0;
   localparam int LANE_RANDOM = 1;
   localparam int LANE_STALLS = 2;
@@ -131,6 +134,22 @@ module tb_jk_se #(
   wire  [`JK_IMAGE_FIELDS_W-1:0] image_write_fields;
   wire                        image_written;
 
+  // Preemption: the testbench plays the scheduler's part
+  logic                       start_resume = 1'b0;
+  logic [     `JK_ADDR_W-1:0] start_save_address = '0;
+  logic                       suspend_request = 1'b0;
+  logic                       suspend_group_valid = 1'b0;
+  logic [                7:0] suspend_group = '0;
+  wire                        suspend_ready;
+  wire  [               34:0] remaining_bits;
+  wire                        suspend_answer_valid;
+  wire                        suspend_answer_take;
+  wire  [                7:0] suspend_answer_group;
+  wire                        suspend_done;
+  wire                        m_lane_save;
+  wire  [               36:0] m_lane_address;
+  wire                        m_lane_seek;
+
   jk_se #(
       .NUM_ENGINES(NE),
       .MAX_WIDTH  (MAX_WIDTH)
@@ -150,6 +169,8 @@ module tb_jk_se #(
       .start_gang_mask          (start_gang_mask),
       .start_gang_base          (start_gang_base),
       .watchdog_limit           (watchdog_limit),
+      .start_resume             (start_resume),
+      .start_save_address       (start_save_address),
       .abort                    (abort),
       .header_done              (header_done),
       .header_error             (header_error),
@@ -164,6 +185,15 @@ module tb_jk_se #(
       .bins_decoded             (bins_decoded),
       .busy                     (busy),
       .partition_bins           (partition_bins),
+      .suspend_request          (suspend_request),
+      .suspend_group_valid      (suspend_group_valid),
+      .suspend_group            (suspend_group),
+      .suspend_ready            (suspend_ready),
+      .remaining_bits           (remaining_bits),
+      .suspend_answer_valid     (suspend_answer_valid),
+      .suspend_answer_take      (suspend_answer_take),
+      .suspend_answer_group     (suspend_answer_group),
+      .suspend_done             (suspend_done),
       .frame_stop_valid         (frame_stop_valid),
       .frame_stop_row           (frame_stop_row),
       .frame_stop_column        (frame_stop_column),
@@ -172,6 +202,9 @@ module tb_jk_se #(
       .m_lane_ready             (m_lane_ready),
       .m_lane_data              (m_lane_data),
       .m_lane_end               (m_lane_end),
+      .m_lane_save              (m_lane_save),
+      .m_lane_address           (m_lane_address),
+      .m_lane_seek              (m_lane_seek),
       .m_neighbor_valid         (m_neighbor_valid),
       .m_neighbor_ready         (m_neighbor_ready),
       .m_neighbor_data          (m_neighbor_data),
@@ -253,6 +286,12 @@ module tb_jk_se #(
     int          stop_delay;
     int          neighbor_all;
     int          abort_at;
+    logic [39:0] save_address;
+    int          suspend_at;
+    int          groups;
+    int          save_words;
+    int          suspend_group;
+    int          suspend_fault;
   } case_t;
 
   case_t          cs;
@@ -260,6 +299,7 @@ module tb_jk_se #(
   logic   [ 63:0] expected_records   [MAX_RECORDS];
   logic   [ 71:0] neighbor_in        [  MAX_WORDS];
   logic   [ 71:0] neighbor_out       [  MAX_WORDS];
+  logic   [103:0] expected_saves     [  MAX_WORDS];
   logic           case_active = 1'b0;
   int             errors = 0;
   longint         cycle = 0;
@@ -284,6 +324,7 @@ module tb_jk_se #(
     logic [39:0] address;
     logic [2:0]  kind;
     logic        gang;
+    logic [NE-1:0] mask;
     logic        window_refused;
   } beat_t;
 
@@ -301,7 +342,7 @@ module tb_jk_se #(
   endfunction
 
   task automatic issue(int requester, logic [39:0] address, logic beats, logic [2:0] kind,
-                       logic gang);
+                       logic gang, logic [NE-1:0] mask = '0);
     beat_t beat;
     longint due;
     int count;
@@ -315,6 +356,7 @@ module tb_jk_se #(
       beat.address = address + 40'(32 * i);
       beat.kind = kind;
       beat.gang = gang;
+      beat.mask = mask;
       beat.window_refused = !in_window(address, 32 * count);
       pending[requester].push_back(beat);
     end
@@ -405,7 +447,8 @@ module tb_jk_se #(
         issue(0, m_header_read_address, m_header_read_beats, `JK_READ_HEADER, 1'b0);
       end
       if (m_context_read_valid && m_context_read_ready) begin
-        issue(1, m_context_read_address, m_context_read_beats, `JK_READ_CONTEXT, 1'b1);
+        issue(1, m_context_read_address, m_context_read_beats, `JK_READ_CONTEXT, 1'b1,
+              m_context_read_mask);
       end
       for (int p = 0; p < 5; p++) begin
         if (m_stream_read_valid[p] && m_stream_read_ready[p]) begin
@@ -458,7 +501,10 @@ module tb_jk_se #(
           memory[index] : '0;
       return_valid <= 1'b1;
       return_kind <= beat.kind;
-      return_engine_mask <= beat.gang ? start_gang_mask : NE'(1) << cs.slice_index;
+      // Context reads return to the requester's mask: the gang for the image,
+      // the engine alone for its save area
+      return_engine_mask <= (beat.mask != '0) ? beat.mask :
+          beat.gang ? start_gang_mask : NE'(1) << cs.slice_index;
       return_data <= line[255:0];
       if (beat.window_refused || line[259:256] == 4'(`JK_STATUS_WINDOW)) begin
         return_poison <= 1'b1;
@@ -478,13 +524,32 @@ module tb_jk_se #(
   int lane_after_end = 0;
   int stall_left = 0;
 
+  // Save words go to their own list, and a seek word sets the place of the
+  // next record
+  logic [100:0] lane_saves[MAX_WORDS];
+  int save_count = 0;
+  longint boundary_bytes = 0;
+  int suspend_done_seen = 0;
+  int seek_count = 0;
+  logic [63:0] seek_word = '0;
+
   always @(posedge clk) begin
     if (case_active && m_lane_valid && m_lane_ready) begin
-      if (lane_count < MAX_RECORDS) lane_records[lane_count] <= m_lane_data;
-      lane_count <= lane_count + 1;
-      if (lane_ends != 0) lane_after_end <= lane_after_end + 1;
+      if (m_lane_save) begin
+        if (save_count < MAX_WORDS) lane_saves[save_count] <= {m_lane_address, m_lane_data};
+        save_count <= save_count + 1;
+      end else if (m_lane_seek) begin
+        seek_count <= seek_count + 1;
+        seek_word  <= m_lane_data;
+        lane_count <= int'(m_lane_data[31:3]);
+      end else begin
+        if (lane_count < MAX_RECORDS) lane_records[lane_count] <= m_lane_data;
+        lane_count <= lane_count + 1;
+      end
+      if (lane_ends != 0 && !m_lane_seek) lane_after_end <= lane_after_end + 1;
     end
     if (case_active && m_lane_end) lane_ends <= lane_ends + 1;
+    if (case_active && suspend_done) suspend_done_seen <= suspend_done_seen + 1;
     case (cs.lane_mode)
       LANE_READY:  m_lane_ready <= 1'b1;
       LANE_RANDOM: m_lane_ready <= ($urandom_range(9) < 7);
@@ -511,6 +576,7 @@ module tb_jk_se #(
   longint in_done_cycle = -1;
   logic sink_ready = 1'b0;
   int columns = 1;
+  int feed_limit = 0;
   logic feed_valid = 1'b0;
   logic [71:0] feed_word = '0;
 
@@ -559,7 +625,7 @@ module tb_jk_se #(
         feed_valid <= 1'b0;
         in_sent <= in_sent + 1;
         if (in_sent + 1 == cs.neighbor_in) in_done_cycle <= case_cycle;
-      end else if (!feed_valid && in_sent < cs.neighbor_in && $urandom_range(
+      end else if (!feed_valid && in_sent < feed_limit && $urandom_range(
               9
           ) < 3 && (cs.neighbor_mode == NEIGHBOR_FIFO || in_sent < above_pops + columns)) begin
         feed_valid <= 1'b1;
@@ -659,7 +725,7 @@ module tb_jk_se #(
     int n;
     n = $fscanf(
         fd,
-        "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+        "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
         cs.name,
         cs.memory_beats,
         cs.window_base,
@@ -694,9 +760,15 @@ module tb_jk_se #(
         cs.memory_base,
         cs.stop_delay,
         cs.neighbor_all,
-        cs.abort_at
+        cs.abort_at,
+        cs.save_address,
+        cs.suspend_at,
+        cs.groups,
+        cs.save_words,
+        cs.suspend_group,
+        cs.suspend_fault
     );
-    ok = (n == 35);
+    ok = (n == 41);
   endtask
 
   task automatic reset_engine();
@@ -720,6 +792,8 @@ module tb_jk_se #(
     int slices;
     int width_columns;
     int records_checked;
+    int suspended;
+    int first_ends;
 
     slices = 1 << cs.slices_log2;
     for (int i = 0; i < MAX_BEATS; i++) memory[i] = '0;
@@ -731,6 +805,8 @@ module tb_jk_se #(
     if (cs.neighbor_in != 0) $readmemh(file, neighbor_in, 0, cs.neighbor_in - 1);
     $sformat(file, "neighbor_out_%0d.hex", number);
     if (cs.neighbor_all != 0) $readmemh(file, neighbor_out, 0, cs.neighbor_all - 1);
+    $sformat(file, "save_%0d.hex", number);
+    if (cs.save_words != 0) $readmemh(file, expected_saves, 0, cs.save_words * (cs.groups - 2) - 1);
 
     // Frame width from the header, for the line buffer feed rule
     width_columns = (int'(memory[(cs.frame_address-cs.memory_base)>>5][79:64]) + 63) / 64;
@@ -742,6 +818,11 @@ module tb_jk_se #(
     end
     accepted_reads = 0;
     lane_count = 0;
+    save_count = 0;
+    suspend_done_seen = 0;
+    seek_count = 0;
+    suspended = 0;
+    first_ends = 0;
     lane_ends = 0;
     lane_after_end = 0;
     out_count = 0;
@@ -765,6 +846,9 @@ module tb_jk_se #(
       part_blocked[p] = 0;
     end
     context_issue_at = (cs.slice_index != 0) ? 100 + int'($urandom_range(500)) : -1;
+    // The previous engine of a suspended gang stops at the end of its row of
+    // the group
+    feed_limit = (cs.suspend_group != 0) ? cs.suspend_group * columns : cs.neighbor_in;
     s_neighbor_to_line_buffer <= (cs.neighbor_mode != NEIGHBOR_FIFO);
 
     // Start the slice
@@ -784,8 +868,12 @@ module tb_jk_se #(
     start_gang_mask <= NE'((1 << slices) - 1);
     start_gang_base <= 3'd0;
     watchdog_limit <= 32'(cs.watchdog_limit);
+    start_resume <= 1'b0;
+    start_save_address <= cs.save_address;
     @(posedge clk);
     start_valid <= 1'b0;
+
+    if (cs.suspend_at != 0) suspend_and_resume(suspended, first_ends);
 
     // Wait for the end
     repeat (3) @(posedge clk);
@@ -821,6 +909,16 @@ module tb_jk_se #(
         check("error_column", longint'(error_column), cs.column);
         check("error_rank", longint'(error_rank), cs.rank);
       end
+      EXPECT_RESTORE: begin
+        check("error_valid", longint'(error_valid), 1);
+        check("error_status", longint'(error_status), `JK_STATUS_RESTORE);
+        check("error_row", longint'(error_row), 0);
+        check("error_column", longint'(error_column), 0);
+        check("error_rank", longint'(error_rank), 0);
+        check("lane_end pulses", lane_ends, 1);
+        check("records after the failed restore", longint'(lane_count) * 8, boundary_bytes);
+        check("busy", longint'(busy), 0);
+      end
       EXPECT_OTHER: begin
         if (error_valid && ({error_row, error_column, error_rank} <
                             {7'(cs.row), 7'(cs.column), 3'(cs.rank)})) begin
@@ -843,10 +941,12 @@ module tb_jk_se #(
     end
 
     // Counts, records and neighbor words of the committed CTUs
-    if (cs.expect_mode != EXPECT_WATCHDOG && cs.expect_mode != EXPECT_ABORT) begin
+    if (cs.expect_mode != EXPECT_WATCHDOG && cs.expect_mode != EXPECT_ABORT &&
+        cs.expect_mode != EXPECT_RESTORE) begin
       check("committed_bytes", longint'(committed_bytes), cs.bytes);
       check("committed_ctus", longint'(committed_ctus), cs.ctus);
       check("lane_end pulses", lane_ends, 1);
+      check("first run lane_end pulses", first_ends, suspended);
       check("records after lane_end", lane_after_end, 0);
       check("busy", longint'(busy), 0);
       if (longint'(lane_count) * 8 > cs.region_bytes) begin
@@ -894,6 +994,146 @@ module tb_jk_se #(
     case_active <= 1'b0;
     @(posedge clk);
     if (cs.expect_mode == EXPECT_WATCHDOG) reset_engine();
+  endtask
+
+  // ===========================================================================
+  // Suspension and resume
+  // ===========================================================================
+  // The request goes in once suspend_at CTUs have committed. A boundary that
+  // the engine takes is checked against the model's save words of its group,
+  // which are then written to memory and read back by a fresh start.
+  task automatic suspend_and_resume(output int suspended, output int first_ends);
+    int answered;
+    int take;
+    int group;
+    int base;
+    int mismatches;
+    longint index;
+    logic [39:0] byte_address;
+    suspended = 0;
+    first_ends = 0;
+    repeat (3) @(posedge clk);
+    while (committed_ctus_seen < longint'(cs.suspend_at) && !slice_done) @(posedge clk);
+    if (slice_done) begin
+      $error("%s: slice ended before %0d commits", cs.name, cs.suspend_at);
+      errors++;
+      return;
+    end
+    if (cs.suspend_group != 0) begin
+      // Not the first engine: the group comes from the first one's answer
+      take = 1;
+      group = cs.suspend_group - 1;
+    end else begin
+      suspend_request <= 1'b1;
+      @(posedge clk);
+      suspend_request <= 1'b0;
+      answered = 0;
+      for (int wait_cycles = 0; wait_cycles < 5 && !answered; wait_cycles++) begin
+        @(posedge clk);
+        if (suspend_answer_valid) begin
+          answered = 1;
+          take = int'(suspend_answer_take);
+          group = int'(suspend_answer_group);
+        end
+      end
+      if (!answered) begin
+        $error("%s: no answer to the suspension request", cs.name);
+        errors++;
+        return;
+      end
+      $display("case %s: request after %0d commits answered with group %0d, %s", cs.name,
+               committed_ctus_seen, group, take ? "taken" : "lapsed");
+      check("answer take", take, longint'(group + 3 <= cs.groups));
+      if (!take) return;
+    end
+
+    // The scheduler passes the group to every engine of the gang
+    suspend_group_valid <= 1'b1;
+    suspend_group <= 8'(group);
+    @(posedge clk);
+    suspend_group_valid <= 1'b0;
+
+    // An abort in the save: no suspension, the slice ends with its counts at
+    // the boundary and one lane end
+    if (cs.suspend_fault == FAULT_ABORT_IN_SAVE) begin
+      while (save_count < 40 && !slice_done) @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      while (!slice_done) @(posedge clk);
+      repeat (20) @(posedge clk);
+      check("suspension after the abort", longint'(suspend_done_seen), 0);
+      check("committed_bytes at the abort", longint'(committed_bytes),
+            longint'(expected_saves[group*cs.save_words+128][31:0]));
+      check("committed_ctus at the abort", longint'(committed_ctus),
+            longint'(expected_saves[group*cs.save_words+128][47:32]));
+      check("save words before the abort ended the lane", longint'(save_count < cs.save_words), 1);
+      return;
+    end
+
+    while (!suspend_done && !slice_done) @(posedge clk);
+    if (!suspend_done) begin
+      $error("%s: slice ended instead of suspending", cs.name);
+      errors++;
+      return;
+    end
+    while (reads_pending()) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // Save words, word by word
+    base = group * cs.save_words;
+    check("save words", save_count, cs.save_words);
+    mismatches = 0;
+    for (int i = 0; i < save_count && i < cs.save_words; i++) begin
+      if (lane_saves[i] != expected_saves[base+i][100:0]) begin
+        if (mismatches < 8) begin
+          $error("%s: save word %0d is %h at %h, expected %h at %h", cs.name, i,
+                 lane_saves[i][63:0], lane_saves[i][100:64], expected_saves[base+i][63:0],
+                 expected_saves[base+i][100:64]);
+        end
+        mismatches++;
+        errors++;
+      end
+    end
+    check("records before the boundary", longint'(lane_count) * 8,
+          longint'(expected_saves[base+128][31:0]));
+    check("lane_end pulses at the suspension", lane_ends, 1);
+    check("slice_done while suspended", longint'(slice_done), 0);
+
+    // The save area goes to memory as the record writer would put it
+    for (int i = 0; i < save_count && i < MAX_WORDS; i++) begin
+      byte_address = {lane_saves[i][100:64], 3'b000};
+      index = longint'((byte_address - cs.memory_base) >> 5);
+      memory[index][64*byte_address[4:3]+:64] = lane_saves[i][63:0];
+    end
+    if (cs.memory_beats < int'(index) + 1) cs.memory_beats = int'(index) + 1;
+
+    // A poisoned line of the context block fails the resume
+    boundary_bytes = longint'(expected_saves[base+128][31:0]);
+    if (cs.suspend_fault == FAULT_SAVE_POISONED) begin
+      byte_address = {lane_saves[40][100:64], 3'b000};
+      index = longint'((byte_address - cs.memory_base) >> 5);
+      memory[index][259:256] = 4'(`JK_STATUS_READ);
+    end
+
+    // Resume on the same engine
+    suspended = 1;
+    first_ends = lane_ends;
+    lane_ends = 0;
+    lane_after_end = 0;
+    ahead = 0;
+    feed_limit = cs.neighbor_in;
+    if (cs.slice_index != 0) context_issue_at = int'(case_cycle) + 100 + int'($urandom_range(500));
+    @(posedge clk);
+    start_valid <= 1'b1;
+    start_resume <= 1'b1;
+    @(posedge clk);
+    start_valid <= 1'b0;
+    start_resume <= 1'b0;
+    if (cs.suspend_fault == FAULT_SAVE_POISONED) return;
+    while (seek_count == 0 && !slice_done) @(posedge clk);
+    check("seek words", seek_count, 1);
+    check("seek offset", longint'(seek_word[31:0]), longint'(expected_saves[base+128][31:0]));
   endtask
 
   // Inputs and outputs seen at the engine level; partition 3's input is
