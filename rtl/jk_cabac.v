@@ -250,7 +250,7 @@ module jk_cabac #(
   wire [                        NUM_ENGINES*8-1:0] engine_suspend_answer_group;
   wire [                          NUM_ENGINES-1:0] engine_suspend_done;
   wire [                          NUM_ENGINES-1:0] engine_lane_save;
-  wire [                       NUM_ENGINES*37-1:0] engine_lane_address;
+  wire [           NUM_ENGINES*(`JK_ADDR_W-3)-1:0] engine_lane_address;
   wire [                          NUM_ENGINES-1:0] engine_lane_seek;
 
   // Engine statistics kept for a later counter
@@ -336,18 +336,6 @@ module jk_cabac #(
   assign m_axi_awvalid = memory_awvalid && memory_port_open;
   assign m_axi_wvalid  = memory_wvalid && memory_port_open;
   assign m_axi_bready  = memory_bready && memory_port_open;
-
-  // ---------------------------------------------------------------------------
-  // Preemption
-  // ---------------------------------------------------------------------------
-  // Save and seek lane fields, idle until the engines drive them
-  wire [               NUM_ENGINES-1:0] engine_lane_save;
-  wire [NUM_ENGINES*(`JK_ADDR_W-3)-1:0] engine_lane_address;
-  wire [               NUM_ENGINES-1:0] engine_lane_seek;
-
-  assign engine_lane_save    = {NUM_ENGINES{1'b0}};
-  assign engine_lane_address = {(NUM_ENGINES * (`JK_ADDR_W - 3)) {1'b0}};
-  assign engine_lane_seek    = {NUM_ENGINES{1'b0}};
 
   // ---------------------------------------------------------------------------
   // Units
@@ -742,7 +730,7 @@ module jk_cabac #(
           .m_lane_data              (lane_data[e*`JK_RECORD_W+:`JK_RECORD_W]),
           .m_lane_end               (lane_end[e]),
           .m_lane_save              (engine_lane_save[e]),
-          .m_lane_address           (engine_lane_address[e*37+:37]),
+          .m_lane_address           (engine_lane_address[e*(`JK_ADDR_W-3)+:`JK_ADDR_W-3]),
           .m_lane_seek              (engine_lane_seek[e]),
           .m_neighbor_valid         (neighbor_out_valid[e]),
           .m_neighbor_ready         (neighbor_out_ready[e]),
@@ -798,10 +786,10 @@ module jk_cabac #(
   assign engine_suspend_group_valid = {NUM_ENGINES{1'b0}};
   assign engine_suspend_group       = {(NUM_ENGINES * 8) {1'b0}};
 
-  // Taken by the scheduler and the record writer once they are built
+  // Taken by the scheduler once it is built
   wire unused_engine_preemption = &{1'b0, engine_suspend_ready, engine_remaining_bits,
       engine_suspend_answer_valid, engine_suspend_answer_take, engine_suspend_answer_group,
-      engine_suspend_done, engine_lane_save, engine_lane_address, engine_lane_seek};
+      engine_suspend_done};
 
   // Engine status not used at this level: header progress, activity and
   // per-partition bins, which a later statistics counter can take
