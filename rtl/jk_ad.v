@@ -79,6 +79,10 @@ module jk_ad (
   (* dont_touch = "true" *)
   reg [2:0] consume_shift_reg;
 
+  // Copy of the bypass bin count for the consumed count, never joined
+  (* dont_touch = "true" *)
+  reg [2:0] consume_count_reg;
+
   // Renormalization shift of rLPS, indexed by {range[7:3], q >> 1}
   function [3*1024-1:0] lps_shift_table;
     input unused;
@@ -410,7 +414,7 @@ module jk_ad (
   // top ten window bits and n the pending shift plus k, because A << n never
   // loses a bit. The shift is taken in two steps steered by the registers
   // themselves, so that it waits for no sum of the two.
-  wire [3:0] bypass_shift = {1'b0, consume_shift_reg} + {1'b0, decode_count_reg};
+  wire [3:0] bypass_shift = {1'b0, consume_shift_reg} + {1'b0, consume_count_reg};
   wire [17:0] window_offset = {offset_reg[7:0], bits_window[31:22]};
   wire [12:0] offset_window[0:6];
   assign offset_window[0] = {offset_current, bits_window[31:28]};
@@ -534,8 +538,9 @@ module jk_ad (
   // decodes now or only lets its pending shift go ahead, the shift is taken
   // once it is in the window, and a bypass adds its bins once they are in
   // too. This keeps the count off the decode and result logic. The count
-  // reads its own copy of the shift, because the window source behind it
-  // spreads the count over many gates.
+  // reads its own copies of the shift and of the bin count, because the
+  // window source behind it spreads the count over many gates, and the
+  // decoder's own count drives the bypass divider.
   wire consume_live = decode_live && !bits_length_zero;
   wire consume_shift_present = decode_init || (bits_valid >= {3'b000, consume_shift_reg});
   wire bypass_present = {1'b0, bits_valid} >= {3'b000, bypass_shift};
@@ -574,11 +579,13 @@ module jk_ad (
       decode_kinds_reg <= 4'd0;
       decode_context_reg <= 7'd0;
       decode_count_reg <= 3'd0;
+      consume_count_reg <= 3'd0;
       decode_admitted_stopped_reg <= 1'b0;
     end else if (accept) begin
       decode_kinds_reg <= 4'b0001 << s_bin_kind;
       decode_context_reg <= s_bin_context;
       decode_count_reg <= s_bin_count;
+      consume_count_reg <= s_bin_count;
       decode_admitted_stopped_reg <= stop_reg;
     end
   end
