@@ -241,10 +241,30 @@ module jk_bsfe_stream (
   wire [1:0] words_appended = words_reg + {1'b0, append};
   wire [1:0] words_next = words_appended - {1'b0, advance};
 
-  // Bits held from the read position on, at most 32 offered
+  // Bits held from the read position on, at most 32 offered. The consume
+  // arrives late on a net of high fan-out, so the low five bits of the count
+  // after it are taken through a borrow network written out, and the high
+  // bits only select among compares of the early held count.
   wire [6:0] bits_held = {words_appended, 5'd0} - {2'd0, offset_reg};
-  wire [6:0] bits_left = bits_held - {1'b0, bits_consume};
-  wire [5:0] valid_next = (bits_left[6:5] != 2'b00) ? 6'd32 : bits_left[5:0];
+  wire [4:0] held_low = bits_held[4:0];
+  wire [1:0] held_high = bits_held[6:5];
+
+  wire [4:0] borrow_generate = ~held_low & consume_low;
+  wire [4:0] borrow_propagate = ~(held_low ^ consume_low);
+  wire [4:0] borrow_generate_two = borrow_generate |
+      (borrow_propagate & {borrow_generate[3:0], 1'b0});
+  wire [4:0] borrow_propagate_two = borrow_propagate & {borrow_propagate[3:0], 1'b1};
+  wire [4:0] borrow_generate_four = borrow_generate_two |
+      (borrow_propagate_two & {borrow_generate_two[2:0], 2'b00});
+  wire low_borrow = borrow_generate_four[4] |
+      (borrow_propagate_two[4] & borrow_propagate_two[2] & borrow_generate_four[0]);
+  wire [4:0] remaining_low = held_low ^ consume_low ^ {borrow_generate_four[3:0], 1'b0};
+
+  // The high bits of the count are zero when the held high bits equal the
+  // consume's high bit plus the low borrow
+  wire remaining_fits = (consume_all && low_borrow) ? (held_high == 2'd2) :
+      (consume_all || low_borrow) ? (held_high == 2'd1) : (held_high == 2'd0);
+  wire [5:0] valid_next = remaining_fits ? {1'b0, remaining_low} : 6'd32;
 
   // Bits at or past 8 x L, from the remaining count 8 x L - C. A consume of
   // at most 32 bits never reaches the end from a count of 64 or more.
