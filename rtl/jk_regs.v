@@ -104,6 +104,9 @@ module jk_regs #(
   localparam STATUS_REFUSED = 9;
   localparam STATUS_WRITE_FAILED = 10;
 
+  // Copies of the read offset, each for four channels
+  localparam READ_OFFSET_COPIES = (NUM_CHANNELS + 3) / 4;
+
   integer c;
 
   // ---------------------------------------------------------------------------
@@ -235,7 +238,9 @@ module jk_regs #(
   wire read_mapped = address_mapped(read_address_reg);
   wire read_channel_page = read_mapped && (read_address_reg >= `JK_CHANNEL_PAGE_BASE);
   wire [`JK_CHANNEL_W-1:0] read_channel = read_address_reg[10:7] - 4'd2;
+  /* verilator lint_off UNUSEDSIGNAL */  // the channel registers read copies of the offset
   wire [6:0] read_offset = {read_address_reg[6:2], 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire read_counter_low = read_fire && read_channel_page && (read_offset[6:5] == 2'b10) &&
       !read_offset[2];
 
@@ -265,7 +270,27 @@ module jk_regs #(
   wire [`JK_MAX_CHANNELS-1:0] visible_error_hit = visible_error ? ({{(`JK_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << visible_channel) : {`JK_MAX_CHANNELS{1'b0}};
   wire [`JK_MAX_CHANNELS-1:0] stop_hit = stop_valid ? ({{(`JK_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << stop_channel) : {`JK_MAX_CHANNELS{1'b0}};
   wire [`JK_MAX_CHANNELS-1:0] retire_hit = retire_valid ? ({{(`JK_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << retire_channel) : {`JK_MAX_CHANNELS{1'b0}};
-  wire [`JK_MAX_CHANNELS-1:0] read_channel_onehot = {{(`JK_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << read_channel;
+
+  // The read channel is decoded as the address is taken, and the offset is
+  // held in one copy per group of channels, so that the read data select
+  // starts from registers that each reach only part of the multiplexers.
+  // The attribute keeps synthesis from joining the equal copies.
+  reg [`JK_MAX_CHANNELS-1:0] read_channel_onehot_reg;
+  (* dont_touch = "true" *)
+  reg [READ_OFFSET_COPIES*5-1:0] read_offset_copies_reg;
+  wire [`JK_CHANNEL_W-1:0] taken_channel = s_axil_araddr[10:7] - 4'd2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_channel_onehot_reg <= {{(`JK_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << (4'd0 - 4'd2);
+      read_offset_copies_reg  <= {(READ_OFFSET_COPIES * 5) {1'b0}};
+    end else if (s_axil_arvalid && s_axil_arready) begin
+      read_channel_onehot_reg <= {{(`JK_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << taken_channel;
+      read_offset_copies_reg  <= {READ_OFFSET_COPIES{s_axil_araddr[6:2]}};
+    end
+  end
+
+  wire [`JK_MAX_CHANNELS-1:0] read_channel_onehot = read_channel_onehot_reg;
   wire [31:0] irq_set = {visible_error_hit | stop_hit, visible_hit};
 
   always @(posedge clk) begin
@@ -711,7 +736,7 @@ module jk_regs #(
     channel_read_data = 32'd0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (read_channel_onehot[c]) begin
-        case (read_offset)
+        case ({read_offset_copies_reg[5*(c/4)+:5], 2'b00})
           `JK_CH_CONTROL: begin
             channel_read_data[`JK_CONTROL_ENABLE]  = enable_reg[c];
             channel_read_data[`JK_CONTROL_PREEMPT] = preempt_reg[c];
