@@ -736,7 +736,9 @@ module jk_regs #(
     channel_read_data = 32'd0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (read_channel_onehot[c]) begin
-        case ({read_offset_copies_reg[5*(c/4)+:5], 2'b00})
+        case ({
+          read_offset_copies_reg[5*(c/4)+:5], 2'b00
+        })
           `JK_CH_CONTROL: begin
             channel_read_data[`JK_CONTROL_ENABLE]  = enable_reg[c];
             channel_read_data[`JK_CONTROL_PREEMPT] = preempt_reg[c];
