@@ -268,7 +268,21 @@ module jk_bsfe_stream (
 
   // Bits at or past 8 x L, from the remaining count 8 x L - C. A consume of
   // at most 32 bits never reaches the end from a count of 64 or more.
-  wire [6:0] left_difference = {1'b0, left_low_reg} - {1'b0, bits_consume};
+  // The low part less the consume, through a borrow network written out
+  // for the same reason as the offered count
+  wire [5:0] left_generate = ~left_low_reg & bits_consume;
+  wire [5:0] left_propagate = ~(left_low_reg ^ bits_consume);
+  wire [5:0] left_generate_two = left_generate | (left_propagate & {left_generate[4:0], 1'b0});
+  wire [5:0] left_propagate_two = left_propagate & {left_propagate[4:0], 1'b1};
+  wire [5:0] left_generate_four = left_generate_two |
+      (left_propagate_two & {left_generate_two[3:0], 2'b00});
+  wire left_borrow_four = left_generate_four[4] |
+      (left_propagate_two[4] & left_propagate_two[2] & left_generate_four[0]);
+  wire left_borrow_out = left_generate_four[5] |
+      (left_propagate_two[5] & left_propagate_two[3] & left_generate_four[1]);
+  wire [6:0] left_difference = {
+    left_borrow_out, left_low_reg ^ bits_consume ^ {left_borrow_four, left_generate_four[3:0], 1'b0}
+  };
   wire left_borrow = left_difference[6];
   wire [29:0] left_high = left_high_reg - {29'd0, left_borrow_reg};
   wire left_high_zero = (left_high == 30'd0);
