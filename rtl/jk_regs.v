@@ -731,10 +731,15 @@ module jk_regs #(
     endcase
   end
 
+  // Each channel's word is formed apart, zero unless its channel is read,
+  // and the words are ORed, so that the channels make a flat select rather
+  // than a chain of priorities. The select register is one-hot.
   reg [31:0] channel_read_data;
+  reg [31:0] selected_read_data;
   always @(*) begin
-    channel_read_data = 32'd0;
+    selected_read_data = 32'd0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      channel_read_data = 32'd0;
       if (read_channel_onehot[c]) begin
         case ({
           read_offset_copies_reg[5*(c/4)+:5], 2'b00
@@ -782,7 +787,9 @@ module jk_regs #(
           default: channel_read_data = 32'd0;
         endcase
       end
+      selected_read_data = selected_read_data | channel_read_data;
     end
+    channel_read_data = selected_read_data;
   end
 
   always @(posedge clk) begin
