@@ -64,18 +64,6 @@ module jk_fifo #(
   // ===========================================================================
   // Pointers and counts
   // ===========================================================================
-  // The steps of both counts are formed from the registers alone, and the
-  // late push and pop only select among them. The attribute keeps synthesis
-  // from moving the select ahead of a single adder.
-  (* keep = "true" *)
-  wire [COUNT_W-1:0] count_up = count_reg + 1'b1;
-  (* keep = "true" *)
-  wire [COUNT_W-1:0] count_down = count_reg - 1'b1;
-  (* keep = "true" *)
-  wire [COUNT_W-1:0] stored_up = stored_reg + 1'b1;
-  (* keep = "true" *)
-  wire [COUNT_W-1:0] stored_down = stored_reg - 1'b1;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       write_pointer_reg <= {ADDRESS_W{1'b0}};
@@ -95,15 +83,15 @@ module jk_fifo #(
       case ({
         push, pop
       })
-        2'b10:   count_reg <= count_up;
-        2'b01:   count_reg <= count_down;
+        2'b10:   count_reg <= count_reg + 1'b1;
+        2'b01:   count_reg <= count_reg - 1'b1;
         default: count_reg <= count_reg;
       endcase
       case ({
         push, read_enable
       })
-        2'b10:   stored_reg <= stored_up;
-        2'b01:   stored_reg <= stored_down;
+        2'b10:   stored_reg <= stored_reg + 1'b1;
+        2'b01:   stored_reg <= stored_reg - 1'b1;
         default: stored_reg <= stored_reg;
       endcase
       if (read_enable) begin
