@@ -73,17 +73,13 @@ module jk_ram_1r1w #(
         end
       end
 
-      // The late read enable steers no data register. Every write is kept
-      // for one cycle, and a flag registered from the read enable tells
-      // whether that write belongs to the last read. In the cycle after a
-      // read the kept write is copied into the held data, which serves the
-      // reads that stay forwarded while no read follows. The flag is held
-      // in one copy per group, like the select.
+      // The data are taken at every read beside a write, whatever its
+      // address, so that the late address compare drives only the selects.
+      // The late read enable reaches each group through a gate of its own.
+      (* keep = "true" *)
+      wire read_enable_kept = read_enable;
       (* dont_touch = "true" *)
-      reg [FORWARD_COPIES-1:0] fresh_reg;
-      always @(posedge clk) begin
-        fresh_reg <= {FORWARD_COPIES{read_enable}};
-      end
+      wire [FORWARD_COPIES-1:0] forward_take = {FORWARD_COPIES{read_enable_kept && write_enable}};
 
       /* verilator lint_off UNUSEDSIGNAL */  // padding columns of the last macro
       wire [PADDED_W-1:0] macro_data = macro_read_data;
@@ -95,18 +91,13 @@ module jk_ram_1r1w #(
         localparam GROUP_W = (WIDTH - LOW < FORWARD_GROUP_W) ? WIDTH - LOW : FORWARD_GROUP_W;
 
         reg [GROUP_W-1:0] forward_data_reg;
-        reg [GROUP_W-1:0] held_data_reg;
         always @(posedge clk) begin
-          if (write_enable) begin
+          if (forward_take[group]) begin
             forward_data_reg <= write_data[LOW+:GROUP_W];
-          end
-          if (fresh_reg[group]) begin
-            held_data_reg <= forward_data_reg;
           end
         end
 
-        wire [GROUP_W-1:0] forward_data = fresh_reg[group] ? forward_data_reg : held_data_reg;
-        assign read_data[LOW+:GROUP_W] = forward_reg[group] ? forward_data :
+        assign read_data[LOW+:GROUP_W] = forward_reg[group] ? forward_data_reg :
             macro_data[LOW+:GROUP_W];
       end
 
