@@ -15,6 +15,7 @@ BINCAP = 8
 BUDGET = 9
 WRITE = 10
 WATCHDOG = 11
+RESTORE = 12
 
 STATUS_NAMES = {
     OK: "OK",
@@ -29,6 +30,7 @@ STATUS_NAMES = {
     BUDGET: "BUDGET",
     WRITE: "WRITE",
     WATCHDOG: "WATCHDOG",
+    RESTORE: "RESTORE",
 }
 STATUS_CODES = {name: code for code, name in STATUS_NAMES.items()}
 

@@ -24,6 +24,7 @@ tb.cfg        testbench options, one "name value" pair a line (decimal)
 ============  ================================================================
 """
 
+import copy
 import dataclasses
 import struct
 import sys
@@ -34,10 +35,13 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
 from dv.model.casefile import ChannelJob, FrameJob, build_system, write_case  # noqa: E402
-from dv.model.errors import (BINCAP, BUDGET, DESC, HEADER, LOCATION_SLICE, OK,  # noqa: E402
-                             OVERRUN, READ, STATUS_NAMES, SYNTAX, TERMINATE, WATCHDOG,
-                             WINDOW, WRITE)
-from dv.model.frame import encode_frame  # noqa: E402
+from dv.model.errors import (BINCAP, BUDGET, DESC, HEADER, LOCATION_FRAME,  # noqa: E402
+                             LOCATION_SLICE, OK, OVERRUN, READ, RESTORE, STATUS_NAMES, SYNTAX,
+                             TERMINATE, WATCHDOG, WINDOW, WRITE)
+from dv.model.frame import FrameResult, encode_frame, open_frame  # noqa: E402
+from dv.model.preempt import capture_state, row_groups  # noqa: E402
+from dv.model.save_area import STATE_BYTES as SAVE_STATE_BYTES  # noqa: E402
+from dv.model.save_area import STATE_OFFSET as SAVE_STATE_OFFSET, save_words  # noqa: E402
 from dv.model.generate import generate_picture  # noqa: E402
 from dv.model.ring import (expected_registers, largest_gang, run_channel,  # noqa: E402
                            unpack_descriptor)
@@ -157,6 +161,20 @@ OPTIONS = {
     "rewind_idle_limit": 30000,     # cycles from the stop to IDLE
     "register_script": 0,           # accesses of register_script.hex, made
                                     # after the first reset and before traffic
+    "preempt_checks": 0,            # nonzero: save.hex and preempt.hex given
+    "save_words": 0,                # lines of save.hex
+    "preempt_frames": 0,            # lines of preempt.hex
+    "suspensions_least": 0,         # suspensions the run must show
+    "suspensions_most": -1,         # most allowed, -1 for no limit
+    "moved_least": 0,               # resumes on other engines than the save's
+    "suspension_scenario": 0,       # 1: ENABLE, 2: RUN cleared while suspended
+    "scenario_channel": 0,          # channel of that scenario
+    "run_settle_cycles": 8000,      # RUN low this long before a resume counts
+    "run_hold_cycles": 20000,       # cycles RUN stays low
+    "alternate_case": 0,            # nonzero: alternate_*.hex, the results
+                                    # without the save-area fault
+    "cycles_channel": -1,           # channel whose CYCLES must stay below
+    "cycles_limit": 0,              # this many engine-cycles
 }
 
 
@@ -1364,6 +1382,285 @@ def test_preempt_registers():
                     "lite_backpressure": 30}
 
 
+# =============================================================================
+# Suspension and resume
+# =============================================================================
+@dataclasses.dataclass
+class PreemptCase:
+    """Save areas and the model's boundary states of a preemption test.
+
+    saves maps a frame's descriptor address to [(group, {offset: word})] for
+    every usable boundary (group j <= G - 3) that the uninterrupted decode
+    reaches. least maps (channel, frame index) to the suspensions that frame
+    must show.
+    """
+
+    save_bases: dict
+    saves: dict
+    least: dict = dataclasses.field(default_factory=dict)
+
+
+def capturing_decode(saves):
+    """A run_channel decode that records each usable boundary's save words."""
+    def decode(memory, descriptor, bin_cap, width_limit):
+        frame = open_frame(memory, descriptor, bin_cap, width_limit)
+        if isinstance(frame, FrameResult):
+            return frame
+        taken = []
+        for group in range(row_groups(frame.rows, frame.slices) - 2):
+            if not frame.decode_rows((group + 1) * frame.slices):
+                break
+            state = capture_state(frame, group)
+            taken.append((group, save_words(state, frame.width, width_limit)))
+        frame.decode_rows(frame.rows)
+        saves[descriptor.address] = taken
+        return frame.result
+    return decode
+
+
+def preempt_system(jobs, preempt, seed, threshold=0, save_areas=None, num_engines=8,
+                   max_width=8192, least=None, failing_lines=()):
+    """Channels of FrameJobs, with PREEMPT set on the channels of preempt.
+
+    Each channel of save_areas (preempt when None) gets three granules of its
+    own after the case's memory as its save area, and its window is widened
+    to the end of that area. Those channels are decoded again by the model
+    with every usable boundary's save recorded. threshold None leaves
+    PREEMPT_THRESHOLD at its reset value.
+    """
+    system = build_system(jobs, num_engines=num_engines, max_width=max_width, seed=seed,
+                          failing_lines=failing_lines, fast=True)
+    save_areas = set(preempt if save_areas is None else save_areas)
+    channels = list(system.channels)
+    cursor = (system.memory_end + GRANULE - 1) // GRANULE * GRANULE
+    case = PreemptCase({}, {}, dict(least or {}))
+    for c in sorted(save_areas):
+        case.save_bases[c] = cursor // GRANULE
+        channels[c] = dataclasses.replace(channels[c],
+                                          window_limit=case.save_bases[c] + SAVE_GRANULES - 1)
+        cursor += SAVE_GRANULES * GRANULE
+        system.outcomes[c] = run_channel(system.memory, channels[c], len(jobs[c].frames),
+                                         num_engines, max_width, system.failing_lines,
+                                         capturing_decode(case.saves))
+    system.channels = channels
+    system.memory_end = cursor
+
+    doorbells = [(o, v) for o, v in system.register_writes if o >= 0x100 and o % 0x80 == 0x24]
+    writes = [(0x014, 0)]
+    for channel in channels:
+        writes.extend(channel.register_writes())
+        if channel.index in case.save_bases:
+            writes.append((channel_register(channel.index, CH_SAVE_BASE),
+                           case.save_bases[channel.index]))
+    if threshold is not None:
+        writes.append((REG_PREEMPT_THRESHOLD, threshold))
+    writes.append((0x014, 0xFFFF_FFFF))
+    for channel in channels:
+        writes.append((channel_register(channel.index, CH_CONTROL),
+                       ENABLE | (PREEMPT if channel.index in preempt else 0)))
+    writes.append((0x00C, 1))
+    system.register_writes = writes + doorbells
+    return system, case
+
+
+def frame_descriptor(system, channel, outcome):
+    fields = unpack_descriptor(system.memory.read_bytes(
+        system.channels[channel].descriptor_address(outcome.index), 32))
+    return fields
+
+
+def preempt_files(system, case, folder):
+    """save.hex and preempt.hex, with frames numbered as in frames.hex."""
+    lines = []
+    frames = []
+    number = 0
+    for c, outcomes in enumerate(system.outcomes):
+        for outcome in outcomes:
+            fields = frame_descriptor(system, c, outcome)
+            taken = case.saves.get(fields["address"], [])
+            if c in case.save_bases and taken:
+                least = case.least.get((c, outcome.index), 0)
+                frames.append(number << 32 | least << 16 | taken[-1][0])
+                for group, words in taken:
+                    lines.extend(number << 80 | group << 64 | offset << 32 | word
+                                 for offset, word in sorted(words.items()))
+            number += 1
+    write_hex(folder / "save.hex", lines, 24)
+    write_hex(folder / "preempt.hex", frames, 12)
+    return {"preempt_checks": 1, "save_words": len(lines), "preempt_frames": len(frames)}
+
+
+def fail_outcome(outcome, status, location, slice_index=0):
+    """The outcome of a frame that a save or resume failure ends."""
+    outcome.status, outcome.partition, outcome.row, outcome.column = status, location, 0, 0
+    outcome.slice = slice_index
+    outcome.records = [[] for _ in outcome.records]
+    outcome.ctus = [0] * len(outcome.ctus)
+
+
+def competitor(count, seed, shape=(64, 512, 8), weight=4):
+    """A channel of 8-slice frames, whose heads reserve every engine."""
+    return ChannelJob([FrameJob(picture(*shape, seed + k, "coarse")) for k in range(count)],
+                      weight=weight)
+
+
+PREEMPT_OPTIONS = {"backpressure": 10, "suspensions_least": 1}
+
+
+def test_preempt_basic():
+    """Long 1-slice and 2-slice frames on a channel with PREEMPT set, at
+    PREEMPT_THRESHOLD 0, beside a channel of 8-slice frames whose heads
+    reserve every engine. The frames are suspended at many boundaries, the
+    first of them at least twice, and at least one resume lands on other
+    engines than its save."""
+    long = [(128, 768, 1), (128, 1024, 2), (128, 512, 1), (128, 640, 2)]
+    jobs = [ChannelJob([FrameJob(picture(w, h, s, 6500 + k, "coarse"))
+                        for k, (w, h, s) in enumerate(long)]),
+            competitor(6, 6600)]
+    system, case = preempt_system(jobs, {0}, seed=65, least={(0, 0): 2})
+    assert all(s == OK for c in range(2) for s in statuses(system, c))
+    return system, {**PREEMPT_OPTIONS, "preempt_case": case, "moved_least": 1}
+
+
+def test_preempt_gangs():
+    """Gangs of 1, 2, 4 and 8 suspended and resumed, each at least once.
+
+    The 4-slice frame has 14 rows, so slices 2 and 3 end one row group
+    before slices 0 and 1, and the 8-slice frame of 18 rows has slices that
+    end in its second and in its third group. A 128x320 8-slice frame has
+    fewer rows than slices and a 2-group frame has no usable boundary; every
+    request in the last two groups of any frame must lapse.
+    """
+    frames = [(128, 512, 1), (128, 640, 2), (128, 896, 4), (64, 1152, 8), (128, 320, 8),
+              (128, 256, 2)]
+    jobs = [ChannelJob([FrameJob(picture(w, h, s, 6700 + k, "coarse")) for k, (w, h, s) in
+                        enumerate(frames)]),
+            competitor(6, 6800),
+            ChannelJob([FrameJob(picture(64, 64, 1, 6900 + k, "coarse")) for k in range(3)])]
+    system, case = preempt_system(jobs, {0}, seed=67,
+                                  least={(0, k): 1 for k in range(4)})
+    assert all(s == OK for c in range(3) for s in statuses(system, c))
+    return system, {**PREEMPT_OPTIONS, "preempt_case": case}
+
+
+def test_preempt_widths():
+    """Frames 1920, 3840 and 8192 wide suspended and resumed; the last
+    writes the line-buffer block of MAX_WIDTH 8192 whole."""
+    frames = [(1920, 192, 1, "coarse"), (3840, 384, 2, "skip"), (8192, 192, 1, "skip")]
+    jobs = [ChannelJob([FrameJob(picture(w, h, s, 7000 + k, preset))
+                        for k, (w, h, s, preset) in enumerate(frames)]),
+            competitor(4, 7100)]
+    system, case = preempt_system(jobs, {0}, seed=70, least={(0, k): 1 for k in range(3)})
+    assert all(s == OK for c in range(2) for s in statuses(system, c))
+    return system, {**PREEMPT_OPTIONS, "preempt_case": case}
+
+
+# A channel whose work in the whole test stays below this threshold can never
+# reach a deficit below -T
+OFF_THRESHOLD = 400_000
+
+
+def test_preempt_off():
+    """No suspension: channel 0 has PREEMPT clear and long frames beside the
+    8-slice channel, and channel 2 has PREEMPT set but sends so little work
+    that its deficit stays above -T. Every result is exact and SUSPENDS of
+    every channel reads 0."""
+    jobs = [ChannelJob([FrameJob(picture(128, 768, s, 7200 + s, "coarse")) for s in (1, 2, 1)]),
+            competitor(4, 7300),
+            ChannelJob([FrameJob(picture(64, 512, 1, 7400 + k, "coarse")) for k in range(2)])]
+    system, case = preempt_system(jobs, {2}, seed=72, threshold=OFF_THRESHOLD)
+    assert all(s == OK for c in range(3) for s in statuses(system, c))
+    # Channel 2's deficit can fall no further than the engine-cycles charged
+    # to it, which the testbench holds below T
+    return system, {"backpressure": 10, "preempt_case": case, "suspensions_most": 0,
+                    "cycles_channel": 2, "cycles_limit": OFF_THRESHOLD}
+
+
+def poison_in_rows(system, case, channel, index, rows):
+    """Poison a beat of the longest partition of slice 0 so that the frame
+    fails with READ in one of the given CTU rows; returns that row."""
+    fields = frame_descriptor(system, channel, system.outcomes[channel][index])
+    table = system.memory.read_bytes(fields["address"] + 64, 40)
+    offset, length = max(struct.iter_unpack("<II", table), key=lambda entry: entry[1])
+    base = fields["address"] + offset
+    middle = base + length * (rows[0] + rows[-1]) // (2 * fields["rows"])
+    for beat in sorted(range(base & ~31, base + length, 32), key=lambda b: abs(b - middle)):
+        if beat < base:
+            continue
+        system.memory.poison_beat(beat)
+        outcome = run_channel(system.memory, system.channels[channel],
+                              len(system.outcomes[channel]), system.num_engines,
+                              system.max_width, system.failing_lines,
+                              capturing_decode(case.saves))[index]
+        if outcome.status == READ and outcome.row in rows:
+            return outcome.row
+        for address in range(beat, beat + 32):
+            system.memory.poison.pop(address, None)
+    raise SystemExit(f"no beat fails the frame in rows {rows[0]} to {rows[-1]}")
+
+
+def test_preempt_error_row():
+    """A read error in a middle row of a 1-slice frame of 16 rows, suspended
+    at the boundaries before it: the suspension requested in the error's row
+    group is dropped and the frame ends with exactly its error."""
+    jobs = [ChannelJob([FrameJob(picture(128, 1024, 1, 7500, "coarse"))]), competitor(4, 7600)]
+    system, case = preempt_system(jobs, {0}, seed=75)
+    row = poison_in_rows(system, case, 0, 0, range(4, 10))
+    system.outcomes[0] = run_channel(system.memory, system.channels[0], 1, system.num_engines,
+                                     system.max_width, system.failing_lines,
+                                     capturing_decode(case.saves))
+    outcome = system.outcomes[0][0]
+    assert (outcome.status, outcome.row) == (READ, row), (outcome.status, outcome.row)
+    return system, {**PREEMPT_OPTIONS, "preempt_case": case}
+
+
+def test_preempt_save_error():
+    """SLVERR on the line of slice 1's state block: the first save of the
+    2-slice frame fails, and the frame retires with WRITE of slice 1."""
+    jobs = [ChannelJob([FrameJob(picture(128, 768, 2, 7700, "coarse"))]), competitor(4, 7800)]
+    system, case = preempt_system(jobs, {0}, seed=77)
+    alternate = copy.deepcopy(system)
+    area = case.save_bases[0] * GRANULE
+    system.failing_lines.append(area + SAVE_STATE_OFFSET + SAVE_STATE_BYTES)
+    alternate.failing_lines = list(system.failing_lines)
+    fail_outcome(system.outcomes[0][0], WRITE, LOCATION_SLICE, 1)
+    return system, {"backpressure": 10, "preempt_case": case, "alternate_system": alternate}
+
+
+def test_preempt_restore_error():
+    """SLVERR on the beat of slice 0's state block: the save completes, the
+    resume's read of it fails, and the frame retires with RESTORE."""
+    jobs = [ChannelJob([FrameJob(picture(128, 768, 1, 7900, "coarse"))]), competitor(4, 8000)]
+    system, case = preempt_system(jobs, {0}, seed=79)
+    alternate = copy.deepcopy(system)
+    area = case.save_bases[0] * GRANULE
+    system.memory.poison_beat(area + SAVE_STATE_OFFSET, READ)
+    alternate.memory.poison_beat(area + SAVE_STATE_OFFSET, READ)
+    fail_outcome(system.outcomes[0][0], RESTORE, LOCATION_FRAME)
+    return system, {**PREEMPT_OPTIONS, "preempt_case": case, "alternate_system": alternate}
+
+
+def test_preempt_disable():
+    """ENABLE cleared once the channel's only frame is suspended: the frame
+    resumes, retires and becomes visible before the channel reports IDLE,
+    and the channel is enabled again."""
+    jobs = [ChannelJob([FrameJob(picture(128, 768, 1, 8100, "coarse"))]), competitor(4, 8200)]
+    system, case = preempt_system(jobs, {0}, seed=81)
+    return system, {**PREEMPT_OPTIONS, "preempt_case": case, "suspension_scenario": 1,
+                    "scenario_channel": 0}
+
+
+def test_preempt_run_clear():
+    """RUN cleared once a frame is suspended: no frame resumes for 20,000
+    cycles and the channel stays busy; with RUN set again every frame
+    finishes."""
+    jobs = [ChannelJob([FrameJob(picture(128, 768, s, 8300 + s, "coarse")) for s in (1, 2)]),
+            competitor(4, 8400)]
+    system, case = preempt_system(jobs, {0}, seed=83)
+    return system, {**PREEMPT_OPTIONS, "preempt_case": case, "suspension_scenario": 2,
+                    "scenario_channel": 0}
+
+
 TESTS = {
     "top_e1_frames": test_e1_frames,
     "top_e8_frames": test_e8_frames,
@@ -1412,6 +1709,15 @@ TESTS = {
     "top_throughput": test_throughput,
     "top_throughput_full": test_throughput_full,
     "top_preempt_registers": test_preempt_registers,
+    "top_preempt_basic": test_preempt_basic,
+    "top_preempt_gangs": test_preempt_gangs,
+    "top_preempt_widths": test_preempt_widths,
+    "top_preempt_off": test_preempt_off,
+    "top_preempt_error_row": test_preempt_error_row,
+    "top_preempt_save_error": test_preempt_save_error,
+    "top_preempt_restore_error": test_preempt_restore_error,
+    "top_preempt_disable": test_preempt_disable,
+    "top_preempt_run_clear": test_preempt_run_clear,
 }
 
 
@@ -1437,6 +1743,7 @@ def write_hex(path, values, digits):
 
 # The test runner copies files only, so a second case goes beside the first
 REFERENCE_PREFIX = "reference_"
+ALTERNATE_PREFIX = "alternate_"
 
 
 def write_case_files(system, folder, prefix=""):
@@ -1467,6 +1774,8 @@ def main(argv):
     system, options = TESTS[name]()
     reference = options.pop("reference_system", None)
     script = options.pop("register_script_lines", None)
+    preempt = options.pop("preempt_case", None)
+    alternate = options.pop("alternate_system", None)
 
     folder.mkdir(parents=True, exist_ok=True)
     write_case_files(system, folder)
@@ -1475,6 +1784,11 @@ def main(argv):
     if script is not None:
         write_hex(folder / "register_script.hex", script, 22)
         options["register_script"] = len(script)
+    if preempt is not None:
+        options.update(preempt_files(system, preempt, folder))
+    if alternate is not None:
+        write_case_files(alternate, folder, ALTERNATE_PREFIX)
+        options["alternate_case"] = 1
 
     values = dict(OPTIONS)
     values["engines"] = system.num_engines

@@ -47,6 +47,7 @@ module jk_tb_axi_memory (
   localparam int BEAT_WORDS = BEAT_BYTES / 8;
   localparam int QUEUE_LIMIT = 64;
   localparam [31:0] ERROR_DATA = 32'hDEAD_BEEF;
+  localparam longint SAVE_AREA_BYTES = `JK_SAVE_GRANULES * 4096;
 
   // ===========================================================================
   // Settings, written by the testbench before traffic
@@ -66,9 +67,34 @@ module jk_tb_axi_memory (
   int write_error_id = -1;
   int write_error_index = 0;
 
-  // Output rings: the only places a write may land
+  // Output rings, and the save areas of channels with PREEMPT set: the only
+  // places a write may land
   longint ring_base[$];
   longint ring_bytes[$];
+  longint save_base[$];
+  int save_channel[$];
+
+  // Save-area traffic. A save is the set of bytes written to an area since
+  // its last resume, each with its AWID. The first read after a save is its
+  // resume, queued for the testbench's check; later reads of the same resume
+  // find the save already taken. A read with no save before it is stray.
+  int save_written[int][longint];
+  bit save_resumed[int];
+  int save_resumes[$];
+  longint save_resume_count[int];
+  longint save_stray_reads[int];
+  longint save_write_failures[int];
+  longint save_read_faults[int];
+
+  // Record and completion writes, kept only when log_writes is set
+  typedef struct {
+    longint cycle;
+    int     id;
+    longint address;
+    int     bytes;
+  } write_log_t;
+  bit log_writes = 1'b0;
+  write_log_t write_log[$];
 
   // ===========================================================================
   // Contents
@@ -135,6 +161,53 @@ module jk_tb_axi_memory (
     return 1'b0;
   endfunction
 
+  function automatic void add_save_area(int channel, longint base);
+    save_base.push_back(base);
+    save_channel.push_back(channel);
+  endfunction
+
+  // Save area holding the address, or -1
+  function automatic int save_area_of(longint address);
+    foreach (save_base[k]) begin
+      if (address >= save_base[k] && address < save_base[k] + SAVE_AREA_BYTES) return k;
+    end
+    return -1;
+  endfunction
+
+  // AWID that wrote a byte of the area's current save, or -1
+  function automatic int save_writer(int area, longint address);
+    if (!save_written.exists(area) || !save_written[area].exists(address)) return -1;
+    return save_written[area][address];
+  endfunction
+
+  // Bytes of the area's current save, into save_byte_list
+  longint save_byte_list[$];
+  function automatic void list_save_bytes(int area);
+    save_byte_list.delete();
+    if (!save_written.exists(area)) return;
+    foreach (save_written[area][address]) save_byte_list.push_back(address);
+  endfunction
+
+  function automatic longint save_count(int area, int kind);
+    case (kind)
+      0: return save_resume_count.exists(area) ? save_resume_count[area] : 0;
+      1: return save_stray_reads.exists(area) ? save_stray_reads[area] : 0;
+      2: return save_write_failures.exists(area) ? save_write_failures[area] : 0;
+      default: return save_read_faults.exists(area) ? save_read_faults[area] : 0;
+    endcase
+  endfunction
+
+  function automatic void clear_save_traffic();
+    save_written.delete();
+    save_resumed.delete();
+    save_resumes.delete();
+    save_resume_count.delete();
+    save_stray_reads.delete();
+    save_write_failures.delete();
+    save_read_faults.delete();
+    write_log.delete();
+  endfunction
+
   // ===========================================================================
   // Timing helpers
   // ===========================================================================
@@ -194,6 +267,18 @@ module jk_tb_axi_memory (
     return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
 
+  function automatic void save_read(longint address);
+    int area = save_area_of(address);
+    if (area < 0) return;
+    if (save_written.exists(area) && !save_resumed[area]) begin
+      save_resumed[area] = 1'b1;
+      save_resume_count[area]++;
+      save_resumes.push_back(area);
+    end else if (!save_written.exists(area)) begin
+      save_stray_reads[area]++;
+    end
+  endfunction
+
   function automatic int find_read(longint serial);
     foreach (reads[k]) if (reads[k].serial == serial) return k;
     return -1;
@@ -211,6 +296,7 @@ module jk_tb_axi_memory (
       reads.delete();
       read_serial  = 0;
       read_current = -1;
+      clear_save_traffic();
       s_axi_arready <= 1'b0;
       s_axi_rvalid <= 1'b0;
       s_axi_rid <= '0;
@@ -238,6 +324,7 @@ module jk_tb_axi_memory (
         read_serial++;
         read_bursts++;
         reads.push_back(request);
+        save_read(request.address);
       end
 
       // Beat taken
@@ -270,6 +357,7 @@ module jk_tb_axi_memory (
           if (beat_response(address) != OKAY) begin
             s_axi_rdata <= {(`JK_AXI_DATA_W / 32) {ERROR_DATA}};
             read_errors++;
+            if (save_area_of(address) >= 0) save_read_faults[save_area_of(address)]++;
           end else begin
             s_axi_rdata <= beat_data(address);
           end
@@ -325,6 +413,12 @@ module jk_tb_axi_memory (
                request.id, request.address);
     end
     writes_of_id[request.id]++;
+    if (fail && save_area_of(request.address) >= 0) begin
+      save_write_failures[save_area_of(request.address)]++;
+    end
+    if (!fail && log_writes && save_area_of(request.address) < 0) begin
+      write_log.push_back('{cycle, request.id, request.address, BEAT_BYTES * request.beats});
+    end
     for (int beat = 0; beat < request.beats; beat++) begin
       write_beat_t data = write_data.pop_front();
       longint address = request.address + longint'(BEAT_BYTES * beat);
@@ -340,8 +434,20 @@ module jk_tb_axi_memory (
           longint byte_address = address + longint'(k);
           logic [63:0] word = read_word(byte_address & ~longint'(7));
           if (!in_rings(byte_address)) begin
-            $error("memory: write of byte %h outside every output ring", byte_address);
-            errors++;
+            automatic int area = save_area_of(byte_address);
+            if (area < 0) begin
+              $error("memory: write of byte %h outside every output ring and save area",
+                     byte_address);
+              errors++;
+            end else begin
+              // The first write after a resume begins the next save
+              if (save_resumed.exists(area) && save_resumed[area]) begin
+                save_written[area].delete();
+                save_resumed[area] = 1'b0;
+              end
+              save_written[area][byte_address] = request.id;
+              if (!save_resumed.exists(area)) save_resumed[area] = 1'b0;
+            end
           end
           word[8*int'(byte_address&7)+:8] = data.data[8*k+:8];
           write_word(byte_address & ~longint'(7), word);

@@ -504,6 +504,7 @@ module tb_jk_cabac;
       $fatal(1, "entries.hex counts %0d records, records.hex holds %0d", records_before,
              records.num());
     end
+    preempt_load();
   endtask
 
   function automatic void configure_memory();
@@ -959,6 +960,7 @@ module tb_jk_cabac;
       end
       last_visible_cycle = cycle;
       channel_last_visible[channel] = cycle;
+      preempt_frame_visible(channel, f);
       check_frame(channel, f, index);
       frames_checked++;
       frames_consumed++;
@@ -1045,6 +1047,11 @@ module tb_jk_cabac;
       join_none
     end
     `JK_TB_MONITORED(start_scenarios(my_epoch);)
+    if (get("suspension_scenario") != 0) begin
+      fork
+        preempt_scenarios(my_epoch);
+      join_none
+    end
     for (int c = 0; c < channel_count; c++) begin
       fork
         automatic int channel = c;
@@ -1212,6 +1219,8 @@ module tb_jk_cabac;
     u_memory.write_error_index = int'(get("write_error_index"));
   endtask
 `endif
+
+`include "jk_tb_preempt_checks.svh"
 
   // ===========================================================================
   // Static register checks, right after reset
@@ -1434,6 +1443,7 @@ module tb_jk_cabac;
     while (consumers_done < channel_count `JK_TB_MONITORED(&& !admitted_frames_done())) @(posedge clk);
     epoch++;
     system_checks();
+    preempt_final_checks();
     `JK_TB_MONITORED(isolation_checks();)
     if (u_memory.errors != 0) errors += u_memory.errors;
     errors += u_reset_monitor.errors;
