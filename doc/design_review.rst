@@ -412,8 +412,10 @@ Preemption at row-group boundaries, the first feature after release 1.0,
 changes fair selection, the reservation, the registers and the budgets. It
 was reviewed before it was built by one reviewer who had only the
 requirements and the plan. The faults found are given below. Preemption is
-not yet in the RTL, so none of the tests named in the last column exists
-yet, and the feature is listed in the known issues (item 29).
+not yet in the RTL, and the feature is listed in the known issues (item 29).
+The top-level tests named in the last column exist and fail on their
+suspensions check alone until it is built (Top-Level Test Plan, section
+3.16). The other tests named there are not built.
 
 .. list-table:: Review of preemption
    :header-rows: 1
@@ -434,9 +436,11 @@ yet, and the feature is listed in the known issues (item 29).
      - high
      - While RUN is 1, a channel with a suspended frame is backlogged and
        can hold credit whatever its ENABLE and its stop.
-     - Planned top-level tests that clear ENABLE while a frame is suspending
-       and while it is suspended, and a stop with an older suspended frame,
-       each ending with the frame retired and the channel idle. Not built.
+     - top_preempt_disable clears ENABLE while a frame is suspended and
+       requires the frame to retire before the channel reports IDLE.
+       Planned top-level tests that clear ENABLE while a frame is
+       suspending, and a stop with an older suspended frame, each ending
+       with the frame retired and the channel idle. Not built.
    * - 5.2
      - A channel runs 4-slice frames on engines 0 to 3 and 4 to 7, an
        8-slice head reserves all eight, and the channel's deficit crosses
@@ -458,9 +462,10 @@ yet, and the feature is listed in the known issues (item 29).
      - high
      - The line-buffer block is written only after the final engine's last
        property of the target group is in the first engine's line buffer.
-     - Planned top-level test of wide 4-slice and 8-slice frames whose
-       line-buffer block is checked against the model at every suspension.
-       The model gives those properties at every boundary
+     - top_preempt_widths suspends a 3840-wide 4-slice and a 1920-wide
+       8-slice frame and checks the line-buffer block against the model at
+       every suspension, and top_preempt_gangs does so for gangs of 1, 2,
+       4 and 8. The model gives those properties at every boundary
        (``model/pytest``). The RTL is not built.
    * - 5.4
      - Short frames on block 0 tie with a long frame of an over-served
@@ -485,6 +490,7 @@ yet, and the feature is listed in the known issues (item 29).
        threshold's reset value. A boundary is used only with at least two
        row groups after it and more remaining declared bits than the gang
        could decode during the suspend.
-     - Planned resume budget measurement in top_preempt_basic and the
-       full-size runs, throughput with preemption, and the 8-slice wait
+     - top_preempt_gangs requires that no save is made at a group past
+       G - 3. Planned resume budget measurement in top_preempt_basic and
+       the full-size runs, throughput with preemption, and the 8-slice wait
        test with preemption. Not built.

@@ -1544,13 +1544,17 @@ def test_preempt_gangs():
 
 
 def test_preempt_widths():
-    """Frames 1920, 3840 and 8192 wide suspended and resumed; the last
-    writes the line-buffer block of MAX_WIDTH 8192 whole."""
-    frames = [(1920, 192, 1, "coarse"), (3840, 384, 2, "skip"), (8192, 192, 1, "skip")]
+    """Frames 1920, 3840 and 8192 wide suspended and resumed, each at least
+    once. The 8192-wide frame writes the line-buffer block of MAX_WIDTH 8192
+    whole, and the 3840-wide 4-slice and 1920-wide 8-slice frames have their
+    final engine end its row long after the first."""
+    frames = [(1920, 192, 1, "coarse"), (3840, 384, 2, "skip"), (8192, 192, 1, "skip"),
+              (3840, 768, 4, "skip"), (1920, 1088, 8, "skip")]
     jobs = [ChannelJob([FrameJob(picture(w, h, s, 7000 + k, preset))
                         for k, (w, h, s, preset) in enumerate(frames)]),
             competitor(4, 7100)]
-    system, case = preempt_system(jobs, {0}, seed=70, least={(0, k): 1 for k in range(3)})
+    system, case = preempt_system(jobs, {0}, seed=70,
+                                  least={(0, k): 1 for k in range(len(frames))})
     assert all(s == OK for c in range(2) for s in statuses(system, c))
     return system, {**PREEMPT_OPTIONS, "preempt_case": case}
 
