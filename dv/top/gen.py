@@ -1400,22 +1400,64 @@ class PreemptCase:
     least: dict = dataclasses.field(default_factory=dict)
 
 
+# Remaining declared bits a boundary needs per slice (interface specification,
+# section 10.9)
+REMAINING_BITS_PER_SLICE = 60_000
+
+
+def remaining_bits(frame):
+    """Sum of 8L - C over every partition of every slice of a FrameDecode."""
+    total = 0
+    for decoders in frame.decoders:
+        for decoder in decoders:
+            arith = decoder.arith
+            consumed = arith.consumed if arith is not None and arith.initialized else 0
+            total += 8 * decoder.length - consumed
+    return total
+
+
 def capturing_decode(saves):
-    """A run_channel decode that records each usable boundary's save words."""
+    """A run_channel decode that records the save words of every boundary
+    that the boundary rule may use.
+
+    Group j qualifies when at least two groups follow it and the remaining
+    declared bits can exceed 60,000 x S at the decision. The bit counts may
+    be taken at any cycle from the request, which comes once partition 0 of
+    the first engine has begun a CTU of group j. The final engine is then at
+    least two CTUs into its row of group j - 1, so every partition has read
+    at least its bits up to the end of group j - 2, whose remaining count
+    bounds the decision's from above. A group whose bound fails is left out.
+    """
     def decode(memory, descriptor, bin_cap, width_limit):
         frame = open_frame(memory, descriptor, bin_cap, width_limit)
         if isinstance(frame, FrameResult):
             return frame
         taken = []
+        bounds = [remaining_bits(frame)] * 2
         for group in range(row_groups(frame.rows, frame.slices) - 2):
             if not frame.decode_rows((group + 1) * frame.slices):
                 break
-            state = capture_state(frame, group)
-            taken.append((group, save_words(state, frame.width, width_limit)))
+            if bounds[0] > REMAINING_BITS_PER_SLICE * frame.slices:
+                state = capture_state(frame, group)
+                taken.append((group, save_words(state, frame.width, width_limit)))
+            bounds = [bounds[1], remaining_bits(frame)]
         frame.decode_rows(frame.rows)
         saves[descriptor.address] = taken
         return frame.result
     return decode
+
+
+def tail_heavy(width, height, slices, seed, heavy_columns=5, light="typical"):
+    """A picture whose last two row groups hold enough declared bits for
+    every earlier boundary: their first heavy_columns CTUs of each row are
+    dense, the rest and every earlier row light."""
+    rows = (height + 63) // 64
+    first_heavy = max(0, (row_groups(rows, slices) - 2) * slices)
+    light_picture = picture(width, height, slices, seed, light)
+    heavy_picture = picture(width, height, slices, seed + 1, "stress")
+    ctus = {key: (heavy_picture if key[0] >= first_heavy and key[1] < heavy_columns
+                  else light_picture).ctus[key] for key in light_picture.ctus}
+    return Picture(width, height, slices, ctus, list(light_picture.context_words))
 
 
 def preempt_system(jobs, preempt, seed, threshold=0, save_areas=None, num_engines=8,
@@ -1510,14 +1552,15 @@ PREEMPT_OPTIONS = {"backpressure": 10, "suspensions_least": 1}
 def test_preempt_basic():
     """Long 1-slice and 2-slice frames on a channel with PREEMPT set, at
     PREEMPT_THRESHOLD 0, beside a channel of 8-slice frames whose heads
-    reserve every engine. The frames are suspended at many boundaries, the
-    first of them at least twice, and at least one resume lands on other
+    reserve every engine. Their last two row groups hold the declared bits
+    that every earlier boundary needs. The 1-slice frame of 12 groups must
+    be suspended at least twice, and at least one resume must land on other
     engines than its save."""
-    long = [(128, 768, 1), (128, 1024, 2), (128, 512, 1), (128, 640, 2)]
-    jobs = [ChannelJob([FrameJob(picture(w, h, s, 6500 + k, "coarse"))
+    long = [(256, 768, 1), (256, 1024, 2)]
+    jobs = [ChannelJob([FrameJob(tail_heavy(w, h, s, 6500 + 10 * k))
                         for k, (w, h, s) in enumerate(long)]),
-            competitor(6, 6600)]
-    system, case = preempt_system(jobs, {0}, seed=65, least={(0, 0): 2})
+            competitor(4, 6600)]
+    system, case = preempt_system(jobs, {0}, seed=65, least={(0, 0): 2, (0, 1): 1})
     assert all(s == OK for c in range(2) for s in statuses(system, c))
     return system, {**PREEMPT_OPTIONS, "preempt_case": case, "moved_least": 1}
 
@@ -1526,19 +1569,18 @@ def test_preempt_gangs():
     """Gangs of 1, 2, 4 and 8 suspended and resumed, each at least once.
 
     The 4-slice frame has 14 rows, so slices 2 and 3 end one row group
-    before slices 0 and 1, and the 8-slice frame of 18 rows has slices that
+    before slices 0 and 1, and the 8-slice frame of 20 rows has slices that
     end in its second and in its third group. A 128x320 8-slice frame has
-    fewer rows than slices and a 2-group frame has no usable boundary; every
-    request in the last two groups of any frame must lapse.
+    fewer rows than slices and a 2-group frame has no usable boundary; any
+    save at a group past G - 3 (a request in the last two groups) or one
+    whose remaining declared bits were too few fails the save-area check.
     """
-    frames = [(128, 512, 1), (128, 640, 2), (128, 896, 4), (64, 1152, 8), (128, 320, 8),
-              (128, 256, 2)]
-    jobs = [ChannelJob([FrameJob(picture(w, h, s, 6700 + k, "coarse")) for k, (w, h, s) in
-                        enumerate(frames)]),
-            competitor(6, 6800),
+    frames = [tail_heavy(256, 384, 1, 6700), tail_heavy(256, 512, 2, 6710),
+              tail_heavy(320, 896, 4, 6720), tail_heavy(320, 1280, 8, 6730),
+              picture(128, 320, 8, 6740, "coarse"), picture(128, 256, 2, 6750, "coarse")]
+    jobs = [ChannelJob([FrameJob(p) for p in frames]), competitor(4, 6800),
             ChannelJob([FrameJob(picture(64, 64, 1, 6900 + k, "coarse")) for k in range(3)])]
-    system, case = preempt_system(jobs, {0}, seed=67,
-                                  least={(0, k): 1 for k in range(4)})
+    system, case = preempt_system(jobs, {0}, seed=67, least={(0, k): 1 for k in range(4)})
     assert all(s == OK for c in range(3) for s in statuses(system, c))
     return system, {**PREEMPT_OPTIONS, "preempt_case": case}
 
@@ -1548,10 +1590,9 @@ def test_preempt_widths():
     once. The 8192-wide frame writes the line-buffer block of MAX_WIDTH 8192
     whole, and the 3840-wide 4-slice and 1920-wide 8-slice frames have their
     final engine end its row long after the first."""
-    frames = [(1920, 192, 1, "coarse"), (3840, 384, 2, "skip"), (8192, 192, 1, "skip"),
-              (3840, 768, 4, "skip"), (1920, 1088, 8, "skip")]
-    jobs = [ChannelJob([FrameJob(picture(w, h, s, 7000 + k, preset))
-                        for k, (w, h, s, preset) in enumerate(frames)]),
+    frames = [(3840, 384, 2, 5), (8192, 256, 1, 5), (3840, 768, 4, 4), (1920, 1088, 8, 7)]
+    jobs = [ChannelJob([FrameJob(tail_heavy(w, h, s, 7000 + 10 * k, heavy, light="coarse"))
+                        for k, (w, h, s, heavy) in enumerate(frames)]),
             competitor(4, 7100)]
     system, case = preempt_system(jobs, {0}, seed=70,
                                   least={(0, k): 1 for k in range(len(frames))})
@@ -1569,7 +1610,7 @@ def test_preempt_off():
     8-slice channel, and channel 2 has PREEMPT set but sends so little work
     that its deficit stays above -T. Every result is exact and SUSPENDS of
     every channel reads 0."""
-    jobs = [ChannelJob([FrameJob(picture(128, 768, s, 7200 + s, "coarse")) for s in (1, 2, 1)]),
+    jobs = [ChannelJob([FrameJob(tail_heavy(256, 512, s, 7200 + 10 * s)) for s in (1, 2)]),
             competitor(4, 7300),
             ChannelJob([FrameJob(picture(64, 512, 1, 7400 + k, "coarse")) for k in range(2)])]
     system, case = preempt_system(jobs, {2}, seed=72, threshold=OFF_THRESHOLD)
@@ -1607,7 +1648,7 @@ def test_preempt_error_row():
     """A read error in a middle row of a 1-slice frame of 16 rows, suspended
     at the boundaries before it: the suspension requested in the error's row
     group is dropped and the frame ends with exactly its error."""
-    jobs = [ChannelJob([FrameJob(picture(128, 1024, 1, 7500, "coarse"))]), competitor(4, 7600)]
+    jobs = [ChannelJob([FrameJob(tail_heavy(256, 1024, 1, 7500))]), competitor(4, 7600)]
     system, case = preempt_system(jobs, {0}, seed=75)
     row = poison_in_rows(system, case, 0, 0, range(4, 10))
     system.outcomes[0] = run_channel(system.memory, system.channels[0], 1, system.num_engines,
@@ -1621,7 +1662,7 @@ def test_preempt_error_row():
 def test_preempt_save_error():
     """SLVERR on the line of slice 1's state block: the first save of the
     2-slice frame fails, and the frame retires with WRITE of slice 1."""
-    jobs = [ChannelJob([FrameJob(picture(128, 768, 2, 7700, "coarse"))]), competitor(4, 7800)]
+    jobs = [ChannelJob([FrameJob(tail_heavy(256, 768, 2, 7700))]), competitor(4, 7800)]
     system, case = preempt_system(jobs, {0}, seed=77)
     alternate = copy.deepcopy(system)
     area = case.save_bases[0] * GRANULE
@@ -1634,7 +1675,7 @@ def test_preempt_save_error():
 def test_preempt_restore_error():
     """SLVERR on the beat of slice 0's state block: the save completes, the
     resume's read of it fails, and the frame retires with RESTORE."""
-    jobs = [ChannelJob([FrameJob(picture(128, 768, 1, 7900, "coarse"))]), competitor(4, 8000)]
+    jobs = [ChannelJob([FrameJob(tail_heavy(256, 512, 1, 7900))]), competitor(4, 8000)]
     system, case = preempt_system(jobs, {0}, seed=79)
     alternate = copy.deepcopy(system)
     area = case.save_bases[0] * GRANULE
@@ -1648,7 +1689,7 @@ def test_preempt_disable():
     """ENABLE cleared once the channel's only frame is suspended: the frame
     resumes, retires and becomes visible before the channel reports IDLE,
     and the channel is enabled again."""
-    jobs = [ChannelJob([FrameJob(picture(128, 768, 1, 8100, "coarse"))]), competitor(4, 8200)]
+    jobs = [ChannelJob([FrameJob(tail_heavy(256, 512, 1, 8100))]), competitor(4, 8200)]
     system, case = preempt_system(jobs, {0}, seed=81)
     return system, {**PREEMPT_OPTIONS, "preempt_case": case, "suspension_scenario": 1,
                     "scenario_channel": 0}
@@ -1658,7 +1699,7 @@ def test_preempt_run_clear():
     """RUN cleared once a frame is suspended: no frame resumes for 20,000
     cycles and the channel stays busy; with RUN set again every frame
     finishes."""
-    jobs = [ChannelJob([FrameJob(picture(128, 768, s, 8300 + s, "coarse")) for s in (1, 2)]),
+    jobs = [ChannelJob([FrameJob(tail_heavy(256, 512, s, 8300 + 10 * s)) for s in (1, 2)]),
             competitor(4, 8400)]
     system, case = preempt_system(jobs, {0}, seed=83)
     return system, {**PREEMPT_OPTIONS, "preempt_case": case, "suspension_scenario": 2,
