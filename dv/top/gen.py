@@ -1400,6 +1400,12 @@ class PreemptCase:
     least: dict = dataclasses.field(default_factory=dict)
 
 
+# The final engines of an 8-slice frame whose dense rows follow light ones
+# wait out a ramp of 14 dense CTU-times, longer than the reset value of
+# WATCHDOG_LIMIT, so the tests with such frames raise the limit
+REG_WATCHDOG_LIMIT = 0x018
+RAMP_WATCHDOG_LIMIT = 0x0040_0000
+
 # Remaining declared bits a boundary needs per slice (interface specification,
 # section 10.9)
 REMAINING_BITS_PER_SLICE = 60_000
@@ -1461,7 +1467,7 @@ def tail_heavy(width, height, slices, seed, heavy_columns=5, light="typical"):
 
 
 def preempt_system(jobs, preempt, seed, threshold=0, save_areas=None, num_engines=8,
-                   max_width=8192, least=None, failing_lines=()):
+                   max_width=8192, least=None, failing_lines=(), watchdog=None):
     """Channels of FrameJobs, with PREEMPT set on the channels of preempt.
 
     Each channel of save_areas (preempt when None) gets three granules of its
@@ -1496,6 +1502,8 @@ def preempt_system(jobs, preempt, seed, threshold=0, save_areas=None, num_engine
                            case.save_bases[channel.index]))
     if threshold is not None:
         writes.append((REG_PREEMPT_THRESHOLD, threshold))
+    if watchdog is not None:
+        writes.append((REG_WATCHDOG_LIMIT, watchdog))
     writes.append((0x014, 0xFFFF_FFFF))
     for channel in channels:
         writes.append((channel_register(channel.index, CH_CONTROL),
@@ -1580,7 +1588,8 @@ def test_preempt_gangs():
               picture(128, 320, 8, 6740, "coarse"), picture(128, 256, 2, 6750, "coarse")]
     jobs = [ChannelJob([FrameJob(p) for p in frames]), competitor(4, 6800),
             ChannelJob([FrameJob(picture(64, 64, 1, 6900 + k, "coarse")) for k in range(3)])]
-    system, case = preempt_system(jobs, {0}, seed=67, least={(0, k): 1 for k in range(4)})
+    system, case = preempt_system(jobs, {0}, seed=67, least={(0, k): 1 for k in range(4)},
+                                  watchdog=RAMP_WATCHDOG_LIMIT)
     assert all(s == OK for c in range(3) for s in statuses(system, c))
     return system, {**PREEMPT_OPTIONS, "preempt_case": case}
 
@@ -1595,7 +1604,8 @@ def test_preempt_widths():
                         for k, (w, h, s, heavy) in enumerate(frames)]),
             competitor(4, 7100)]
     system, case = preempt_system(jobs, {0}, seed=70,
-                                  least={(0, k): 1 for k in range(len(frames))})
+                                  least={(0, k): 1 for k in range(len(frames))},
+                                  watchdog=RAMP_WATCHDOG_LIMIT)
     assert all(s == OK for c in range(2) for s in statuses(system, c))
     return system, {**PREEMPT_OPTIONS, "preempt_case": case}
 
@@ -1621,26 +1631,39 @@ def test_preempt_off():
                     "cycles_channel": 2, "cycles_limit": OFF_THRESHOLD}
 
 
+def fields_width(system, fields):
+    """Frame width from the header of the frame a descriptor points at."""
+    return struct.unpack("<I", system.memory.read_bytes(fields["address"] + 8, 4))[0] & 0xFFFF
+
+
 def poison_in_rows(system, case, channel, index, rows):
-    """Poison a beat of the longest partition of slice 0 so that the frame
-    fails with READ in one of the given CTU rows; returns that row."""
+    """Poison a beat of slice 0 so that the frame fails with READ in one of
+    the given CTU rows; returns that row. Partitions are tried longest first
+    and beats from the middle of the rows out."""
     fields = frame_descriptor(system, channel, system.outcomes[channel][index])
+    columns = (fields_width(system, fields) + 63) // 64
     table = system.memory.read_bytes(fields["address"] + 64, 40)
-    offset, length = max(struct.iter_unpack("<II", table), key=lambda entry: entry[1])
-    base = fields["address"] + offset
-    middle = base + length * (rows[0] + rows[-1]) // (2 * fields["rows"])
-    for beat in sorted(range(base & ~31, base + length, 32), key=lambda b: abs(b - middle)):
-        if beat < base:
-            continue
-        system.memory.poison_beat(beat)
-        outcome = run_channel(system.memory, system.channels[channel],
-                              len(system.outcomes[channel]), system.num_engines,
-                              system.max_width, system.failing_lines,
-                              capturing_decode(case.saves))[index]
-        if outcome.status == READ and outcome.row in rows:
-            return outcome.row
-        for address in range(beat, beat + 32):
-            system.memory.poison.pop(address, None)
+    for offset, length in sorted(struct.iter_unpack("<II", table), key=lambda entry: -entry[1]):
+        base = fields["address"] + offset
+        middle = base + length * (rows[0] + rows[-1]) // (2 * fields["rows"])
+        for beat in sorted(range(base & ~31, base + length, 32), key=lambda b: abs(b - middle)):
+            if beat < base:
+                continue
+            system.memory.poison_beat(beat)
+            outcome = run_channel(system.memory, system.channels[channel],
+                                  len(system.outcomes[channel]), system.num_engines,
+                                  system.max_width, system.failing_lines,
+                                  capturing_decode(case.saves))[index]
+            # The committed CTUs must be those before the error's CTU
+            # (Bitstream Format, section 8.2); a beat whose model result
+            # breaks that is passed over
+            if (outcome.status == READ and outcome.row in rows
+                    and outcome.ctus[0] == outcome.row * columns + outcome.column):
+                return outcome.row
+            for address in range(beat, beat + 32):
+                system.memory.poison.pop(address, None)
+            if outcome.status == READ and outcome.row > rows[-1] + 2:
+                break
     raise SystemExit(f"no beat fails the frame in rows {rows[0]} to {rows[-1]}")
 
 
