@@ -6,6 +6,7 @@
 
 import argparse
 import concurrent.futures
+import csv
 import dataclasses
 import hashlib
 import os
@@ -21,16 +22,22 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
-# Every generated C++ file is compiled on its own, not in a group of files,
-# so that a mutant's build takes every file its change leaves alone from the
-# compiler cache. With the default of one group a build job, a one-line
-# change in jk_sched recompiled a quarter of the model.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
-    "--output-groups", "0",
 ]
+
+# A model that a mutant's build takes files from compiles every generated C++
+# file on its own, and so does that mutant's build, so that the compiler
+# cache serves every file the mutant's change leaves alone. With groups, a
+# one-line change in jk_sched recompiled a quarter of the model. Every other
+# model compiles its files in OUTPUT_GROUPS groups, which loads the
+# precompiled header and the run-time headers once a group instead of once a
+# file (the one-engine top took 96 s of processor time to compile instead of
+# 119 s at -O0).
+OUTPUT_GROUPS = 4
+MUTANT_TABLE = ROOT / "dv" / "mutants" / "table.csv"
 VERILATOR_SEED = 1
 
 # Line and branch coverage of the RTL, with the testbench's own code left out,
@@ -444,13 +451,15 @@ def verilate_and_make(command, folder, log_path, timeout, usage, rename):
 
 
 def shared_build(test, models_dir, filelist, timeout, build_jobs, coverage=False,
-                 optimization=OPTIMIZE_SINGLE, rename=()):
+                 optimization=OPTIMIZE_SINGLE, rename=(), per_file=False):
     """Builds or reuses the model; returns (exit code or None, model folder, log).
 
     rename gives pairs of paths: the first, where the generated C++ names it,
-    is replaced by the second before the C++ is compiled.
+    is replaced by the second before the C++ is compiled. With per_file each
+    generated C++ file is compiled on its own.
     """
     options = (COVERAGE_BUILD if coverage else []) + [
+        "--output-groups", "0" if per_file else str(OUTPUT_GROUPS),
         "-MAKEFLAGS", f"OPT_FAST={optimization}", "-MAKEFLAGS", f"OPT_GLOBAL={optimization}"]
     key = hashlib.sha1(f"{test.top}\n{options}\n{Path(filelist).read_text()}".encode()).hexdigest()[:16]
     with _builds_lock:
@@ -510,6 +519,26 @@ def listed_level(test, default):
     return default
 
 
+def mutant_tests(tests, levels, table=MUTANT_TABLE):
+    """Names of the tests whose model a joined mutant's build takes files from.
+
+    A mutant is built at its test's listed level, or without optimization,
+    and it shares the test's generated files only where that is the level of
+    the test's model.
+    """
+    if not Path(table).is_file():
+        return set()
+    lines = [line for line in Path(table).read_text().splitlines() if not line.startswith("#")]
+    listed = {test.name: test for test in tests}
+    names = set()
+    for row in csv.DictReader(lines):
+        test = listed.get((row.get("test") or "").strip())
+        joined = (row.get("status") or "").strip().lower().startswith("joined")
+        if joined and test and listed_level(test, OPTIMIZE_SINGLE) == levels.get(test.name):
+            names.add(test.name)
+    return names
+
+
 def group_models(tests):
     """Tests by the model they share: one top and one file list."""
     models = {}
@@ -543,18 +572,18 @@ def model_levels(models, tests, optimization="auto"):
 
 def run_verilator(test, work_dir, filelist, timeout, build_jobs, coverage_dir=None,
                   build_timeout=BUILD_TIMEOUT, optimization=OPTIMIZE_SINGLE, to_end=False,
-                  coverage_build=False, rename=()):
+                  coverage_build=False, rename=(), per_file=False):
     """Builds or reuses the model and runs the test.
 
     With coverage_build the model carries the coverage options even where no
-    data is kept, so that its build matches the test run's in the compiler
-    cache.
+    data is kept, and with per_file it compiles each generated file on its
+    own, so that its build matches the test run's in the compiler cache.
     """
     start = time.monotonic()
     code, model, build_log = shared_build(test, work_dir.parent.parent / "_models", filelist,
                                           build_timeout, build_jobs,
                                           coverage_build or coverage_dir is not None,
-                                          optimization, rename)
+                                          optimization, rename, per_file)
     if code is None:
         return Outcome("timeout", "build timed out", str(build_log), seconds=time.monotonic() - start,
                        model=str(model))
@@ -789,7 +818,7 @@ def main():
             if runner is None:
                 outcome = run_verilator(test, work_dir, filelist, args.timeout, build_jobs,
                                         coverage_dir, args.build_timeout, levels[test.name],
-                                        to_end=True)
+                                        to_end=True, per_file=test.name in per_file)
             else:
                 outcome = run_team_simulator(runner, test, work_dir, filelist, args.timeout)
         except OSError as error:
@@ -806,7 +835,8 @@ def main():
         lists.mkdir(parents=True, exist_ok=True)
         filelist = write_filelist(test.filelist, lists / f"{test.name}.f")
         return shared_build(test, out_dir / "_models", filelist, args.build_timeout, build_jobs,
-                            coverage_dir is not None, levels[test.name])
+                            coverage_dir is not None, levels[test.name],
+                            per_file=test.name in per_file)
 
     def run_after_vectors(test, simulator, runner, generation):
         failure = generation.result() if generation else None
@@ -823,6 +853,10 @@ def main():
     # first.
     models = group_models(tests)
     levels = model_levels(models, tests, args.optimization)
+    per_file = set()
+    for model in models.values():
+        if mutant_tests(model["tests"], levels):
+            per_file.update(test.name for test in model["tests"])
 
     scheduler = Scheduler(jobs)
     try:

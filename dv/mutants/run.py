@@ -53,7 +53,8 @@ def run_test(test, work_dir, remap, timeout, build_jobs, shared_level):
 
     The model is built at the test's listed level, or without optimization.
     Where that is the level of the test's model in make test, it also takes
-    the coverage options, so that every generated file that the mutant leaves
+    the coverage options and compiles each generated file on its own, as
+    that model does, so that every generated file that the mutant leaves
     unchanged is taken from the compiler cache. The default top's mutants
     keep the lower level, because a one-line change in jk_cabac changed the
     generated C++ of most of the top's units, and the cache missed them.
@@ -67,7 +68,7 @@ def run_test(test, work_dir, remap, timeout, build_jobs, shared_level):
         rename = [(str(target) + os.sep, str(source) + os.sep) for source, target in remap]
         return run_tests.run_verilator(test, work_dir, filelist, timeout, build_jobs,
                                        optimization=level, coverage_build=level == shared_level,
-                                       rename=rename)
+                                       rename=rename, per_file=level == shared_level)
     except OSError as error:
         return run_tests.Outcome("failed", f"could not run: {error}")
 
