@@ -53,9 +53,11 @@ check-lists: | $(BUILD)/checks
 # the tests, and the mutants take their baselines from the tests' Verilator
 # runs. The mutants do not run beside the tests, because at a lower priority
 # their runs starve past the per-run time limit, and at the same priority
-# they starve the build of the default top. Each target writes its own log,
-# shown when the target ends with its wall and processor time, and every
-# target runs even when another fails.
+# they starve the build of the default top. The tests, the coverage report and
+# the mutants run at a lower priority than the checks, so that on two cores a
+# proof keeps a whole core and ends within its wall-clock limit. Each target
+# writes its own log, shown when the target ends with its wall and processor
+# time, and every target runs even when another fails.
 CI_LOGS := $(BUILD)/ci
 
 # Runs a command and writes the processor seconds of all its processes to
@@ -72,7 +74,7 @@ ci:
 	@rm -f $(CI_LOGS)/*.cpu
 	@step() { \
 	  local start=$$(date +%s) status=0 verdict=passed; \
-	  $(CPU_TIME) $(CI_LOGS)/$$1.cpu $(MAKE) "$$@" > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
+	  $$priority $(CPU_TIME) $(CI_LOGS)/$$1.cpu $(MAKE) "$$@" > $(CI_LOGS)/$$1.log 2>&1 || status=$$?; \
 	  [ $$status -eq 0 ] || verdict=FAILED; \
 	  local line="ci: $$1 $$verdict in $$(( $$(date +%s) - start )) s"; \
 	  line+=", $$(cat $(CI_LOGS)/$$1.cpu 2> /dev/null || echo unknown) s of processor time"; \
@@ -81,9 +83,10 @@ ci:
 	  echo "$$line"; \
 	  return $$status; \
 	}; \
-	failed=0; \
+	failed=0; priority=; \
 	{ status=0; step lint || status=1; step elab || status=1; step formal || status=1; \
 	  exit $$status; } & checks=$$!; \
+	priority="nice -n 5"; \
 	step test || failed=1; \
 	step coverage || failed=1; \
 	step mutants MUTANT_BASELINES=$(BUILD)/test/results.csv || failed=1; \
