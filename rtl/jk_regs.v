@@ -56,6 +56,11 @@ module jk_regs #(
     output wire [`JK_MAX_CHANNELS*40-1:0] ring_base,
     output wire [ `JK_MAX_CHANNELS*5-1:0] ring_size_log2,
 
+    // Preemption controls
+    output wire [    NUM_CHANNELS-1:0] channel_preempt,
+    output wire [`JK_MAX_CHANNELS*28-1:0] save_base,
+    output wire [                 31:0] preempt_threshold,
+
     // State from the scheduler
     input wire [NUM_CHANNELS*16-1:0] desc_consumer,
     input wire [NUM_CHANNELS*32-1:0] out_producer,
@@ -76,7 +81,8 @@ module jk_regs #(
     input wire [              31:0] stop_tag,
     input wire [              31:0] stop_status,
     input wire [NUM_CHANNELS*9-1:0] count_bins,
-    input wire [NUM_CHANNELS*4-1:0] count_engines
+    input wire [NUM_CHANNELS*4-1:0] count_engines,
+    input wire [  NUM_CHANNELS-1:0] suspend_count_increment
 );
 
   // ---------------------------------------------------------------------------
@@ -687,6 +693,28 @@ module jk_regs #(
 
   // ---------------------------------------------------------------------------
   // Read data
+  // Completed suspensions, 32 bits without a high word
+  wire [NUM_CHANNELS*32-1:0] suspend_count;
+  reg [NUM_CHANNELS-1:0] suspend_hit_reg;
+  reg [31:0] suspends_reg[0:NUM_CHANNELS-1];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      suspend_hit_reg <= {NUM_CHANNELS{1'b0}};
+    end else begin
+      suspend_hit_reg <= suspend_count_increment;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (!rst_n) begin
+        suspends_reg[c] <= 32'd0;
+      end else if (suspend_hit_reg[c]) begin
+        suspends_reg[c] <= suspends_reg[c] + 32'd1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   reg [31:0] global_read_data;
   always @(*) begin
@@ -750,8 +778,7 @@ module jk_regs #(
           `JK_CH_LAST_STATUS: channel_read_data = last_status_reg[c];
           `JK_CH_SAVE_BASE:
           channel_read_data = {{(32 - GRANULE_W) {1'b0}}, save_base_reg[c*GRANULE_W+:GRANULE_W]};
-          // No frame can be suspended yet, so no suspension is counted
-          `JK_CH_SUSPENDS: channel_read_data = 32'd0;
+          `JK_CH_SUSPENDS: channel_read_data = suspend_count[c*32+:32];
           default: channel_read_data = 32'd0;
         endcase
       end
@@ -806,8 +833,12 @@ module jk_regs #(
       assign window_limit[h*28+:28] = window_limit_reg[h];
       assign ring_base[h*40+:40] = {out_base_reg[h], 6'd0};
       assign ring_size_log2[h*5+:5] = out_size_reg[h];
+      assign channel_preempt[h] = preempt_reg[h];
+      assign save_base[h*28+:28] = save_base_reg[h*GRANULE_W+:GRANULE_W];
+      assign suspend_count[h*32+:32] = suspends_reg[h];
     end
     for (h = NUM_CHANNELS; h < `JK_MAX_CHANNELS; h = h + 1) begin : gen_channel_absent
+      assign save_base[h*28+:28] = 28'd0;
       assign window_base[h*28+:28] = 28'd0;
       assign window_limit[h*28+:28] = 28'd0;
       assign ring_base[h*40+:40] = 40'd0;
@@ -816,6 +847,7 @@ module jk_regs #(
   endgenerate
 
   assign config_write_value = w_data_reg;
+  assign preempt_threshold = preempt_threshold_reg;
 
   // Unused inputs of the AXI4-Lite port
   wire unused_inputs = &{1'b0, s_axil_awprot, s_axil_arprot, s_axil_wstrb};

@@ -34,6 +34,9 @@ module jk_regs_checker #(
     input wire read_fire,
     input wire read_channel_page,
     input wire [6:0] read_offset,
+    input wire [`JK_CHANNEL_W-1:0] read_channel,
+    input wire [NUM_CHANNELS-1:0] suspend_hit_reg,
+    input wire [NUM_CHANNELS*32-1:0] suspend_count,
     input wire        irq
 );
 
@@ -146,9 +149,35 @@ module jk_regs_checker #(
       (preempt_rise & ~$past(check_passed[NUM_CHANNELS-1:0])) == 0)
   else $error("PREEMPT of enabled channels %b rose without a save-area check", preempt_rise);
 
-  // SUSPENDS reads zero until frames can be suspended
+  // SUSPENDS steps by one in the cycle after each completed suspension and
+  // otherwise holds
+  reg [NUM_CHANNELS*32-1:0] suspend_count_last_reg;
+  reg [NUM_CHANNELS-1:0] suspend_hit_last_reg;
+  always @(posedge clk) begin
+    suspend_count_last_reg <= suspend_count;
+    suspend_hit_last_reg   <= suspend_hit_reg;
+  end
+  reg [NUM_CHANNELS-1:0] suspend_step_wrong;
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      suspend_step_wrong[c] = suspend_count[c*32+:32] != suspend_count_last_reg[c*32+:32] +
+          {31'd0, suspend_hit_last_reg[c]};
+    end
+  end
+  assert property (@(posedge clk) ##1 $past(rst_n) |-> suspend_step_wrong == 0)
+  else $error("SUSPENDS of channels %b stepped other than by its increments", suspend_step_wrong);
+
+  // A read of SUSPENDS returns the channel's count
+  reg [31:0] read_suspend_count;
+  always @(*) begin
+    read_suspend_count = 32'd0;
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (read_channel == c[`JK_CHANNEL_W-1:0]) read_suspend_count = suspend_count[c*32+:32];
+    end
+  end
   assert property (@(posedge clk)
-      read_fire && read_channel_page && read_offset == `JK_CH_SUSPENDS |=> s_axil_rdata == 32'd0)
+      read_fire && read_channel_page && read_offset == `JK_CH_SUSPENDS |=>
+      s_axil_rdata == $past(read_suspend_count))
   else $error("SUSPENDS read %h", s_axil_rdata);
 
 endmodule
@@ -182,5 +211,8 @@ bind jk_regs jk_regs_checker #(
     .read_fire     (read_fire),
     .read_channel_page(read_channel_page),
     .read_offset(read_offset),
+    .read_channel(read_channel),
+    .suspend_hit_reg(suspend_hit_reg),
+    .suspend_count(suspend_count),
     .irq           (irq)
 );

@@ -6,7 +6,8 @@
 
 The model keeps the global RW registers and each channel's CONTROL, STATUS
 and CFG registers as software sees them while no frame runs, so BUSY is
-always 0 and the counters keep their reset values. Offsets, access types and
+always 0 and the frame counters keep their reset values. SUSPENDS counts the
+completed suspensions that the caller reports. Offsets, access types and
 reset values come from the register table.
 """
 
@@ -39,6 +40,7 @@ WRITE_FAILED = 1 << 10
 STATUS_W1C = LOCKED | REFUSED | WRITE_FAILED
 
 SAVE_GRANULES = 3
+SUSPENDS_MODULUS = 1 << 32
 
 # Writable bits of each RW and CFG register (interface specification,
 # sections 5.2 and 5.3)
@@ -206,6 +208,12 @@ class RegisterModel:
                 raise ValueError("the model covers channels with no descriptor submitted")
             registers.values[name] = data & CHANNEL_FIELDS[name]
         return OKAY
+
+    def suspensions_completed(self, channel, count=1):
+        """SUSPENDS after count more completed suspensions, wrapping at 2^32."""
+        registers = self.channels[channel]
+        registers.values["SUSPENDS"] = (registers.values["SUSPENDS"] + count) % SUSPENDS_MODULUS
+        return registers.values["SUSPENDS"]
 
     # -------------------------------------------------------------------------
     # Enable and PREEMPT

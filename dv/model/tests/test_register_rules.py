@@ -163,3 +163,16 @@ def test_preempt_change_on_an_enabled_channel():
     model.write(page(6, CONTROL), PREEMPT)
     assert read(model, page(6, CONTROL)) == PREEMPT
     assert read(model, page(6, STATUS)) == IDLE | LOCKED
+
+
+def test_suspends_counts_and_wraps():
+    model = RegisterModel()
+    assert read(model, page(3, SUSPENDS)) == 0
+    assert model.suspensions_completed(3, 0xFFFF_FFFE) == 0xFFFF_FFFE
+    assert model.suspensions_completed(3) == 0xFFFF_FFFF
+    assert model.suspensions_completed(3) == 0
+    assert read(model, page(4, SUSPENDS)) == 0
+    assert model.write(page(3, SUSPENDS), 0x1234) == OKAY
+    assert read(model, page(3, SUSPENDS)) == 0
+    model.reset()
+    assert read(model, page(3, SUSPENDS)) == 0

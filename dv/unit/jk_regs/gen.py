@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # gen.py
-# Reset values, map ends and preemption enable cases
+# Reset values, map ends, preemption enable cases and SUSPENDS counts
 # =============================================================================
 
 import csv
@@ -25,6 +25,7 @@ MAX_WIDTH = 8192
 PAGE_BASE = 0x100
 PAGE_BYTES = 0x80
 REGISTER_SPACE = 0x1000
+SUSPENDS_OFFSET = 0x6C
 
 # Address space and window granules
 ADDRESS_BITS = 40
@@ -228,6 +229,45 @@ def write_cases(cases, out):
     return len(lines)
 
 
+# -----------------------------------------------------------------------------
+# SUSPENDS counts
+# -----------------------------------------------------------------------------
+# Each case loads a channel's count with a start value, as if that many
+# suspensions had completed, then gives further completions, some in
+# consecutive cycles. Start values near 2^32 cross the wrap.
+SUSPEND_CASES = (
+    (0, 0, 1, 0),
+    (1, 0, 5, 1),
+    (15, 7, 3, 0),
+    (6, 0xFFFF_FFFE, 4, 1),
+    (9, 0xFFFF_FFFF, 1, 0),
+    (12, 0x7FFF_FFFF, 2, 1),
+)
+
+
+def write_suspends(out):
+    """channel, start, completions, spacing and the SUSPENDS value the
+    register model reads after them."""
+    model = RegisterModel(num_channels=NUM_CHANNELS, num_engines=NUM_ENGINES, max_width=MAX_WIDTH)
+    lines = []
+    for channel, start, completions, spacing in SUSPEND_CASES:
+        model.reset()
+        model.suspensions_completed(channel, start)
+        expected = model.suspensions_completed(channel, completions)
+        lines.append(f"{channel:x} {start:08x} {completions:x} {spacing:x} {expected:08x}")
+    (out / "suspends.txt").write_text("\n".join(lines) + "\n")
+
+    # Every channel together, three times, from reset
+    model.reset()
+    for _ in range(3):
+        for channel in range(NUM_CHANNELS):
+            model.suspensions_completed(channel)
+    together = [model.read(PAGE_BASE + PAGE_BYTES * channel + SUSPENDS_OFFSET)[0]
+                for channel in range(NUM_CHANNELS)]
+    (out / "suspends_all.txt").write_text("".join(f"{value:08x}\n" for value in together))
+    return len(SUSPEND_CASES)
+
+
 def main():
     out = Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
@@ -240,9 +280,10 @@ def main():
     mapped, unmapped = write_map(rows, out)
     cases = directed_cases(granules) + random_cases(random.Random(SEED))
     count = write_cases(cases, out)
+    suspends = write_suspends(out)
     taken = sum(1 for case in cases if outcome(case)[1] and case["control"] & 2)
     print(f"{resets} reset values, {mapped} mapped and {unmapped} unmapped words, "
-          f"{count} preemption cases ({taken} take PREEMPT)")
+          f"{count} preemption cases ({taken} take PREEMPT), {suspends} SUSPENDS cases")
 
 
 if __name__ == "__main__":

@@ -79,6 +79,10 @@ module tb_jk_regs;
   reg  [     31:0] stop_status;
   reg  [ NC*9-1:0] count_bins;
   reg  [ NC*4-1:0] count_engines;
+  reg  [   NC-1:0] suspend_count_increment;
+  wire [   NC-1:0] channel_preempt;
+  wire [16*28-1:0] save_base;
+  wire [     31:0] preempt_threshold;
 
   jk_regs #(
       .NUM_ENGINES (NE),
@@ -123,6 +127,9 @@ module tb_jk_regs;
       .window_limit       (window_limit),
       .ring_base          (ring_base),
       .ring_size_log2     (ring_size_log2),
+      .channel_preempt    (channel_preempt),
+      .save_base          (save_base),
+      .preempt_threshold  (preempt_threshold),
       .desc_consumer      (desc_consumer),
       .out_producer       (out_producer),
       .channel_busy       (channel_busy),
@@ -140,7 +147,8 @@ module tb_jk_regs;
       .stop_tag           (stop_tag),
       .stop_status        (stop_status),
       .count_bins         (count_bins),
-      .count_engines      (count_engines)
+      .count_engines      (count_engines),
+      .suspend_count_increment(suspend_count_increment)
   );
 
   // ---------------------------------------------------------------------------
@@ -371,7 +379,44 @@ module tb_jk_regs;
   int unmapped_words;
   int cases_file;
   int case_line;
+  int suspend_cases;
+  int suspends_file;
+  bit [31:0] suspend_field[0:4];
+  bit [31:0] suspend_expected[NC];
   bit [63:0] case_field[12];
+
+  // One SUSPENDS case: the count loaded with its start value, then the
+  // completions one a cycle or every other cycle
+  task automatic suspend_case(int c, bit [31:0] start, int completions, bit spaced,
+                              bit [31:0] expected);
+    @(negedge clk);
+    // The checker's copy of the count is loaded too, because it checks every
+    // step of the count
+    dut.suspends_reg[c] = start;
+    dut.assertions.suspend_count_last_reg[c*32+:32] = start;
+    for (int k = 0; k < completions; k++) begin
+      suspend_count_increment[c] = 1;
+      @(negedge clk);
+      suspend_count_increment[c] = 0;
+      if (spaced) @(negedge clk);
+    end
+    expect_read(channel_address(c, CH_SUSPENDS), expected, "SUSPENDS");
+    expect_read(channel_address(c, CH_SUSPENDS), expected, "SUSPENDS read again");
+  endtask
+
+  // Reset of the unit alone, with the port idle
+  task automatic reset_unit();
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    for (int c = 0; c < NC; c++) begin
+      if (dut.suspends_reg[c] != 0) begin
+        $error("SUSPENDS of channel %0d not cleared by reset", c);
+        errors++;
+      end
+    end
+    rst_n = 1;
+  endtask
 
   initial begin
     awvalid = 0;
@@ -400,6 +445,7 @@ module tb_jk_regs;
     stop_status = 0;
     count_bins = 0;
     count_engines = 0;
+    suspend_count_increment = 0;
 
     // Nothing is accepted in reset, even with requests waiting
     repeat (3) @(negedge clk);
@@ -506,6 +552,10 @@ module tb_jk_regs;
     end
     write_ok(PREEMPT_THRESHOLD, 32'hA5C3_0F01);
     expect_read(PREEMPT_THRESHOLD, 32'hA5C3_0F01, "PREEMPT_THRESHOLD");
+    if (preempt_threshold != 32'hA5C3_0F01) begin
+      $error("PREEMPT_THRESHOLD not passed on");
+      errors++;
+    end
     write_ok(PREEMPT_THRESHOLD, 32'h0000_0000);
     expect_read(PREEMPT_THRESHOLD, 32'h0000_0000, "PREEMPT_THRESHOLD cleared");
     response_delay = 0;
@@ -530,8 +580,16 @@ module tb_jk_regs;
       expect_read(channel_address(c, CH_SUSPENDS), 32'h0000_0000, "SUSPENDS after a write");
       write_ok(channel_address(c, CH_SAVE_BASE), 32'hA5A5_A5A5);
       expect_read(channel_address(c, CH_SAVE_BASE), 32'h05A5_A5A5, "SAVE_BASE pattern");
+      if (save_base[c*28+:28] != 28'h5A5_A5A5) begin
+        $error("channel %0d SAVE_BASE not passed on", c);
+        errors++;
+      end
       write_ok(channel_address(c, CH_CONTROL), 32'hFFFF_FFFE);
       expect_read(channel_address(c, CH_CONTROL), 32'h0000_0002, "CONTROL with PREEMPT alone");
+      if (channel_preempt != (1 << c)) begin
+        $error("channel %0d PREEMPT not passed on: %b", c, channel_preempt);
+        errors++;
+      end
       if (channel_enable[c]) begin
         $error("channel %0d enabled by a write of ENABLE 0", c);
         errors++;
@@ -809,8 +867,52 @@ module tb_jk_regs;
     expect_read(channel_address(6, CH_FRAMES_LO), 8, "FRAMES low replaces the latch");
     expect_read(channel_address(6, CH_CYCLES_HI), 32'h0000_0000, "latch holds the last low read");
 
-    $display("%0d mapped and %0d unmapped words, %0d preemption cases, %0d cycles", mapped_words,
-             unmapped_words, case_line, cycle);
+    // SUSPENDS, from the generated cases
+    suspends_file = $fopen("suspends.txt", "r");
+    if (suspends_file == 0) $fatal(1, "suspends.txt not found");
+    suspend_cases = 0;
+    while ($fscanf(
+        suspends_file,
+        "%h %h %h %h %h",
+        suspend_field[0],
+        suspend_field[1],
+        suspend_field[2],
+        suspend_field[3],
+        suspend_field[4]
+    ) == 5) begin
+      suspend_cases++;
+      suspend_case(suspend_field[0], suspend_field[1], suspend_field[2], suspend_field[3],
+                   suspend_field[4]);
+      suspend_expected[suspend_field[0]] = suspend_field[4];
+    end
+    $fclose(suspends_file);
+    if (suspend_cases == 0) $fatal(1, "suspends.txt holds no case");
+
+    // A SUSPENDS read leaves the high-word latch alone
+    expect_read(channel_address(6, CH_CYCLES_LO), 32'h0000_0010, "CYCLES low again");
+    expect_read(channel_address(6, CH_SUSPENDS), suspend_expected[6],
+                "SUSPENDS between LO and HI");
+    expect_read(channel_address(6, CH_CYCLES_HI), 32'h0000_0009,
+                "latch kept across a SUSPENDS read");
+
+    // Only reset clears SUSPENDS, and every channel counts at once
+    reset_unit();
+    @(negedge clk);
+    suspend_count_increment = {NC{1'b1}};
+    repeat (3) @(negedge clk);
+    suspend_count_increment = 0;
+    suspends_file = $fopen("suspends_all.txt", "r");
+    if (suspends_file == 0) $fatal(1, "suspends_all.txt not found");
+    for (int c = 0; c < NC; c++) begin
+      if ($fscanf(suspends_file, "%h", suspend_field[0]) != 1) begin
+        $fatal(1, "suspends_all.txt ends at channel %0d", c);
+      end
+      expect_read(channel_address(c, CH_SUSPENDS), suspend_field[0], "SUSPENDS of every channel");
+    end
+    $fclose(suspends_file);
+
+    $display("%0d mapped and %0d unmapped words, %0d preemption cases, %0d SUSPENDS cases, %0d cycles",
+             mapped_words, unmapped_words, case_line, suspend_cases, cycle);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
