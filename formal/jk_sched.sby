@@ -56,6 +56,7 @@ jk_sched_admit.v
 jk_sched_frame.v
 jk_sched_retire.v
 jk_sched_share.v
+jk_sched_preempt.v
 jk_sched.v
 jk_fifo.v
 jk_ram_1r1w.v
@@ -73,6 +74,7 @@ checkers/jk_sched_reference.svh ../dv/checkers/jk_sched_reference.svh
 ../rtl/jk_sched_frame.v
 ../rtl/jk_sched_retire.v
 ../rtl/jk_sched_share.v
+../rtl/jk_sched_preempt.v
 ../rtl/jk_sched.v
 ../rtl/jk_fifo.v
 ../rtl/jk_ram_1r1w.v

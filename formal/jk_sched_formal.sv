@@ -194,6 +194,9 @@ module jk_sched_formal #(
       .window_base          (env_window_base),
       .window_limit         (env_window_limit),
       .ring_size_log2       (env_ring_size_log2),
+      .channel_preempt      ({NUM_CHANNELS{1'b0}}),
+      .save_base            ({`JK_MAX_CHANNELS{28'd0}}),
+      .preempt_threshold    (32'd0),
       .desc_consumer        (),
       .out_producer         (out_producer),
       .channel_busy         (channel_busy),
@@ -212,6 +215,7 @@ module jk_sched_formal #(
       .stop_status          (),
       .count_bins           (),
       .count_engines        (),
+      .suspend_count_increment(),
       .head_valid           (),
       .head_channel         (),
       .head_slices_log2     (),
@@ -240,6 +244,8 @@ module jk_sched_formal #(
       .start_bin_cap        (),
       .start_region_bytes   (),
       .start_first          (),
+      .start_resume         (),
+      .start_save_address   (),
       .start_gang_mask      (),
       .start_gang_base      (),
       .start_watchdog_limit (),
@@ -258,6 +264,15 @@ module jk_sched_formal #(
       .committed_bytes      (env_committed_bytes),
       .committed_ctus       (env_committed_ctus),
       .bins_decoded         (env_bins_decoded),
+      .suspend_request      (),
+      .suspend_group_valid  (),
+      .suspend_group        (),
+      .suspend_ready        ({NUM_ENGINES{1'b0}}),
+      .remaining_bits       ({(NUM_ENGINES * 35) {1'b0}}),
+      .suspend_answer_valid ({NUM_ENGINES{1'b0}}),
+      .suspend_answer_take  ({NUM_ENGINES{1'b0}}),
+      .suspend_answer_group ({(NUM_ENGINES * 8) {1'b0}}),
+      .suspend_done         ({NUM_ENGINES{1'b0}}),
       .engine_owned         (),
       .engine_gang_base     (),
       .engine_gang_size_log2(),
@@ -478,6 +493,19 @@ module jk_sched_formal #(
       assert (dut.admit.claim_reg || !dut.admit.reserve_valid_reg ||
                                    lemma_count(dut.admit.reserve_mask_reg) ==
                                    (4'd1 << dut.admit.claim_size_reg));
+      // The engines are never ready for a suspension here, so no request,
+      // suspension or resume is under way
+      lemma_no_suspension :
+      assert (dut.preempt.request_stage_reg[1] == {NUM_ENGINES{1'b0}} &&
+              dut.preempt.request_stage_reg[2] == {NUM_ENGINES{1'b0}} &&
+              dut.preempt.request_stage_reg[3] == {NUM_ENGINES{1'b0}} &&
+              dut.preempt.request_reg == {NUM_ENGINES{1'b0}} &&
+              dut.preempt.taken_reg == {NUM_ENGINES{1'b0}} &&
+              dut.preempt.suspending_reg == {NUM_CHANNELS{1'b0}} &&
+              dut.preempt.suspended_reg == {NUM_CHANNELS{1'b0}} &&
+              dut.preempt.increment_reg == {NUM_CHANNELS{1'b0}} &&
+              dut.frame.suspended_reg == {NUM_ENGINES{1'b0}} &&
+              !dut.admit.commit.frame_resume_reg);
     end
   end
 

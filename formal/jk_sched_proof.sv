@@ -31,7 +31,9 @@ module jk_sched_proof #(
     input wire [             31:0] holder_allocation,
     input wire [             31:0] holder_consumer,
     input wire [             31:0] holder_total,
-    input wire [              4:0] holder_ring_log2
+    input wire [              4:0] holder_ring_log2,
+    input wire                     holder_resumable,
+    input wire                     resume_place
 );
 
   reg reset_seen_reg = 1'b0;
@@ -157,7 +159,7 @@ bind jk_sched jk_sched_proof #(
     .slot_allocate_base       (slot_allocate_base),
     .slot_allocate_slices_log2(slot_allocate_slices_log2),
     .holder_ready             (admit.channel_ready[reserve_channel]),
-    .holder_size              (slot_slices_log2[reserve_channel*2+:2]),
+    .holder_size              (admit.own_slices_log2[reserve_channel*2+:2]),
     .run                      (run),
     .holder_enable            (channel_enable[reserve_channel]),
     .holder_stopped           (channel_stopped[reserve_channel]),
@@ -166,5 +168,7 @@ bind jk_sched jk_sched_proof #(
     .holder_allocation        (admit.commit.allocation_reg[reserve_channel]),
     .holder_consumer          (out_consumer[reserve_channel*32+:32]),
     .holder_total             (head_total[reserve_channel*32+:32]),
-    .holder_ring_log2         (ring_size_log2[reserve_channel*5+:5])
+    .holder_ring_log2         (ring_size_log2[reserve_channel*5+:5]),
+    .holder_resumable         (channel_resumable[reserve_channel]),
+    .resume_place             (resume_fire)
 );

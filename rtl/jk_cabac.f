@@ -49,6 +49,7 @@ rtl/jk_sched_admit.v
 rtl/jk_sched_frame.v
 rtl/jk_sched_retire.v
 rtl/jk_sched_share.v
+rtl/jk_sched_preempt.v
 rtl/jk_sched.v
 rtl/jk_gang.v
 rtl/jk_cabac.v

@@ -116,6 +116,10 @@ module jk_cabac #(
   wire [                                     31:0] stop_status;
   wire [                       NUM_CHANNELS*9-1:0] count_bins;
   wire [                       NUM_CHANNELS*4-1:0] count_engines;
+  wire [                         NUM_CHANNELS-1:0] channel_preempt;
+  wire [                  `JK_MAX_CHANNELS*28-1:0] save_base;
+  wire [                                     31:0] preempt_threshold;
+  wire [                         NUM_CHANNELS-1:0] suspend_count_increment;
 
   // ---------------------------------------------------------------------------
   // Scheduler to engines, gang routes and record writer
@@ -133,6 +137,17 @@ module jk_cabac #(
   wire [              NUM_ENGINES*NUM_ENGINES-1:0] start_gang_mask;
   wire [             NUM_ENGINES*`JK_ENGINE_W-1:0] start_gang_base;
   wire [                       NUM_ENGINES*32-1:0] start_watchdog_limit;
+  wire [                          NUM_ENGINES-1:0] engine_start_resume;
+  wire [               NUM_ENGINES*`JK_ADDR_W-1:0] engine_start_save_address;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_request;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_group_valid;
+  wire [                        NUM_ENGINES*8-1:0] engine_suspend_group;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_ready;
+  wire [                       NUM_ENGINES*35-1:0] engine_remaining_bits;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_answer_valid;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_answer_take;
+  wire [                        NUM_ENGINES*8-1:0] engine_suspend_answer_group;
+  wire [                          NUM_ENGINES-1:0] engine_suspend_done;
   wire [                          NUM_ENGINES-1:0] frame_abort;
   wire [                          NUM_ENGINES-1:0] frame_stop_valid;
   wire [                NUM_ENGINES*`JK_ROW_W-1:0] frame_stop_row;
@@ -367,6 +382,9 @@ module jk_cabac #(
       .window_limit       (window_limit),
       .ring_base          (ring_base),
       .ring_size_log2     (ring_size_log2),
+      .channel_preempt    (channel_preempt),
+      .save_base          (save_base),
+      .preempt_threshold  (preempt_threshold),
       .desc_consumer      (desc_consumer),
       .out_producer       (out_producer),
       .channel_busy       (channel_busy),
@@ -384,7 +402,8 @@ module jk_cabac #(
       .stop_tag           (stop_tag),
       .stop_status        (stop_status),
       .count_bins         (count_bins),
-      .count_engines      (count_engines)
+      .count_engines      (count_engines),
+      .suspend_count_increment(suspend_count_increment)
   );
 
   jk_sched #(
@@ -426,6 +445,10 @@ module jk_cabac #(
       .stop_status          (stop_status),
       .count_bins           (count_bins),
       .count_engines        (count_engines),
+      .channel_preempt      (channel_preempt),
+      .save_base            (save_base),
+      .preempt_threshold    (preempt_threshold),
+      .suspend_count_increment(suspend_count_increment),
       .head_valid           (),
       .head_channel         (),
       .head_slices_log2     (),
@@ -454,6 +477,8 @@ module jk_cabac #(
       .start_bin_cap        (start_bin_cap),
       .start_region_bytes   (start_region_bytes),
       .start_first          (start_first),
+      .start_resume         (engine_start_resume),
+      .start_save_address   (engine_start_save_address),
       .start_gang_mask      (start_gang_mask),
       .start_gang_base      (start_gang_base),
       .start_watchdog_limit (start_watchdog_limit),
@@ -472,6 +497,15 @@ module jk_cabac #(
       .committed_bytes      (committed_bytes),
       .committed_ctus       (committed_ctus),
       .bins_decoded         (bins_decoded),
+      .suspend_request      (engine_suspend_request),
+      .suspend_group_valid  (engine_suspend_group_valid),
+      .suspend_group        (engine_suspend_group),
+      .suspend_ready        (engine_suspend_ready),
+      .remaining_bits       (engine_remaining_bits),
+      .suspend_answer_valid (engine_suspend_answer_valid),
+      .suspend_answer_take  (engine_suspend_answer_take),
+      .suspend_answer_group (engine_suspend_answer_group),
+      .suspend_done         (engine_suspend_done),
       .engine_owned         (engine_owned),
       .engine_gang_base     (engine_gang_base),
       .engine_gang_size_log2(engine_gang_size_log2),
@@ -746,5 +780,18 @@ module jk_cabac #(
   // Engine status not used at this level: header progress, activity and
   // per-partition bins, which a later statistics counter can take
   wire unused_engine_status = &{1'b0, header_done, engine_active, partition_bins};
+
+  // ---------------------------------------------------------------------------
+  // Preemption
+  // ---------------------------------------------------------------------------
+  // Engine side of suspension, not built yet
+  assign engine_suspend_ready = {NUM_ENGINES{1'b0}};
+  assign engine_remaining_bits = {(NUM_ENGINES * 35) {1'b0}};
+  assign engine_suspend_answer_valid = {NUM_ENGINES{1'b0}};
+  assign engine_suspend_answer_take = {NUM_ENGINES{1'b0}};
+  assign engine_suspend_answer_group = {(NUM_ENGINES * 8) {1'b0}};
+  assign engine_suspend_done = {NUM_ENGINES{1'b0}};
+  wire unused_suspension = &{1'b0, engine_start_resume, engine_start_save_address,
+      engine_suspend_request, engine_suspend_group_valid, engine_suspend_group};
 
 endmodule

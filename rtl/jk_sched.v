@@ -7,7 +7,8 @@
 
 module jk_sched #(
     parameter NUM_ENGINES  = 8,
-    parameter NUM_CHANNELS = 16
+    parameter NUM_CHANNELS = 16,
+    parameter REMAINING_W  = 35
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,6 +29,9 @@ module jk_sched #(
     input wire [                  `JK_MAX_CHANNELS*28-1:0] window_base,
     input wire [                  `JK_MAX_CHANNELS*28-1:0] window_limit,
     input wire [`JK_MAX_CHANNELS*`JK_RING_SIZE_LOG2_W-1:0] ring_size_log2,
+    input wire [                         NUM_CHANNELS-1:0] channel_preempt,
+    input wire [                  `JK_MAX_CHANNELS*28-1:0] save_base,
+    input wire [                                     31:0] preempt_threshold,
 
     // State and events to the registers
     output wire [   NUM_CHANNELS*`JK_RING_INDEX_W-1:0] desc_consumer,
@@ -48,6 +52,7 @@ module jk_sched #(
     output wire [                                31:0] stop_status,
     output wire [                  NUM_CHANNELS*9-1:0] count_bins,
     output wire [                  NUM_CHANNELS*4-1:0] count_engines,
+    output wire [                    NUM_CHANNELS-1:0] suspend_count_increment,
 
     // Head frame and head-of-line reservation
     output wire                     head_valid,
@@ -86,6 +91,8 @@ module jk_sched #(
     output wire [     NUM_ENGINES*`JK_BIN_CAP_W-1:0] start_bin_cap,
     output wire [NUM_ENGINES*`JK_REGION_BYTES_W-1:0] start_region_bytes,
     output wire [                   NUM_ENGINES-1:0] start_first,
+    output wire [                   NUM_ENGINES-1:0] start_resume,
+    output wire [        NUM_ENGINES*`JK_ADDR_W-1:0] start_save_address,
     output wire [       NUM_ENGINES*NUM_ENGINES-1:0] start_gang_mask,
     output wire [      NUM_ENGINES*`JK_ENGINE_W-1:0] start_gang_base,
     output wire [                NUM_ENGINES*32-1:0] start_watchdog_limit,
@@ -106,6 +113,17 @@ module jk_sched #(
     input wire [NUM_ENGINES*`JK_REGION_BYTES_W-1:0] committed_bytes,
     input wire [   NUM_ENGINES*`JK_CTU_COUNT_W-1:0] committed_ctus,
     input wire [                 NUM_ENGINES*6-1:0] bins_decoded,
+
+    // Suspension
+    output wire [                NUM_ENGINES-1:0] suspend_request,
+    output wire [                NUM_ENGINES-1:0] suspend_group_valid,
+    output wire [              NUM_ENGINES*8-1:0] suspend_group,
+    input  wire [                NUM_ENGINES-1:0] suspend_ready,
+    input  wire [NUM_ENGINES*REMAINING_W-1:0] remaining_bits,
+    input  wire [                NUM_ENGINES-1:0] suspend_answer_valid,
+    input  wire [                NUM_ENGINES-1:0] suspend_answer_take,
+    input  wire [              NUM_ENGINES*8-1:0] suspend_answer_group,
+    input  wire [                NUM_ENGINES-1:0] suspend_done,
 
     // Neighbor routing
     output wire [             NUM_ENGINES-1:0] engine_owned,
@@ -156,7 +174,6 @@ module jk_sched #(
   wire [               `JK_RING_INDEX_W-1:0] head_read_index;
   wire [             `JK_REGION_BYTES_W-1:0] head_read_region_big;
   wire [             `JK_REGION_BYTES_W-1:0] head_read_region_small;
-  wire                                       head_take;
   wire [                  `JK_CHANNEL_W-1:0] head_take_channel;
   wire [                   NUM_CHANNELS-1:0] fetch_busy;
   wire [                   NUM_CHANNELS-1:0] desc_queued;
@@ -193,6 +210,41 @@ module jk_sched #(
   wire [                   `JK_ENGINE_W-1:0] gang_start_base;
 
   wire [      NUM_ENGINES*`JK_CHANNEL_W-1:0] engine_channel;
+
+  // Suspension and resume
+  wire                                       slot_take;
+  wire [                   NUM_CHANNELS-1:0] channel_resumable;
+  wire [                 NUM_CHANNELS*2-1:0] resume_slices_log2;
+  wire [                     `JK_ADDR_W-1:0] resume_address;
+  wire [                               31:0] resume_length;
+  wire [                      `JK_ROW_W-1:0] resume_rows;
+  wire [                               31:0] resume_region_start;
+  wire [                               31:0] resume_region_big;
+  wire [                               31:0] resume_region_small;
+  wire [                                2:0] resume_region_split;
+  wire [                         SLOT_W-1:0] resume_slot;
+  wire                                       resume_fire;
+  wire [                  `JK_CHANNEL_W-1:0] resume_channel;
+  wire [                    NUM_ENGINES-1:0] engine_qualify;
+  wire [                  `JK_CHANNEL_W-1:0] gang_start_channel;
+  wire [                     `JK_ADDR_W-1:0] gang_start_address;
+  wire [                               31:0] gang_start_length;
+  wire [                      `JK_ROW_W-1:0] gang_start_rows;
+  wire [                                1:0] gang_start_slices_log2;
+  wire [                               31:0] gang_start_region_start;
+  wire [                               31:0] gang_start_region_big;
+  wire [                               31:0] gang_start_region_small;
+  wire [                                2:0] gang_start_region_split;
+  wire [                         SLOT_W-1:0] gang_start_slot;
+  wire [                    NUM_ENGINES-1:0] suspend_taken;
+  wire [                    NUM_ENGINES-1:0] gang_running;
+  wire [                    NUM_ENGINES-1:0] gang_error;
+  wire [                    NUM_ENGINES-1:0] gang_suspended;
+  wire [                    NUM_ENGINES-1:0] gang_ended;
+  wire [                          SLOTS-1:0] slot_suspended;
+  wire [                   NUM_CHANNELS-1:0] suspended_discard;
+  wire [                   NUM_CHANNELS-1:0] channel_suspending;
+  wire [                   NUM_CHANNELS-1:0] channel_suspended;
 
 
   wire [                    NUM_ENGINES-1:0] gang_ready;
@@ -242,7 +294,7 @@ module jk_sched #(
       .head_read_index       (head_read_index),
       .head_read_region_big  (head_read_region_big),
       .head_read_region_small(head_read_region_small),
-      .head_take             (head_take),
+      .head_take             (slot_take),
       .head_take_channel     (head_take_channel),
       .desc_consumer         (desc_consumer),
       .fetch_busy            (fetch_busy),
@@ -282,9 +334,33 @@ module jk_sched #(
       .head_read_index          (head_read_index),
       .head_read_region_big     (head_read_region_big),
       .head_read_region_small   (head_read_region_small),
-      .head_take                (head_take),
+      .slot_take                (slot_take),
       .head_take_channel        (head_take_channel),
       .desc_take_valid          (desc_take_valid),
+      .channel_resumable        (channel_resumable),
+      .resume_slices_log2       (resume_slices_log2),
+      .resume_address           (resume_address),
+      .resume_length            (resume_length),
+      .resume_rows              (resume_rows),
+      .resume_region_start      (resume_region_start),
+      .resume_region_big        (resume_region_big),
+      .resume_region_small      (resume_region_small),
+      .resume_region_split      (resume_region_split),
+      .resume_slot              (resume_slot),
+      .save_base                (save_base),
+      .resume_fire              (resume_fire),
+      .resume_channel           (resume_channel),
+      .engine_qualify           (engine_qualify),
+      .gang_start_channel       (gang_start_channel),
+      .gang_start_address       (gang_start_address),
+      .gang_start_length        (gang_start_length),
+      .gang_start_rows          (gang_start_rows),
+      .gang_start_slices_log2   (gang_start_slices_log2),
+      .gang_start_region_start  (gang_start_region_start),
+      .gang_start_region_big    (gang_start_region_big),
+      .gang_start_region_small  (gang_start_region_small),
+      .gang_start_region_split  (gang_start_region_split),
+      .gang_start_slot          (gang_start_slot),
       .desc_take_channel        (desc_take_channel),
       .deficit_positive         (deficit_positive),
       .credit_request           (credit_request),
@@ -331,6 +407,8 @@ module jk_sched #(
       .start_bin_cap            (start_bin_cap),
       .start_region_bytes       (start_region_bytes),
       .start_first              (start_first),
+      .start_resume             (start_resume),
+      .start_save_address       (start_save_address),
       .start_gang_mask          (start_gang_mask),
       .start_gang_base          (start_gang_base),
       .start_watchdog_limit     (start_watchdog_limit),
@@ -353,6 +431,9 @@ module jk_sched #(
       .slot_allocate_slices_log2(slot_allocate_slices_log2),
       .gang_start               (gang_start),
       .gang_start_base          (gang_start_base),
+      .resume_fire              (resume_fire),
+      .resume_slot              (resume_slot),
+      .resume_slices_log2       (resume_slices_log2[resume_channel*2+:2]),
       .engine_owned             (engine_owned),
       .engine_gang_base         (engine_gang_base),
       .header_error             (header_error),
@@ -365,6 +446,12 @@ module jk_sched #(
       .engine_reads_idle        (engine_reads_idle),
       .lane_done                (lane_done),
       .lane_failed              (lane_failed),
+      .suspend_taken            (suspend_taken),
+      .suspend_done             (suspend_done),
+      .gang_running             (gang_running),
+      .gang_error               (gang_error),
+      .gang_suspended           (gang_suspended),
+      .gang_ended               (gang_ended),
       .frame_stop_valid         (frame_stop_valid),
       .frame_stop_row           (frame_stop_row),
       .frame_stop_column        (frame_stop_column),
@@ -398,6 +485,10 @@ module jk_sched #(
       .slot_allocate_size       (slot_allocate_size),
       .slot_allocate_tag        (slot_allocate_tag),
       .slot_allocate_desc_index (slot_allocate_desc_index),
+      .slot_suspended           (slot_suspended),
+      .resume_fire              (resume_fire),
+      .resume_slot              (resume_slot),
+      .suspended_discard        (suspended_discard),
       .gang_ready               (gang_ready),
       .gang_ready_slot          (gang_ready_slot),
       .gang_ready_status        (gang_ready_status),
@@ -519,6 +610,7 @@ module jk_sched #(
       .ring_blocked     (ring_blocked),
       .head_ready       (head_ready),
       .channel_stopped  (channel_stopped),
+      .channel_resumable(channel_resumable),
       .channel_engines  (count_engines),
       .engine_owned     (engine_owned),
       .reserve_valid    (reserve_valid),
@@ -534,7 +626,76 @@ module jk_sched #(
       .backlogged       (backlogged)
   );
 
+  // ---------------------------------------------------------------------------
+  // Suspension policy and suspended frames
+  // ---------------------------------------------------------------------------
+  jk_sched_preempt #(
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .SLOTS       (SLOTS),
+      .SLOT_W      (SLOT_W),
+      .REMAINING_W (REMAINING_W)
+  ) preempt (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .channel_enable         (channel_enable),
+      .channel_preempt        (channel_preempt),
+      .preempt_threshold      (preempt_threshold),
+      .deficit                (deficit),
+      .deficit_positive       (deficit_positive),
+      .credit_hold            (credit_hold),
+      .reserve_valid          (reserve_valid),
+      .reserve_channel        (reserve_channel),
+      .reserve_mask           (reserve_mask),
+      .gang_start             (gang_start),
+      .gang_start_base        (gang_start_base),
+      .gang_start_channel     (gang_start_channel),
+      .gang_start_address     (gang_start_address),
+      .gang_start_length      (gang_start_length),
+      .gang_start_rows        (gang_start_rows),
+      .gang_start_slices_log2 (gang_start_slices_log2),
+      .gang_start_region_start(gang_start_region_start),
+      .gang_start_region_big  (gang_start_region_big),
+      .gang_start_region_small(gang_start_region_small),
+      .gang_start_region_split(gang_start_region_split),
+      .gang_start_slot        (gang_start_slot),
+      .gang_running           (gang_running),
+      .gang_error             (gang_error),
+      .gang_suspended         (gang_suspended),
+      .gang_ended             (gang_ended),
+      .engine_owned           (engine_owned),
+      .engine_gang_base       (engine_gang_base),
+      .suspend_request        (suspend_request),
+      .suspend_group_valid    (suspend_group_valid),
+      .suspend_group          (suspend_group),
+      .suspend_ready          (suspend_ready),
+      .remaining_bits         (remaining_bits),
+      .suspend_answer_valid   (suspend_answer_valid),
+      .suspend_answer_take    (suspend_answer_take),
+      .suspend_answer_group   (suspend_answer_group),
+      .suspend_taken          (suspend_taken),
+      .engine_qualify         (engine_qualify),
+      .suspend_count_increment(suspend_count_increment),
+      .channel_suspending     (channel_suspending),
+      .channel_suspended      (channel_suspended),
+      .slot_suspended         (slot_suspended),
+      .suspended_discard      (suspended_discard),
+      .channel_resumable      (channel_resumable),
+      .resume_slices_log2     (resume_slices_log2),
+      .resume_fire            (resume_fire),
+      .resume_channel         (resume_channel),
+      .allocation_reset       (allocation_reset),
+      .resume_address         (resume_address),
+      .resume_length          (resume_length),
+      .resume_rows            (resume_rows),
+      .resume_region_start    (resume_region_start),
+      .resume_region_big      (resume_region_big),
+      .resume_region_small    (resume_region_small),
+      .resume_region_split    (resume_region_split),
+      .resume_slot            (resume_slot)
+  );
+
   // DESC frames are charged as they are taken, not as they retire
-  wire unused_deficit = &{1'b0, deficit, backlogged};
+  wire unused_deficit = &{1'b0, backlogged, channel_suspending, channel_suspended};
 
 endmodule

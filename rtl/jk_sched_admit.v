@@ -44,10 +44,38 @@ module jk_sched_admit #(
     input  wire [             31:0] head_read_region_big,
     input  wire [             31:0] head_read_region_small,
 
-    output wire                     head_take,
+    output wire                     slot_take,
     output wire [`JK_CHANNEL_W-1:0] head_take_channel,
     output wire                     desc_take_valid,
     output wire [`JK_CHANNEL_W-1:0] desc_take_channel,
+
+    // Suspended frames as heads, and their resume
+    input  wire [       NUM_CHANNELS-1:0] channel_resumable,
+    input  wire [     NUM_CHANNELS*2-1:0] resume_slices_log2,
+    input  wire [     `JK_ADDR_W-1:0] resume_address,
+    input  wire [                   31:0] resume_length,
+    input  wire [          `JK_ROW_W-1:0] resume_rows,
+    input  wire [                   31:0] resume_region_start,
+    input  wire [                   31:0] resume_region_big,
+    input  wire [                   31:0] resume_region_small,
+    input  wire [                    2:0] resume_region_split,
+    input  wire [             SLOT_W-1:0] resume_slot,
+    input  wire [`JK_MAX_CHANNELS*28-1:0] save_base,
+    output wire                           resume_fire,
+    output wire [      `JK_CHANNEL_W-1:0] resume_channel,
+    input  wire [        NUM_ENGINES-1:0] engine_qualify,
+
+    // Frame of each started gang
+    output wire [`JK_CHANNEL_W-1:0] gang_start_channel,
+    output wire [   `JK_ADDR_W-1:0] gang_start_address,
+    output wire [             31:0] gang_start_length,
+    output wire [    `JK_ROW_W-1:0] gang_start_rows,
+    output wire [              1:0] gang_start_slices_log2,
+    output wire [             31:0] gang_start_region_start,
+    output wire [             31:0] gang_start_region_big,
+    output wire [             31:0] gang_start_region_small,
+    output wire [              2:0] gang_start_region_split,
+    output wire [       SLOT_W-1:0] gang_start_slot,
 
     // Deficits and the slot pool
     input  wire [NUM_CHANNELS-1:0] deficit_positive,
@@ -107,6 +135,8 @@ module jk_sched_admit #(
     output wire [NUM_ENGINES*`JK_BIN_CAP_W-1:0] start_bin_cap,
     output wire [           NUM_ENGINES*32-1:0] start_region_bytes,
     output wire [              NUM_ENGINES-1:0] start_first,
+    output wire [              NUM_ENGINES-1:0] start_resume,
+    output wire [   NUM_ENGINES*`JK_ADDR_W-1:0] start_save_address,
     output wire [  NUM_ENGINES*NUM_ENGINES-1:0] start_gang_mask,
     output wire [ NUM_ENGINES*`JK_ENGINE_W-1:0] start_gang_base,
     output wire [           NUM_ENGINES*32-1:0] start_watchdog_limit,
@@ -127,6 +157,7 @@ module jk_sched_admit #(
   // ---------------------------------------------------------------------------
   // Commit, allocation and engine start
   // ---------------------------------------------------------------------------
+  wire head_take;
   wire [NUM_CHANNELS-1:0] credit_ok;
   wire [NUM_CHANNELS-1:0] credit_checked;
   wire pick_ready;
@@ -169,9 +200,33 @@ module jk_sched_admit #(
       .head_read_region_big     (head_read_region_big),
       .head_read_region_small   (head_read_region_small),
       .head_take                (head_take),
+      .slot_take                (slot_take),
       .head_take_channel        (head_take_channel),
       .desc_take_valid          (desc_take_valid),
       .desc_take_channel        (desc_take_channel),
+      .channel_resumable        (channel_resumable),
+      .resume_slices_log2       (resume_slices_log2),
+      .resume_address           (resume_address),
+      .resume_length            (resume_length),
+      .resume_rows              (resume_rows),
+      .resume_region_start      (resume_region_start),
+      .resume_region_big        (resume_region_big),
+      .resume_region_small      (resume_region_small),
+      .resume_region_split      (resume_region_split),
+      .resume_slot              (resume_slot),
+      .save_base                (save_base),
+      .resume_fire              (resume_fire),
+      .resume_channel           (resume_channel),
+      .gang_start_channel       (gang_start_channel),
+      .gang_start_address       (gang_start_address),
+      .gang_start_length        (gang_start_length),
+      .gang_start_rows          (gang_start_rows),
+      .gang_start_slices_log2   (gang_start_slices_log2),
+      .gang_start_region_start  (gang_start_region_start),
+      .gang_start_region_big    (gang_start_region_big),
+      .gang_start_region_small  (gang_start_region_small),
+      .gang_start_region_split  (gang_start_region_split),
+      .gang_start_slot          (gang_start_slot),
       .credit_ok                (credit_ok),
       .credit_checked           (credit_checked),
       .pick_ready               (pick_ready),
@@ -212,6 +267,8 @@ module jk_sched_admit #(
       .start_bin_cap            (start_bin_cap),
       .start_region_bytes       (start_region_bytes),
       .start_first              (start_first),
+      .start_resume             (start_resume),
+      .start_save_address       (start_save_address),
       .start_gang_mask          (start_gang_mask),
       .start_gang_base          (start_gang_base),
       .start_watchdog_limit     (start_watchdog_limit),
@@ -220,6 +277,19 @@ module jk_sched_admit #(
       .region_offset            (region_offset),
       .region_bytes             (region_bytes)
   );
+
+  // ---------------------------------------------------------------------------
+  // Heads, with a suspended frame ahead of the descriptor slots
+  // ---------------------------------------------------------------------------
+  wire [NUM_CHANNELS-1:0] own_ready = head_ready | channel_resumable;
+  wire [NUM_CHANNELS-1:0] own_error = head_error & ~channel_resumable;
+  reg [NUM_CHANNELS*2-1:0] own_slices_log2;
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      own_slices_log2[c*2+:2] = channel_resumable[c] ? resume_slices_log2[c*2+:2] :
+          head_slices_log2[c*2+:2];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Free aligned blocks
@@ -249,28 +319,33 @@ module jk_sched_admit #(
   wire [3:0] gang_available = blocks_available(engine_free);
   wire [3:0] gang_open = blocks_available(engine_open);
 
-  // Fewest busy engines per size
-  // Only blocks that lie wholly below NUM_ENGINES count, the lowest on a tie.
+  // Fewest busy engines per size, counting first the engines whose frames do
+  // not qualify for suspension and then all busy engines. Only blocks that
+  // lie wholly below NUM_ENGINES count, the lowest on a tie.
   reg [`JK_ENGINE_W-1:0] fewest_base[0:3];
-  reg [`JK_ENGINE_W:0] fewest_count;
+  reg [2*`JK_ENGINE_W+1:0] fewest_count;
   reg [`JK_ENGINE_W:0] block_count;
+  reg [`JK_ENGINE_W:0] block_fixed;
   integer log2_size;
   integer block_base;
   always @(*) begin
     for (log2_size = 0; log2_size < 4; log2_size = log2_size + 1) begin
       fewest_base[log2_size] = {`JK_ENGINE_W{1'b0}};
-      fewest_count = {(`JK_ENGINE_W + 1) {1'b1}};
+      fewest_count = {(2 * `JK_ENGINE_W + 2) {1'b1}};
       for (
           block_base = 0; block_base < `JK_MAX_ENGINES; block_base = block_base + (1 << log2_size)
       ) begin
         block_count = {(`JK_ENGINE_W + 1) {1'b0}};
+        block_fixed = {(`JK_ENGINE_W + 1) {1'b0}};
         for (e = 0; e < NUM_ENGINES; e = e + 1) begin
           if (e >= block_base && e < block_base + (1 << log2_size) && engine_owned[e]) begin
             block_count = block_count + 1'b1;
+            if (!engine_qualify[e]) block_fixed = block_fixed + 1'b1;
           end
         end
-        if (block_base + (1 << log2_size) <= NUM_ENGINES && block_count < fewest_count) begin
-          fewest_count = block_count;
+        if (block_base + (1 << log2_size) <= NUM_ENGINES &&
+            {block_fixed, block_count} < fewest_count) begin
+          fewest_count = {block_fixed, block_count};
           fewest_base[log2_size] = block_base[`JK_ENGINE_W-1:0];
         end
       end
@@ -286,7 +361,9 @@ module jk_sched_admit #(
   reg holder_head_ready;
   reg holder_ring_blocked;
   reg holder_slot_held;
+  reg holder_resumable;
   always @(*) begin
+    holder_resumable = 1'b0;
     holder_enable = 1'b0;
     holder_stopped = 1'b0;
     holder_head_ready = 1'b0;
@@ -296,9 +373,10 @@ module jk_sched_admit #(
       if (reserve_channel_reg == c[`JK_CHANNEL_W-1:0]) begin
         holder_enable = channel_enable[c];
         holder_stopped = channel_stopped[c];
-        holder_head_ready = head_ready[c];
+        holder_head_ready = own_ready[c];
         holder_ring_blocked = ring_blocked[c];
         holder_slot_held = channel_slot_held[c];
+        holder_resumable = channel_resumable[c];
       end
     end
   end
@@ -324,17 +402,17 @@ module jk_sched_admit #(
     holder_go = 1'b0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       is_holder[c] = reserve_valid_reg && (reserve_channel_reg == c[`JK_CHANNEL_W-1:0]);
-      channel_ready[c] = run && channel_enable[c] && !channel_stopped[c] && head_ready[c] &&
-          credit_ok[c] && !channel_full[c] &&
-          (!channel_slot_held[c] || (is_holder[c] ? pool_room_holder : pool_room_other));
-      fits_free[c] = head_error[c] || gang_available[head_slices_log2[c*2+:2]];
+      channel_ready[c] = channel_resumable[c] ? run : (run && channel_enable[c] &&
+          !channel_stopped[c] && head_ready[c] && credit_ok[c] && !channel_full[c] &&
+          (!channel_slot_held[c] || (is_holder[c] ? pool_room_holder : pool_room_other)));
+      fits_free[c] = own_error[c] || gang_available[own_slices_log2[c*2+:2]];
       selectable[c] = channel_ready[c] && (!reserve_valid_reg ||
-          (!is_holder[c] && (head_error[c] || gang_open[head_slices_log2[c*2+:2]])));
+          (!is_holder[c] && (own_error[c] || gang_open[own_slices_log2[c*2+:2]])));
       // The claimed size is the reserved one while no claim is under way, and
       // no pick is made during a claim.
-      taker[c] = reserve_valid_reg && !transfer_busy && channel_ready[c] && !is_holder[c] && !head_error[c] &&
+      taker[c] = reserve_valid_reg && !transfer_busy && channel_ready[c] && !is_holder[c] && !own_error[c] &&
           deficit_positive[c] && !fits_free[c] &&
-          (head_slices_log2[c*2+:2] > claim_size_reg);
+          (own_slices_log2[c*2+:2] > claim_size_reg);
       if (is_holder[c] && channel_ready[c] && fits_free[c]) begin
         holder_go = 1'b1;
       end
@@ -344,7 +422,7 @@ module jk_sched_admit #(
   // Eligible channels
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      eligible[c] = taker[c] || (selectable[c] && (deficit_positive[c] || head_error[c]));
+      eligible[c] = taker[c] || (selectable[c] && (deficit_positive[c] || own_error[c]));
     end
   end
 
@@ -355,8 +433,8 @@ module jk_sched_admit #(
   always @(*) begin
     width_present = 3'd0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (eligible[c] && !head_error[c]) begin
-        case (head_slices_log2[c*2+:2])
+      if (eligible[c] && !own_error[c]) begin
+        case (own_slices_log2[c*2+:2])
           2'd3: width_present[3] = 1'b1;
           2'd2: width_present[2] = 1'b1;
           2'd1: width_present[1] = 1'b1;
@@ -366,7 +444,7 @@ module jk_sched_admit #(
     end
     widest = width_present[3] ? 2'd3 : width_present[2] ? 2'd2 : width_present[1] ? 2'd1 : 2'd0;
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      candidate[c] = eligible[c] && (head_error[c] || head_slices_log2[c*2+:2] == widest);
+      candidate[c] = eligible[c] && (own_error[c] || own_slices_log2[c*2+:2] == widest);
     end
   end
 
@@ -393,7 +471,7 @@ module jk_sched_admit #(
   wire [CHANNEL_INDEX_W-1:0] rotate_index = rotate_channel[CHANNEL_INDEX_W-1:0];
   wire       pick_fits = holder_go ||
       (reserve_valid_reg ? !taker[rotate_index] : fits_free[rotate_index]);
-  wire [1:0] pick_size = head_slices_log2[rotate_channel*2+:2];
+  wire [1:0] pick_size = own_slices_log2[rotate_channel*2+:2];
 
   // A reservation is claimed in the pick cycle and its block chosen in the
   // next, when no pick is made, because the pick and the block choice
@@ -419,10 +497,11 @@ module jk_sched_admit #(
   // Credit requests and holds
   // A head still in its output-ring check counts as ready, because the check
   // ends within NUM_CHANNELS + `JK_CREDIT_STAGES + 1 cycles.
-  assign credit_request = selectable & ~head_error;
-  assign credit_hold = {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped & ~ring_blocked &
-      (((channel_ready | (head_ready & ~credit_checked)) & ~head_error) | is_holder);
-  assign ring_blocked = head_ready & credit_checked & ~credit_ok;
+  assign credit_request = selectable & ~own_error;
+  assign credit_hold = ({NUM_CHANNELS{run}} & channel_enable & ~channel_stopped & ~ring_blocked &
+      (((channel_ready | (head_ready & ~credit_checked)) & ~head_error) | is_holder)) |
+      ({NUM_CHANNELS{run}} & channel_resumable);
+  assign ring_blocked = head_ready & credit_checked & ~credit_ok & ~channel_resumable;
 
   // ---------------------------------------------------------------------------
   // Head-of-line reservation
@@ -433,8 +512,10 @@ module jk_sched_admit #(
   // is claimed.
   wire chosen_holder = reserve_valid_reg && (reserve_channel_reg == head_take_channel);
   wire holder_start = head_take && chosen_holder;
-  wire holder_cancel = reserve_valid_reg && (!run || !holder_enable || holder_stopped ||
-      !holder_head_ready || holder_ring_blocked);
+  // A suspended holder keeps the reservation through a disable, a stop that
+  // does not discard it and a full output ring
+  wire holder_cancel = reserve_valid_reg && (!run || (!holder_resumable && (!holder_enable ||
+      holder_stopped || !holder_head_ready || holder_ring_blocked)));
 
   // Claim
   always @(posedge clk) begin
@@ -476,7 +557,7 @@ module jk_sched_admit #(
   reg [`JK_CHANNEL_W-1:0] head_channel_reg;
   reg [1:0] head_size_reg;
   wire [CHANNEL_INDEX_W-1:0] pick_index = pick_channel[CHANNEL_INDEX_W-1:0];
-  wire pick_desc = head_error[pick_index];
+  wire pick_desc = own_error[pick_index];
 
   wire head_commit = commit_decide && (head_take_channel == head_channel_reg) &&
       (head_take || !chosen_holder);

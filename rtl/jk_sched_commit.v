@@ -42,9 +42,37 @@ module jk_sched_commit #(
     input  wire [             31:0] head_read_region_small,
 
     output wire                     head_take,
+    output wire                     slot_take,
     output wire [`JK_CHANNEL_W-1:0] head_take_channel,
     output wire                     desc_take_valid,
     output wire [`JK_CHANNEL_W-1:0] desc_take_channel,
+
+    // Suspended frames as heads, and their resume
+    input  wire [     NUM_CHANNELS-1:0] channel_resumable,
+    input  wire [   NUM_CHANNELS*2-1:0] resume_slices_log2,
+    input  wire [       `JK_ADDR_W-1:0] resume_address,
+    input  wire [                 31:0] resume_length,
+    input  wire [        `JK_ROW_W-1:0] resume_rows,
+    input  wire [                 31:0] resume_region_start,
+    input  wire [                 31:0] resume_region_big,
+    input  wire [                 31:0] resume_region_small,
+    input  wire [                  2:0] resume_region_split,
+    input  wire [           SLOT_W-1:0] resume_slot,
+    input  wire [`JK_MAX_CHANNELS*28-1:0] save_base,
+    output wire                         resume_fire,
+    output wire [    `JK_CHANNEL_W-1:0] resume_channel,
+
+    // Frame of each started gang
+    output wire [`JK_CHANNEL_W-1:0] gang_start_channel,
+    output wire [   `JK_ADDR_W-1:0] gang_start_address,
+    output wire [             31:0] gang_start_length,
+    output wire [    `JK_ROW_W-1:0] gang_start_rows,
+    output wire [              1:0] gang_start_slices_log2,
+    output wire [             31:0] gang_start_region_start,
+    output wire [             31:0] gang_start_region_big,
+    output wire [             31:0] gang_start_region_small,
+    output wire [              2:0] gang_start_region_split,
+    output wire [       SLOT_W-1:0] gang_start_slot,
 
     // Output-ring credit
     output wire [NUM_CHANNELS-1:0] credit_ok,
@@ -97,6 +125,8 @@ module jk_sched_commit #(
     output wire [NUM_ENGINES*`JK_BIN_CAP_W-1:0] start_bin_cap,
     output wire [           NUM_ENGINES*32-1:0] start_region_bytes,
     output wire [              NUM_ENGINES-1:0] start_first,
+    output wire [              NUM_ENGINES-1:0] start_resume,
+    output wire [   NUM_ENGINES*`JK_ADDR_W-1:0] start_save_address,
     output wire [  NUM_ENGINES*NUM_ENGINES-1:0] start_gang_mask,
     output wire [ NUM_ENGINES*`JK_ENGINE_W-1:0] start_gang_base,
     output wire [           NUM_ENGINES*32-1:0] start_watchdog_limit,
@@ -311,17 +341,23 @@ module jk_sched_commit #(
   // The chosen channel is always below NUM_CHANNELS, so these selects never
   // leave their vectors
   wire [CHANNEL_INDEX_W-1:0] chosen_index = chosen_reg[CHANNEL_INDEX_W-1:0];
-  wire [1:0] chosen_slices = head_slices_log2[chosen_reg*2+:2];
+  wire chosen_resume = channel_resumable[chosen_index];
+  wire [1:0] chosen_slices = chosen_resume ? resume_slices_log2[chosen_reg*2+:2] :
+      head_slices_log2[chosen_reg*2+:2];
   wire [31:0] chosen_total = head_total[chosen_reg*32+:32];
   wire [31:0] chosen_end = allocation_sum_reg[chosen_index];
   wire [`JK_BIN_CAP_W-1:0] chosen_bin_cap = bin_cap[chosen_reg*`JK_BIN_CAP_W+:`JK_BIN_CAP_W];
   wire [31:0] chosen_start = allocation_reg[chosen_index];
-  wire chosen_desc = head_error[chosen_index];
+  wire chosen_desc = head_error[chosen_index] && !chosen_resume;
   wire chosen_enable = channel_enable[chosen_index];
   wire chosen_ready = head_ready[chosen_index];
   wire chosen_stopped = channel_stopped[chosen_index];
-  wire commit_valid = (state_reg == STATE_COMMIT) && run && chosen_enable && !chosen_stopped &&
-      chosen_ready;
+  // A suspended frame resumes whatever ENABLE, STOPPED and its slot head
+  wire commit_valid = (state_reg == STATE_COMMIT) && run &&
+      (chosen_resume || (chosen_enable && !chosen_stopped && chosen_ready));
+  wire [`JK_ADDR_W-1:0] chosen_save_address = {
+    save_base[chosen_reg*28+:28], 12'd0
+  };
   wire chosen_holder = reserve_valid && (reserve_channel == chosen_reg);
 
   // Lowest free slot
@@ -362,6 +398,10 @@ module jk_sched_commit #(
   reg [31:0] allocation_start_reg;
   reg [`JK_ENGINE_W-1:0] slice_reg;
   reg [NUM_ENGINES-1:0] start_valid_reg;
+  reg frame_resume_reg;
+  reg [`JK_ADDR_W-1:0] frame_save_reg;
+  reg [31:0] frame_region_start_reg;
+  reg [SLOT_W-1:0] frame_slot_reg;
   reg [31:0] region_offset_reg[0:NUM_ENGINES-1];
   reg [31:0] region_bytes_reg[0:NUM_ENGINES-1];
 
@@ -389,6 +429,10 @@ module jk_sched_commit #(
       allocation_start_reg <= 32'd0;
       slice_reg            <= {`JK_ENGINE_W{1'b0}};
       start_valid_reg      <= {NUM_ENGINES{1'b0}};
+      frame_resume_reg     <= 1'b0;
+      frame_save_reg       <= {`JK_ADDR_W{1'b0}};
+      frame_region_start_reg <= 32'd0;
+      frame_slot_reg       <= {SLOT_W{1'b0}};
     end else begin
       start_valid_reg <= {NUM_ENGINES{1'b0}};
       case (state_reg)
@@ -405,21 +449,45 @@ module jk_sched_commit #(
         STATE_COMMIT: begin
           if (!commit_valid || chosen_desc) begin
             state_reg <= STATE_IDLE;
+          end else if (chosen_resume) begin
+            // The frame's own fields and regions, from before its suspension
+            frame_address_reg      <= resume_address;
+            frame_length_reg       <= resume_length;
+            frame_slices_reg       <= chosen_slices;
+            frame_rows_reg         <= resume_rows;
+            frame_bin_cap_reg      <= chosen_bin_cap;
+            frame_watchdog_reg     <= watchdog_limit;
+            frame_base_reg         <= free_base;
+            frame_mask_reg         <= chosen_mask;
+            frame_big_reg          <= resume_region_big;
+            frame_small_reg        <= resume_region_small;
+            frame_split_reg        <= resume_region_split;
+            frame_resume_reg       <= 1'b1;
+            frame_save_reg         <= chosen_save_address;
+            frame_region_start_reg <= resume_region_start;
+            frame_slot_reg         <= resume_slot;
+            cursor_reg             <= resume_region_start + 32'd`JK_COMPLETION_BYTES;
+            slice_reg              <= {`JK_ENGINE_W{1'b0}};
+            state_reg              <= STATE_REGIONS;
           end else begin
-            frame_address_reg  <= head_read_address;
-            frame_length_reg   <= head_read_length;
-            frame_slices_reg   <= chosen_slices;
-            frame_rows_reg     <= head_read_rows;
-            frame_bin_cap_reg  <= chosen_bin_cap;
-            frame_watchdog_reg <= watchdog_limit;
-            frame_base_reg     <= free_base;
-            frame_mask_reg     <= chosen_mask;
-            frame_big_reg      <= head_read_region_big;
-            frame_small_reg    <= head_read_region_small;
-            frame_split_reg    <= head_read_rows[2:0] & (chosen_count[2:0] - 3'd1);
-            cursor_reg         <= allocation_start_reg + 32'd`JK_COMPLETION_BYTES;
-            slice_reg          <= {`JK_ENGINE_W{1'b0}};
-            state_reg          <= STATE_REGIONS;
+            frame_address_reg      <= head_read_address;
+            frame_length_reg       <= head_read_length;
+            frame_slices_reg       <= chosen_slices;
+            frame_rows_reg         <= head_read_rows;
+            frame_bin_cap_reg      <= chosen_bin_cap;
+            frame_watchdog_reg     <= watchdog_limit;
+            frame_base_reg         <= free_base;
+            frame_mask_reg         <= chosen_mask;
+            frame_big_reg          <= head_read_region_big;
+            frame_small_reg        <= head_read_region_small;
+            frame_split_reg        <= head_read_rows[2:0] & (chosen_count[2:0] - 3'd1);
+            frame_resume_reg       <= 1'b0;
+            frame_save_reg         <= chosen_save_address;
+            frame_region_start_reg <= allocation_start_reg;
+            frame_slot_reg         <= free_slot;
+            cursor_reg             <= allocation_start_reg + 32'd`JK_COMPLETION_BYTES;
+            slice_reg              <= {`JK_ENGINE_W{1'b0}};
+            state_reg              <= STATE_REGIONS;
           end
         end
         STATE_REGIONS: begin
@@ -468,7 +536,7 @@ module jk_sched_commit #(
     end
   end
 
-  wire commit_fire = commit_valid;
+  wire commit_fire = commit_valid && !chosen_resume;
   always @(posedge clk) begin
     if (!rst_n) begin
       commit_last_reg <= 1'b0;
@@ -513,7 +581,7 @@ module jk_sched_commit #(
         owner_base_reg[e]    <= {`JK_ENGINE_W{1'b0}};
         owner_size_reg[e]    <= 2'd0;
         owner_channel_reg[e] <= {`JK_CHANNEL_W{1'b0}};
-      end else if (commit_fire && !chosen_desc && chosen_mask[e]) begin
+      end else if (commit_valid && !chosen_desc && chosen_mask[e]) begin
         owned_reg[e]         <= 1'b1;
         owner_base_reg[e]    <= free_base;
         owner_size_reg[e]    <= chosen_slices;
@@ -537,7 +605,21 @@ module jk_sched_commit #(
   assign pick_ready = (state_reg == STATE_IDLE) && !commit_last_reg;
   assign commit_decide = state_reg == STATE_COMMIT;
 
-  assign head_take = commit_fire;
+  assign head_take = commit_valid;
+  assign slot_take = commit_fire;
+  assign resume_fire = commit_valid && chosen_resume;
+  assign resume_channel = chosen_reg;
+
+  assign gang_start_channel = chosen_reg;
+  assign gang_start_address = frame_address_reg;
+  assign gang_start_length = frame_length_reg;
+  assign gang_start_rows = frame_rows_reg;
+  assign gang_start_slices_log2 = frame_slices_reg;
+  assign gang_start_region_start = frame_region_start_reg;
+  assign gang_start_region_big = frame_big_reg;
+  assign gang_start_region_small = frame_small_reg;
+  assign gang_start_region_split = frame_split_reg;
+  assign gang_start_slot = frame_slot_reg;
   assign head_take_channel = chosen_reg;
   assign desc_take_valid = desc_take_reg;
   assign desc_take_channel = desc_take_channel_reg;
@@ -577,6 +659,8 @@ module jk_sched_commit #(
       assign start_bin_cap[h*`JK_BIN_CAP_W+:`JK_BIN_CAP_W] = frame_bin_cap_reg;
       assign start_region_bytes[h*32+:32] = region_bytes_reg[h];
       assign start_first[h] = ENGINE_INDEX == frame_base_reg;
+      assign start_resume[h] = start_valid_reg[h] && frame_resume_reg;
+      assign start_save_address[h*`JK_ADDR_W+:`JK_ADDR_W] = frame_save_reg;
       assign start_gang_mask[h*NUM_ENGINES+:NUM_ENGINES] = frame_mask_reg[NUM_ENGINES-1:0];
       assign start_gang_base[h*`JK_ENGINE_W+:`JK_ENGINE_W] = frame_base_reg;
       assign start_watchdog_limit[h*32+:32] = frame_watchdog_reg;

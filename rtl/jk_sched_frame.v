@@ -20,6 +20,9 @@ module jk_sched_frame #(
     input wire [             1:0] slot_allocate_slices_log2,
     input wire                    gang_start,
     input wire [`JK_ENGINE_W-1:0] gang_start_base,
+    input wire                    resume_fire,
+    input wire [      SLOT_W-1:0] resume_slot,
+    input wire [             1:0] resume_slices_log2,
 
     input wire [             NUM_ENGINES-1:0] engine_owned,
     input wire [NUM_ENGINES*`JK_ENGINE_W-1:0] engine_gang_base,
@@ -35,6 +38,14 @@ module jk_sched_frame #(
     input wire [                NUM_ENGINES-1:0] engine_reads_idle,
     input wire [                NUM_ENGINES-1:0] lane_done,
     input wire [                NUM_ENGINES-1:0] lane_failed,
+
+    // Suspension of each gang
+    input  wire [NUM_ENGINES-1:0] suspend_taken,
+    input  wire [NUM_ENGINES-1:0] suspend_done,
+    output wire [NUM_ENGINES-1:0] gang_running,
+    output wire [NUM_ENGINES-1:0] gang_error,
+    output wire [NUM_ENGINES-1:0] gang_suspended,
+    output wire [NUM_ENGINES-1:0] gang_ended,
 
     // Frame broadcast and abort
     output wire [                NUM_ENGINES-1:0] frame_stop_valid,
@@ -65,6 +76,8 @@ module jk_sched_frame #(
   localparam [2:0] PHASE_FINAL = 3'd3;
   localparam [2:0] PHASE_DRAIN = 3'd4;
   localparam [2:0] PHASE_RETIRE = 3'd5;
+  localparam [2:0] PHASE_SAVE_FINAL = 3'd6;
+  localparam [2:0] PHASE_SAVE_DRAIN = 3'd7;
 
   // Engine status from the previous frame can take this long to clear
   localparam [2:0] SETTLE_CYCLES = 3'd7;
@@ -83,6 +96,8 @@ module jk_sched_frame #(
   reg     [`JK_MAX_ENGINES-1:0] input_done_reg;
   reg     [`JK_MAX_ENGINES-1:0] input_idle_reg;
   reg     [`JK_MAX_ENGINES-1:0] input_failed_reg;
+  reg     [`JK_MAX_ENGINES-1:0] input_restore_reg;
+  reg     [`JK_MAX_ENGINES-1:0] input_saved_reg;
   reg     [          KEY_W-1:0] input_key_reg      [0:`JK_MAX_ENGINES-1];
   reg     [   `JK_STATUS_W-1:0] input_status_reg   [0:`JK_MAX_ENGINES-1];
 
@@ -94,6 +109,8 @@ module jk_sched_frame #(
         input_done_reg[e]     <= 1'b0;
         input_idle_reg[e]     <= 1'b0;
         input_failed_reg[e]   <= 1'b0;
+        input_restore_reg[e]  <= 1'b0;
+        input_saved_reg[e]    <= 1'b0;
         input_key_reg[e]      <= {KEY_W{1'b0}};
         input_status_reg[e]   <= `JK_STATUS_OK;
       end else begin
@@ -102,6 +119,14 @@ module jk_sched_frame #(
         input_failed_reg[e] <= lane_failed[e];
         input_watchdog_reg[e] <= error_valid[e] &&
             (error_status[(e%NUM_ENGINES)*`JK_STATUS_W+:`JK_STATUS_W] == `JK_STATUS_WATCHDOG);
+        input_restore_reg[e] <= error_valid[e] &&
+            (error_status[(e%NUM_ENGINES)*`JK_STATUS_W+:`JK_STATUS_W] == `JK_STATUS_RESTORE);
+        // Save ends stay seen until the engine is freed
+        if (engine_release[e%NUM_ENGINES]) begin
+          input_saved_reg[e] <= 1'b0;
+        end else if (suspend_done[e%NUM_ENGINES]) begin
+          input_saved_reg[e] <= 1'b1;
+        end
         // A HEADER error sorts ahead of every CTU error
         if (header_error[e]) begin
           input_error_reg[e]  <= 1'b1;
@@ -109,7 +134,8 @@ module jk_sched_frame #(
           input_status_reg[e] <= `JK_STATUS_HEADER;
         end else begin
           input_error_reg[e] <= error_valid[e] &&
-              (error_status[(e%NUM_ENGINES)*`JK_STATUS_W+:`JK_STATUS_W] != `JK_STATUS_WATCHDOG);
+              (error_status[(e%NUM_ENGINES)*`JK_STATUS_W+:`JK_STATUS_W] != `JK_STATUS_WATCHDOG) &&
+              (error_status[(e%NUM_ENGINES)*`JK_STATUS_W+:`JK_STATUS_W] != `JK_STATUS_RESTORE);
           input_key_reg[e] <= {
             1'b1,
             error_row[(e%NUM_ENGINES)*`JK_ROW_W+:`JK_ROW_W],
@@ -219,6 +245,7 @@ module jk_sched_frame #(
   reg [1:0] gang_size_reg[0:NUM_ENGINES-1];
   reg [ENTRY_W-1:0] gang_stop_reg[0:NUM_ENGINES-1];
   reg [NUM_ENGINES-1:0] gang_watchdog_reg;
+  reg [NUM_ENGINES-1:0] gang_restore_reg;
   reg [`JK_ENGINE_W-1:0] gang_watchdog_slice_reg[0:NUM_ENGINES-1];
   reg [NUM_ENGINES-1:0] gang_abort_sent_reg;
   reg [NUM_ENGINES-1:0] abort_reg;
@@ -237,6 +264,11 @@ module jk_sched_frame #(
   reg [`JK_MAX_ENGINES-1:0] gang_mask[0:NUM_ENGINES-1];
   reg [NUM_ENGINES-1:0] gang_watchdog_any;
   reg [NUM_ENGINES-1:0] gang_failed_any;
+  reg [NUM_ENGINES-1:0] gang_restore_any;
+  reg [NUM_ENGINES-1:0] gang_all_saved;
+  reg [NUM_ENGINES-1:0] gang_flagged;
+  reg [NUM_ENGINES-1:0] suspended_reg;
+  reg [NUM_ENGINES-1:0] ended_reg;
   reg [NUM_ENGINES-1:0] gang_all_done;
   reg [NUM_ENGINES-1:0] gang_all_idle;
   reg [`JK_ENGINE_W-1:0] first_watchdog[0:NUM_ENGINES-1];
@@ -247,6 +279,7 @@ module jk_sched_frame #(
   reg [ENTRY_W-1:0] stop_entry;
   reg [`JK_MAX_ENGINES-1:0] watchdog_lanes;
   reg [`JK_MAX_ENGINES-1:0] failed_lanes;
+  reg [`JK_MAX_ENGINES-1:0] restore_lanes;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -255,6 +288,9 @@ module jk_sched_frame #(
     end else if (slot_allocate && !slot_allocate_desc) begin
       pending_slot_reg <= slot_allocate_index;
       pending_size_reg <= slot_allocate_slices_log2;
+    end else if (resume_fire) begin
+      pending_slot_reg <= resume_slot;
+      pending_size_reg <= resume_slices_log2;
     end
   end
 
@@ -263,8 +299,11 @@ module jk_sched_frame #(
       gang_mask[e] = (8'hFF >> (4'd8 - (4'd1 << gang_size_reg[e]))) << e;
       watchdog_lanes = input_watchdog_reg & gang_mask[e];
       failed_lanes = input_failed_reg & gang_mask[e];
+      restore_lanes = input_restore_reg & gang_mask[e];
       gang_watchdog_any[e] = |watchdog_lanes;
       gang_failed_any[e] = |failed_lanes;
+      gang_restore_any[e] = |restore_lanes;
+      gang_all_saved[e] = (input_saved_reg & gang_mask[e]) == gang_mask[e];
       gang_all_done[e] = (input_done_reg & gang_mask[e]) == gang_mask[e];
       gang_all_idle[e] = (input_idle_reg & gang_mask[e]) == gang_mask[e];
       first_watchdog[e] = {`JK_ENGINE_W{1'b0}};
@@ -275,6 +314,9 @@ module jk_sched_frame #(
       end
       block_result[e] = block_entry(e[2:0], gang_size_reg[e], engine_entries, pair_entries,
                                     quad_entries, level3_reg);
+      gang_flagged[e] = gang_stop_reg[e][ENTRY_W-1] || block_result[e][ENTRY_W-1] ||
+          gang_watchdog_reg[e] || gang_watchdog_any[e] || gang_restore_reg[e] ||
+          gang_restore_any[e] || gang_failed_any[e];
 
       // Status word of the finished frame
       stop_entry = gang_stop_reg[e];
@@ -285,6 +327,9 @@ module jk_sched_frame #(
         final_status[e][`JK_ENTRY_STATUS_MSB:`JK_ENTRY_STATUS_LSB] = `JK_STATUS_WRITE;
         final_status[e][`JK_ENTRY_PARTITION_MSB:`JK_ENTRY_PARTITION_LSB] = `JK_LOCATION_SLICE;
         final_status[e][`JK_ENTRY_SLICE_MSB:`JK_ENTRY_SLICE_LSB] = first_failed[e];
+      end else if (gang_restore_reg[e]) begin
+        final_status[e][`JK_ENTRY_STATUS_MSB:`JK_ENTRY_STATUS_LSB] = `JK_STATUS_RESTORE;
+        final_status[e][`JK_ENTRY_PARTITION_MSB:`JK_ENTRY_PARTITION_LSB] = `JK_LOCATION_FRAME;
       end else if (gang_watchdog_reg[e]) begin
         final_status[e][`JK_ENTRY_STATUS_MSB:`JK_ENTRY_STATUS_LSB] = `JK_STATUS_WATCHDOG;
         final_status[e][`JK_ENTRY_PARTITION_MSB:`JK_ENTRY_PARTITION_LSB] = `JK_LOCATION_SLICE;
@@ -311,6 +356,9 @@ module jk_sched_frame #(
     end
   end
 
+  // A gang whose suspension was taken goes to the save phases once every
+  // engine has ended its save, and back to the run phase on any error, so
+  // that its engines report their slices and the frame ends as usual
   always @(posedge clk) begin
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
       if (!rst_n) begin
@@ -320,15 +368,20 @@ module jk_sched_frame #(
         gang_size_reg[e]           <= 2'd0;
         gang_stop_reg[e]           <= {ENTRY_W{1'b0}};
         gang_watchdog_reg[e]       <= 1'b0;
+        gang_restore_reg[e]        <= 1'b0;
         gang_watchdog_slice_reg[e] <= {`JK_ENGINE_W{1'b0}};
         gang_abort_sent_reg[e]     <= 1'b0;
         abort_reg[e]               <= 1'b0;
         gang_ready_reg[e]          <= 1'b0;
         gang_ready_status_reg[e]   <= 32'd0;
         gang_ready_zero_reg[e]     <= 1'b0;
+        suspended_reg[e]           <= 1'b0;
+        ended_reg[e]               <= 1'b0;
       end else begin
         abort_reg[e] <= 1'b0;
         gang_ready_reg[e] <= 1'b0;
+        suspended_reg[e] <= 1'b0;
+        ended_reg[e] <= 1'b0;
         case (phase_reg[e])
           PHASE_IDLE: begin
             if (gang_start && gang_start_base == e[`JK_ENGINE_W-1:0]) begin
@@ -338,6 +391,7 @@ module jk_sched_frame #(
               gang_size_reg[e]           <= pending_size_reg;
               gang_stop_reg[e]           <= {ENTRY_W{1'b0}};
               gang_watchdog_reg[e]       <= 1'b0;
+              gang_restore_reg[e]        <= 1'b0;
               gang_watchdog_slice_reg[e] <= {`JK_ENGINE_W{1'b0}};
               gang_abort_sent_reg[e]     <= 1'b0;
             end
@@ -348,27 +402,55 @@ module jk_sched_frame #(
               phase_reg[e] <= PHASE_RUN;
             end
           end
-          PHASE_RUN, PHASE_FINAL: begin
+          PHASE_RUN, PHASE_FINAL, PHASE_SAVE_FINAL, PHASE_SAVE_DRAIN: begin
             gang_stop_reg[e] <= earlier(gang_stop_reg[e], block_result[e]);
             if (gang_watchdog_any[e] && !gang_watchdog_reg[e]) begin
               gang_watchdog_reg[e]       <= 1'b1;
               gang_watchdog_slice_reg[e] <= first_watchdog[e];
             end
-            if (gang_watchdog_any[e] && !gang_abort_sent_reg[e]) begin
+            if (gang_restore_any[e]) begin
+              gang_restore_reg[e] <= 1'b1;
+            end
+            // A failed save write ends a suspending gang, whose engines wait
+            // after their saves until they are stopped
+            if ((gang_watchdog_any[e] || gang_restore_any[e] ||
+                 (suspend_taken[e] && gang_failed_any[e])) && !gang_abort_sent_reg[e]) begin
               abort_reg[e]           <= 1'b1;
               gang_abort_sent_reg[e] <= 1'b1;
             end
-            if (phase_reg[e] == PHASE_RUN) begin
-              phase_count_reg[e] <= 3'd0;
-              if (gang_all_done[e]) begin
-                phase_reg[e] <= PHASE_FINAL;
+            case (phase_reg[e])
+              PHASE_RUN: begin
+                phase_count_reg[e] <= 3'd0;
+                if (gang_all_done[e]) begin
+                  phase_reg[e] <= PHASE_FINAL;
+                end else if (suspend_taken[e] && gang_all_saved[e] && !gang_flagged[e]) begin
+                  phase_reg[e] <= PHASE_SAVE_FINAL;
+                end
               end
-            end else begin
-              phase_count_reg[e] <= phase_count_reg[e] + 3'd1;
-              if (phase_count_reg[e] == FINAL_CYCLES) begin
-                phase_reg[e] <= PHASE_DRAIN;
+              PHASE_FINAL: begin
+                phase_count_reg[e] <= phase_count_reg[e] + 3'd1;
+                if (phase_count_reg[e] == FINAL_CYCLES) begin
+                  phase_reg[e] <= PHASE_DRAIN;
+                  ended_reg[e] <= 1'b1;
+                end
               end
-            end
+              PHASE_SAVE_FINAL: begin
+                phase_count_reg[e] <= phase_count_reg[e] + 3'd1;
+                if (gang_flagged[e]) begin
+                  phase_reg[e] <= PHASE_RUN;
+                end else if (phase_count_reg[e] == FINAL_CYCLES) begin
+                  phase_reg[e] <= PHASE_SAVE_DRAIN;
+                end
+              end
+              default: begin
+                if (gang_flagged[e]) begin
+                  phase_reg[e] <= PHASE_RUN;
+                end else if (gang_all_idle[e]) begin
+                  phase_reg[e]     <= PHASE_IDLE;
+                  suspended_reg[e] <= 1'b1;
+                end
+              end
+            endcase
           end
           PHASE_DRAIN: begin
             if (gang_all_idle[e]) begin
@@ -395,7 +477,8 @@ module jk_sched_frame #(
       release_reg[e] = 1'b0;
     end
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
-      if (phase_reg[e] == PHASE_RETIRE && slot_done[gang_slot_reg[e]]) begin
+      if ((phase_reg[e] == PHASE_RETIRE && slot_done[gang_slot_reg[e]]) ||
+          (phase_reg[e] == PHASE_SAVE_DRAIN && !gang_flagged[e] && gang_all_idle[e])) begin
         for (s = 0; s < NUM_ENGINES; s = s + 1) begin
           if (s >= e && s < e + (1 << gang_size_reg[e])) begin
             release_reg[s] = 1'b1;
@@ -469,6 +552,15 @@ module jk_sched_frame #(
   endgenerate
 
   assign engine_release = release_reg;
+
+  generate
+    for (h = 0; h < NUM_ENGINES; h = h + 1) begin : gen_suspend
+      assign gang_running[h]   = phase_reg[h] == PHASE_RUN;
+      assign gang_error[h]     = gang_flagged[h];
+      assign gang_suspended[h] = suspended_reg[h];
+      assign gang_ended[h]     = ended_reg[h];
+    end
+  endgenerate
 
   generate
     for (h = 0; h < NUM_ENGINES; h = h + 1) begin : gen_ready

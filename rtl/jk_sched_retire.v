@@ -28,6 +28,12 @@ module jk_sched_retire #(
     input wire [             31:0] slot_allocate_tag,
     input wire [             15:0] slot_allocate_desc_index,
 
+    // Suspended frames, and the new gang of a resumed one
+    input  wire [       SLOTS-1:0] slot_suspended,
+    input  wire                    resume_fire,
+    input  wire [      SLOT_W-1:0] resume_slot,
+    output wire [NUM_CHANNELS-1:0] suspended_discard,
+
     // Finished gangs and their slots
     input  wire [       NUM_ENGINES-1:0] gang_ready,
     input  wire [NUM_ENGINES*SLOT_W-1:0] gang_ready_slot,
@@ -125,6 +131,7 @@ module jk_sched_retire #(
   reg [        SEQ_W-1:0] visible_seq_reg   [0:NUM_CHANNELS-1];
   reg [   `JK_ENGINE_W:0] inflight_reg      [0:NUM_CHANNELS-1];
   reg [ NUM_CHANNELS-1:0] stopped_reg;
+  reg [        SEQ_W-1:0] stop_seq_reg      [0:NUM_CHANNELS-1];
 
   // ---------------------------------------------------------------------------
   // Completion issue
@@ -316,8 +323,9 @@ module jk_sched_retire #(
       channel_head_failed[c] = 1'b0;
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (slot_valid_reg[i] && slot_channel_reg[i] == c[`JK_CHANNEL_W-1:0]) begin
-          if (slot_state_reg[i] == SLOT_RUN || slot_state_reg[i] == SLOT_READY ||
-              slot_state_reg[i] == SLOT_ISSUED) begin
+          // A suspended frame waits for a resume that a stop can withhold
+          if ((slot_state_reg[i] == SLOT_RUN && !slot_suspended[i]) ||
+              slot_state_reg[i] == SLOT_READY || slot_state_reg[i] == SLOT_ISSUED) begin
             channel_active[c] = 1'b1;
           end
           if (slot_state_reg[i] == SLOT_FAILED && slot_seq_reg[i] == visible_seq_reg[c]) begin
@@ -326,6 +334,22 @@ module jk_sched_retire #(
         end
       end
       channel_drop[c] = stopped_reg[c] && !channel_active[c] && channel_head_failed[c];
+    end
+  end
+
+  // A suspended frame younger than the frame that stopped its channel never
+  // resumes, and is dropped with the channel's other frames
+  reg [NUM_CHANNELS-1:0] discard_bits;
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      discard_bits[c] = 1'b0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (slot_valid_reg[i] && slot_suspended[i] && stopped_reg[c] &&
+            slot_channel_reg[i] == c[`JK_CHANNEL_W-1:0] &&
+            (slot_seq_reg[i] - visible_seq_reg[c]) > (stop_seq_reg[c] - visible_seq_reg[c])) begin
+          discard_bits[c] = 1'b1;
+        end
+      end
     end
   end
 
@@ -402,6 +426,10 @@ module jk_sched_retire #(
           end
         end
 
+        if (resume_fire && resume_slot == i[SLOT_W-1:0]) begin
+          slot_base_reg[i] <= slot_allocate_base;
+        end
+
         if (issue_accept && issue_slot_reg == i[SLOT_W-1:0]) begin
           slot_state_reg[i] <= SLOT_ISSUED;
         end
@@ -476,6 +504,7 @@ module jk_sched_retire #(
         visible_seq_reg[c] <= {SEQ_W{1'b0}};
         inflight_reg[c]    <= {(`JK_ENGINE_W + 1) {1'b0}};
         stopped_reg[c]     <= 1'b0;
+        stop_seq_reg[c]    <= {SEQ_W{1'b0}};
       end else begin
         if (out_producer_write[c]) begin
           producer_reg[c] <= config_write_value;
@@ -498,7 +527,8 @@ module jk_sched_retire #(
             admit_seq_reg[c] <= admit_seq_reg[c] + 1'b1;
           end
           if (answer_valid && answer_give_up && slot_channel_reg[answer_slot] == c[`JK_CHANNEL_W-1:0]) begin
-            stopped_reg[c] <= 1'b1;
+            stopped_reg[c]  <= 1'b1;
+            stop_seq_reg[c] <= slot_seq_reg[answer_slot];
           end
         end
       end
@@ -572,6 +602,7 @@ module jk_sched_retire #(
 
   assign slot_free        = ~slot_valid_reg;
   assign allocation_reset = channel_drop;
+  assign suspended_discard = discard_bits;
   assign pool_used        = pool_used_reg;
 
   generate

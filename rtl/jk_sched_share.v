@@ -23,6 +23,7 @@ module jk_sched_share #(
     input wire [NUM_CHANNELS-1:0] ring_blocked,
     input wire [NUM_CHANNELS-1:0] head_ready,
     input wire [NUM_CHANNELS-1:0] channel_stopped,
+    input wire [NUM_CHANNELS-1:0] channel_resumable,
 
     // Charges
     input wire [ NUM_CHANNELS*4-1:0] channel_engines,
@@ -144,11 +145,11 @@ module jk_sched_share #(
       idle_valid_reg   <= 1'b0;
       idle_mask_reg    <= {`JK_MAX_ENGINES{1'b0}};
     end else begin
-      backlogged_reg <= {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped &
-          ~ring_blocked & (fetch_busy | desc_queued);
+      backlogged_reg <= ({NUM_CHANNELS{run}} & channel_enable & ~channel_stopped &
+          ~ring_blocked & (fetch_busy | desc_queued)) | ({NUM_CHANNELS{run}} & channel_resumable);
       fetching_reg <= {NUM_CHANNELS{run}} & channel_enable & ~channel_stopped & ~head_ready &
           (fetch_busy | desc_queued);
-      credit_hold_reg <= credit_hold & ~channel_stopped;
+      credit_hold_reg <= credit_hold & (~channel_stopped | channel_resumable);
       idle_count_reg <= reserve_valid ? idle_count : {(`JK_ENGINE_W + 1) {1'b0}};
       idle_channel_reg <= reserve_channel;
       idle_valid_reg <= reserve_valid;

@@ -71,7 +71,17 @@ module jk_sched_checker #(
     input wire [31:0] holder_allocation,
     input wire [31:0] holder_consumer,
     input wire [31:0] holder_total,
-    input wire [ 4:0] holder_ring_log2
+    input wire [ 4:0] holder_ring_log2,
+    input wire        holder_resumable,
+    input wire        resume_place,
+
+    // Suspension requests and answers
+    input wire [  NUM_ENGINES-1:0] suspend_request,
+    input wire [  NUM_ENGINES-1:0] suspend_group_valid,
+    input wire [NUM_ENGINES*8-1:0] suspend_group,
+    input wire [NUM_ENGINES*35-1:0] remaining_bits,
+    input wire [  NUM_ENGINES-1:0] suspend_answer_valid,
+    input wire [  NUM_ENGINES-1:0] suspend_answer_take
 );
 
   // Checks run once the unit's own reset has been seen, because the unit's
@@ -308,6 +318,7 @@ module jk_sched_checker #(
   localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
 
   genvar c;
+  genvar m_gen;
   generate
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin : gen_channel
       wire signed [DEFICIT_W-1:0] value = deficit[c*DEFICIT_W+:DEFICIT_W];
@@ -353,6 +364,70 @@ module jk_sched_checker #(
       move_refund == move_step_expected && move_charge == 17'(-{1'b0, move_step_expected}))
   else $error("move step %0d, charge %0d, with %0d engine-cycles left", move_refund,
               $signed(move_charge), move_left);
+
+  // ---------------------------------------------------------------------------
+  // Suspension requests
+  // ---------------------------------------------------------------------------
+  // Remaining declared bits of each gang, against the rule's 60,000 per
+  // engine, over the four cycles up to a request
+  reg [NUM_ENGINES-1:0] bits_enough;
+  reg [NUM_ENGINES-1:0] bits_enough_reg[1:4];
+  reg [NUM_ENGINES-1:0] lapsed_reg;
+  reg [37:0] gang_bits;
+  integer b;
+  integer m;
+  always @(*) begin
+    for (b = 0; b < NUM_ENGINES; b = b + 1) begin
+      gang_bits = 38'd0;
+      for (m = 0; m < NUM_ENGINES; m = m + 1) begin
+        if (m >= b && m < b + (1 << engine_gang_size_log2[b*2+:2])) begin
+          gang_bits = gang_bits + {3'd0, remaining_bits[m*35+:35]};
+        end
+      end
+      bits_enough[b] = gang_bits > reference_bits_needed(engine_gang_size_log2[b*2+:2]);
+    end
+  end
+  always @(posedge clk) begin
+    bits_enough_reg[1] <= bits_enough;
+    for (m = 2; m <= 4; m = m + 1) bits_enough_reg[m] <= bits_enough_reg[m-1];
+  end
+
+  // A lapsed request is not made again for the same frame
+  always @(posedge clk) begin
+    for (b = 0; b < NUM_ENGINES; b = b + 1) begin
+      if (!rst_n || start_valid[b]) begin
+        lapsed_reg[b] <= 1'b0;
+      end else if (suspend_answer_valid[b] && !suspend_answer_take[b]) begin
+        lapsed_reg[b] <= 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_suspend
+      // Requests go to the first engine of a gang only
+      assert property (@(posedge clk)
+          suspend_request[e] |-> engine_owned[e] && engine_gang_base[e*3+:3] == e)
+      else $error("suspension requested of engine %0d, not the first of a gang", e);
+      assert property (@(posedge clk) suspend_request[e] |=> !suspend_request[e])
+      else $error("suspension request to engine %0d held", e);
+      assert property (@(posedge clk)
+          suspend_request[e] |-> bits_enough_reg[1][e] || bits_enough_reg[2][e] ||
+          bits_enough_reg[3][e] || bits_enough_reg[4][e])
+      else $error("suspension of the gang at engine %0d requested with too few bits left", e);
+      assert property (@(posedge clk) suspend_request[e] |-> !lapsed_reg[e])
+      else $error("suspension of the gang at engine %0d requested again after a lapse", e);
+
+      // The target group reaches every engine of the gang together
+      for (m_gen = 0; m_gen < NUM_ENGINES; m_gen = m_gen + 1) begin : gen_member
+        assert property (@(posedge clk)
+            suspend_group_valid[e] && engine_owned[m_gen] &&
+            engine_gang_base[m_gen*3+:3] == engine_gang_base[e*3+:3] |->
+            suspend_group_valid[m_gen] && suspend_group[m_gen*8+:8] == suspend_group[e*8+:8])
+        else $error("target group given to engine %0d apart from engine %0d", e, m_gen);
+      end
+    end
+  endgenerate
 
   wire unused = &{1'b0, completion_done, visible_valid, stop_valid};
 
@@ -408,7 +483,7 @@ bind jk_sched jk_sched_checker #(
     .out_consumer             (out_consumer),
     .ring_size_log2           (ring_size_log2),
     .holder_ready             (admit.channel_ready[reserve_channel]),
-    .holder_size              (slot_slices_log2[reserve_channel*2+:2]),
+    .holder_size              (admit.own_slices_log2[reserve_channel*2+:2]),
     .holder_enable            (channel_enable[reserve_channel]),
     .holder_stopped           (channel_stopped[reserve_channel]),
     .holder_head_ready        (head_ready[reserve_channel]),
@@ -416,5 +491,13 @@ bind jk_sched jk_sched_checker #(
     .holder_allocation        (admit.commit.allocation_reg[reserve_channel]),
     .holder_consumer          (out_consumer[reserve_channel*32+:32]),
     .holder_total             (head_total[reserve_channel*32+:32]),
-    .holder_ring_log2         (ring_size_log2[reserve_channel*5+:5])
+    .holder_ring_log2         (ring_size_log2[reserve_channel*5+:5]),
+    .holder_resumable         (channel_resumable[reserve_channel]),
+    .resume_place             (resume_fire),
+    .suspend_request          (suspend_request),
+    .suspend_group_valid      (suspend_group_valid),
+    .suspend_group            (suspend_group),
+    .remaining_bits           (remaining_bits),
+    .suspend_answer_valid     (suspend_answer_valid),
+    .suspend_answer_take      (suspend_answer_take)
 );

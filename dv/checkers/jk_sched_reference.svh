@@ -15,6 +15,15 @@ localparam REFERENCE_WAIT_LIMIT = 16;
 // other than engines: one output-ring check round and its four stages
 localparam REFERENCE_RELEASE_CYCLES = NUM_CHANNELS + 4;
 
+// Remaining declared bits a gang of 2^size_log2 engines needs for a
+// suspension: what its decoders read in the suspend bound at their peak
+function automatic [37:0] reference_bits_needed;
+  input [1:0] size_log2;
+  begin
+    reference_bits_needed = 38'd60000 << size_log2;
+  end
+endfunction
+
 // -----------------------------------------------------------------------------
 // Gang blocks
 // -----------------------------------------------------------------------------
@@ -79,9 +88,11 @@ always @(*) begin
   end
 end
 
-// Frame placed on engines, and the reservation holder's own placement
+// Frame placed on engines, at a start or a resume, and the reservation
+// holder's own placement. A resume takes no frame slot, so it shows as
+// resume_place with the placement fields of slot_allocate.
 wire [7:0] reference_placed_mask = reference_block(slot_allocate_base, slot_allocate_slices_log2);
-wire reference_placed = slot_allocate && !slot_allocate_desc;
+wire reference_placed = (slot_allocate && !slot_allocate_desc) || resume_place;
 wire reference_holder_placed = reference_placed && reserve_valid &&
     slot_allocate_channel == reserve_channel;
 
@@ -113,18 +124,20 @@ always @(posedge clk) begin
   reference_reserve_mask_last    <= reserve_mask;
 end
 
-// The holder can't start for a reason other than engines, or it starts
-wire reference_holder_drop = !run || !holder_enable || holder_stopped || !holder_head_ready ||
-    holder_ring_blocked;
-wire reference_holder_start = slot_allocate && reserve_valid && slot_allocate_channel == reserve_channel;
+// The holder can't start for a reason other than engines, or it starts. A
+// holder whose head is a suspended frame is held back only by RUN.
+wire reference_holder_drop = !run || (!holder_resumable && (!holder_enable || holder_stopped ||
+    !holder_head_ready || holder_ring_blocked));
+wire reference_holder_start = (slot_allocate || resume_place) && reserve_valid &&
+    slot_allocate_channel == reserve_channel;
 
 // The same causes as the architecture states them, with the output-ring room
 // taken from the allocation point and OUT_CONSUMER
 wire [31:0] reference_holder_used = holder_allocation - holder_consumer;
 wire reference_holder_ring_short = ({1'b0, reference_holder_used} + {1'b0, holder_total}) >
     (33'd1 << holder_ring_log2);
-wire reference_holder_cause = !run || !holder_enable || holder_stopped || !holder_head_ready ||
-    reference_holder_ring_short;
+wire reference_holder_cause = !run || (!holder_resumable && (!holder_enable || holder_stopped ||
+    !holder_head_ready || reference_holder_ring_short));
 reg  reference_holder_drop_last;
 reg  reference_holder_start_last;
 always @(posedge clk) begin

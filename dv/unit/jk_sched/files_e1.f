@@ -11,6 +11,7 @@ rtl/jk_sched_admit.v
 rtl/jk_sched_frame.v
 rtl/jk_sched_retire.v
 rtl/jk_sched_share.v
+rtl/jk_sched_preempt.v
 dv/checkers/jk_fifo_checker.sv
 dv/checkers/jk_sched_checker.sv
 dv/checkers/jk_sched_fetch_checker.sv
