@@ -29,7 +29,7 @@ always @(posedge clk) begin
     if (slot_waiting && cycle == slot_take_cycle + 1 && dut.fetch.head_valid_reg[slot_watch]) begin
       slot_promoted++;
     end
-    if (dut.head_take && dut.head_take_channel == slot_watch) begin
+    if (dut.slot_take && dut.head_take_channel == slot_watch) begin
       slot_takes++;
       slot_take_cycle = cycle;
       slot_waiting = 1;
@@ -108,7 +108,7 @@ task automatic hold_after_take(int c);
       errors++;
       break;
     end
-  end while (!(dut.head_take && dut.head_take_channel == c));
+  end while (!(dut.slot_take && dut.head_take_channel == c));
   run <= 1'b0;
 endtask
 

@@ -22,6 +22,7 @@ module tb_jk_sched;
   // Status codes and locations
   localparam int OK = 0, DESC = 1, HEADER = 2, WINDOW = 3, READ = 4, SYNTAX = 5, OVERRUN = 6;
   localparam int TERMINATE = 7, BINCAP = 8, BUDGET = 9, WRITE = 10, WATCHDOG = 11;
+  localparam int RESTORE = 12;
   localparam int LOCATION_SLICE = 5, LOCATION_FRAME = 6, LOCATION_NONE = 7;
 
   // ---------------------------------------------------------------------------
@@ -68,6 +69,23 @@ module tb_jk_sched;
     int bytes[8];
     int ctus[8];
     int completion_failures;
+    // suspension behaviour of the first engine and the gang
+    int ready_after;
+    bit answer_take;
+    int answer_delay;
+    int answer_group;
+    longint remaining;
+    int save_delay;
+    bit save_failed[8];
+    bit save_error[8];
+    bit restore_error[8];
+    // suspension observed
+    int requests;
+    int suspensions;
+    int resumes;
+    bit away;
+    int remain[8];
+    int resume_base;
     // observed
     int attempts;
     bit started;
@@ -106,6 +124,10 @@ module tb_jk_sched;
   reg   [`JK_MAX_CHANNELS*28-1:0] window_base;
   reg   [`JK_MAX_CHANNELS*28-1:0] window_limit;
   reg   [ `JK_MAX_CHANNELS*5-1:0] ring_size_log2;
+  reg   [                 NC-1:0] channel_preempt;
+  reg   [`JK_MAX_CHANNELS*28-1:0] save_base;
+  reg   [                   31:0] preempt_threshold;
+  wire  [                 NC-1:0] suspend_count_increment;
 
   wire  [              NC*16-1:0] desc_consumer;
   wire  [              NC*32-1:0] out_producer;
@@ -158,6 +180,17 @@ module tb_jk_sched;
   wire  [              NE*NE-1:0] start_gang_mask;
   wire  [               NE*3-1:0] start_gang_base;
   wire  [              NE*32-1:0] start_watchdog_limit;
+  wire  [                 NE-1:0] start_resume;
+  wire  [              NE*40-1:0] start_save_address;
+  wire  [                 NE-1:0] suspend_request;
+  wire  [                 NE-1:0] suspend_group_valid;
+  wire  [               NE*8-1:0] suspend_group;
+  reg   [                 NE-1:0] suspend_ready;
+  reg   [              NE*35-1:0] remaining_bits;
+  reg   [                 NE-1:0] suspend_answer_valid;
+  reg   [                 NE-1:0] suspend_answer_take;
+  reg   [               NE*8-1:0] suspend_answer_group;
+  reg   [                 NE-1:0] suspend_done;
   wire  [                 NE-1:0] frame_abort;
   wire  [                 NE-1:0] frame_stop_valid;
   wire  [               NE*7-1:0] frame_stop_row;
@@ -213,6 +246,9 @@ module tb_jk_sched;
       .window_base          (window_base),
       .window_limit         (window_limit),
       .ring_size_log2       (ring_size_log2),
+      .channel_preempt      (channel_preempt),
+      .save_base            (save_base),
+      .preempt_threshold    (preempt_threshold),
       .desc_consumer        (desc_consumer),
       .out_producer         (out_producer),
       .channel_busy         (channel_busy),
@@ -231,6 +267,7 @@ module tb_jk_sched;
       .stop_status          (stop_status),
       .count_bins           (count_bins),
       .count_engines        (count_engines),
+      .suspend_count_increment(suspend_count_increment),
       .head_valid           (head_valid),
       .head_channel         (head_channel),
       .head_slices_log2     (head_slices_log2),
@@ -257,6 +294,8 @@ module tb_jk_sched;
       .start_bin_cap        (start_bin_cap),
       .start_region_bytes   (start_region_bytes),
       .start_first          (start_first),
+      .start_resume         (start_resume),
+      .start_save_address   (start_save_address),
       .start_gang_mask      (start_gang_mask),
       .start_gang_base      (start_gang_base),
       .start_watchdog_limit (start_watchdog_limit),
@@ -275,6 +314,15 @@ module tb_jk_sched;
       .committed_bytes      (committed_bytes),
       .committed_ctus       (committed_ctus),
       .bins_decoded         (bins_decoded),
+      .suspend_request      (suspend_request),
+      .suspend_group_valid  (suspend_group_valid),
+      .suspend_group        (suspend_group),
+      .suspend_ready        (suspend_ready),
+      .remaining_bits       (remaining_bits),
+      .suspend_answer_valid (suspend_answer_valid),
+      .suspend_answer_take  (suspend_answer_take),
+      .suspend_answer_group (suspend_answer_group),
+      .suspend_done         (suspend_done),
       .engine_owned         (engine_owned),
       .engine_gang_base     (engine_gang_base),
       .engine_gang_size_log2(engine_gang_size_log2),
@@ -351,7 +399,8 @@ module tb_jk_sched;
   function automatic bit zero_counts(Frame f);
     bit [31:0] word;
     word = expected_status(f);
-    return word[3:0] == DESC || word[3:0] == HEADER || word[3:0] == WRITE || word[3:0] == WATCHDOG;
+    return word[3:0] == DESC || word[3:0] == HEADER || word[3:0] == WRITE ||
+        word[3:0] == WATCHDOG || word[3:0] == RESTORE;
   endfunction
 
   function automatic bit [31:0] expected_status(Frame f);
@@ -361,7 +410,11 @@ module tb_jk_sched;
     // A poisoned descriptor reports no field of its beat
     if (f.desc) return status_word(DESC, LOCATION_FRAME, 0, 0, f.poison ? 0 : f.slices_log2, 0);
     for (int s = 0; s < count; s++)
-    if (f.lane_failed[s]) return status_word(WRITE, LOCATION_SLICE, 0, 0, f.slices_log2, s);
+    if (f.lane_failed[s] || f.save_failed[s])
+      return status_word(WRITE, LOCATION_SLICE, 0, 0, f.slices_log2, s);
+    for (int s = 0; s < count; s++)
+    if (f.restore_error[s] && f.resumes > 0)
+      return status_word(RESTORE, LOCATION_FRAME, 0, 0, f.slices_log2, 0);
     for (int s = 0; s < count; s++)
     if (f.watchdog[s]) return status_word(WATCHDOG, LOCATION_SLICE, 0, 0, f.slices_log2, s);
     for (int s = 0; s < count; s++)
@@ -431,6 +484,17 @@ module tb_jk_sched;
     end
     f.completion_failures = 0;
     f.expect_visible = 1;
+    f.ready_after = 0;
+    f.answer_take = 1;
+    f.answer_delay = 2;
+    f.answer_group = 3;
+    f.remaining = 0;
+    f.save_delay = 40;
+    for (int s = 0; s < 8; s++) begin
+      f.save_failed[s] = 0;
+      f.save_error[s] = 0;
+      f.restore_error[s] = 0;
+    end
     return f;
   endfunction
 
@@ -513,6 +577,10 @@ module tb_jk_sched;
   longint engine_lane_at[NE];
   bit engine_active[NE];
   bit engine_aborted[NE];
+  bit engine_saving[NE];
+  bit engine_parked[NE];
+  longint engine_answer_at[NE];
+  longint engine_saved_at[NE];
   longint bins_expected[NC];
   longint bins_counted[NC];
 
@@ -521,6 +589,8 @@ module tb_jk_sched;
       Frame f;
       int   s;
       int   bin_count;
+      bit   freed;
+      freed = 0;
       if (!rst_n) begin
         engine_active[e] <= 0;
         slice_done[e] <= 1'b0;
@@ -536,7 +606,20 @@ module tb_jk_sched;
         error_rank[e*3+:3] <= 0;
         committed_bytes[e*32+:32] <= 0;
         committed_ctus[e*16+:16] <= 0;
+        suspend_ready[e] <= 1'b0;
+        remaining_bits[e*35+:35] <= 35'd0;
+        suspend_answer_valid[e] <= 1'b0;
+        suspend_answer_take[e] <= 1'b0;
+        suspend_answer_group[e*8+:8] <= 8'd0;
+        suspend_done[e] <= 1'b0;
       end else if (start_valid[e]) begin
+        suspend_ready[e] <= 1'b0;
+        suspend_answer_valid[e] <= 1'b0;
+        suspend_done[e] <= 1'b0;
+        engine_saving[e] = 0;
+        engine_parked[e] = 0;
+        engine_answer_at[e] = -1;
+        engine_saved_at[e] = -1;
         if (!frame_by_address.exists(start_frame_address[e*40+:40])) begin
           $error("engine %0d started with unknown frame address %h", e,
                  start_frame_address[e*40+:40]);
@@ -545,6 +628,10 @@ module tb_jk_sched;
           f = frame_by_address[start_frame_address[e*40+:40]];
           s = start_slice_index[e*3+:3];
           check_start(e, f, s);
+          if (start_resume[e] && s == 0) begin
+            f.resumes++;
+            f.resume_base = e;
+          end
           if (!f.started) begin
             f.start_cycle = cycle;
             f.start_base  = e - s;
@@ -556,6 +643,10 @@ module tb_jk_sched;
           engine_active[e] <= 1;
           engine_aborted[e] = 0;
           engine_done_at[e] = f.watchdog[s] ? -1 : cycle + f.duration[s];
+          if (start_resume[e]) begin
+            engine_done_at[e] = f.restore_error[s] ? -1 : cycle + f.remain[s];
+          end
+          remaining_bits[e*35+:35] <= f.remaining;
           engine_idle_at[e] = -1;
           engine_lane_at[e] = -1;
           slice_done[e] <= 1'b0;
@@ -571,8 +662,69 @@ module tb_jk_sched;
         f = engine_frame[e];
         s = engine_slice[e];
         bins_decoded[e*6+:6] <= 6'd0;
-        if (frame_abort[e]) begin
-          if (!f.watchdog[s] && !engine_has_watchdog_gang(e)) begin
+        suspend_answer_valid[e] <= 1'b0;
+        suspend_done[e] <= 1'b0;
+
+        // Suspension: the first engine answers, every engine saves, parks
+        // and is freed, or is stopped and reports its slice
+        suspend_ready[e] <= s == 0 && f.ready_after > 0 && !engine_saving[e] &&
+            !engine_parked[e] && engine_done_at[e] > cycle &&
+            cycle >= engine_start[e] + f.ready_after;
+        if (suspend_request[e]) begin
+          f.requests++;
+          engine_answer_at[e] = cycle + f.answer_delay - 1;
+        end
+        if (cycle == engine_answer_at[e]) begin
+          suspend_answer_valid[e] <= 1'b1;
+          suspend_answer_take[e] <= f.answer_take;
+          suspend_answer_group[e*8+:8] <= f.answer_group;
+        end
+        if (suspend_group_valid[e] && engine_done_at[e] > cycle) begin
+          if (suspend_group[e*8+:8] != f.answer_group) begin
+            $error("engine %0d: target group %0d, expected %0d", e, suspend_group[e*8+:8],
+                   f.answer_group);
+            errors++;
+          end
+          f.remain[s] = engine_done_at[e] - cycle;
+          engine_done_at[e] = -1;
+          engine_saving[e] = 1;
+          engine_saved_at[e] = cycle + f.save_delay + 3 * s;
+        end
+        if (engine_saving[e] && f.save_error[s] && cycle == engine_saved_at[e] - 10) begin
+          error_valid[e] <= 1'b1;
+          error_status[e*4+:4] <= f.error_status[s];
+          error_row[e*7+:7] <= f.error_row[s];
+          error_column[e*7+:7] <= f.error_column[s];
+          error_rank[e*3+:3] <= f.error_rank[s];
+        end
+        if (engine_saving[e] && cycle == engine_saved_at[e]) begin
+          suspend_done[e] <= 1'b1;
+          engine_saving[e] = 0;
+          engine_parked[e] = 1;
+          engine_reads_idle[e] <= 1'b1;
+          lane_done[e] <= 1'b1;
+          lane_failed[e] <= f.save_failed[s];
+        end
+        if ((engine_saving[e] || engine_parked[e]) && (frame_abort[e] || frame_stop_valid[e])) begin
+          engine_saving[e] = 0;
+          engine_parked[e] = 0;
+          engine_aborted[e] = 1;
+          engine_done_at[e] = cycle + 10;
+        end else if (engine_parked[e] && !engine_owned[e]) begin
+          freed = 1;
+          engine_parked[e] = 0;
+          engine_active[e] <= 0;
+          engine_frame[e] = null;
+          suspend_ready[e] <= 1'b0;
+          f.away = 1;
+          if (s == 0) f.suspensions++;
+        end
+        if (start_resume[e] === 1'bx) begin
+          $error("start_resume unknown");
+          errors++;
+        end
+        if (frame_abort[e] && !engine_aborted[e]) begin
+          if (!f.watchdog[s] && !engine_has_watchdog_gang(e) && !engine_gang_ends_suspension(e)) begin
             $error(
                 "engine %0d aborted in frame %0d (slice %0d of %0d, started %0d) without a watchdog",
                 e, f.tag, s, 1 << f.slices_log2, engine_start[e]);
@@ -582,7 +734,9 @@ module tb_jk_sched;
           if (engine_done_at[e] < 0 || engine_done_at[e] > cycle + 10)
             engine_done_at[e] = cycle + 10;
         end
-        if (engine_done_at[e] < 0 || cycle < engine_done_at[e]) begin
+        if (freed || engine_saving[e] || engine_parked[e]) begin
+          // saving, waiting to be freed, or freed
+        end else if (engine_done_at[e] < 0 || cycle < engine_done_at[e]) begin
           bin_count = $urandom_range(0, 12);
           bins_decoded[e*6+:6] <= bin_count;
           bins_expected[f.channel] += bin_count;
@@ -593,6 +747,11 @@ module tb_jk_sched;
             error_row[e*7+:7] <= f.error_row[s];
             error_column[e*7+:7] <= f.error_column[s];
             error_rank[e*3+:3] <= f.error_rank[s];
+          end
+          if (f.restore_error[s] && start_resume_seen(f) && cycle == engine_start[e] + 20) begin
+            error_valid[e] <= 1'b1;
+            error_status[e*4+:4] <= RESTORE;
+            error_rank[e*3+:3] <= 6;
           end
           if (f.watchdog[s] && cycle == engine_start[e] + (f.error_time[s] > 0 ? f.error_time[s] : 40)) begin
             error_valid[e] <= 1'b1;
@@ -610,12 +769,34 @@ module tb_jk_sched;
           if (cycle == engine_idle_at[e]) engine_reads_idle[e] <= 1'b1;
           if (cycle == engine_lane_at[e]) begin
             lane_done[e]   <= 1'b1;
-            lane_failed[e] <= f.lane_failed[s];
+            lane_failed[e] <= f.lane_failed[s] || f.save_failed[s];
           end
         end
       end
     end
   end
+
+  // A resumed frame is back on engines once its gang has checked its start
+  always @(negedge clk) begin
+    for (int e = 0; e < NE; e++) begin
+      if (rst_n && start_valid[e] && start_resume[e] && engine_frame[e] != null)
+        engine_frame[e].away = 0;
+    end
+  end
+
+  // A frame that fails while it suspends or resumes is ended with an abort
+  function automatic bit engine_gang_ends_suspension(int e);
+    Frame f;
+    f = engine_frame[e];
+    for (int s = 0; s < (1 << f.slices_log2); s++) begin
+      if (f.save_failed[s] || (f.restore_error[s] && f.resumes > 0)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit start_resume_seen(Frame f);
+    return f.resumes > 0;
+  endfunction
 
   function automatic bit engine_has_watchdog_gang(int e);
     Frame f;
@@ -670,6 +851,14 @@ module tb_jk_sched;
       end
     end
     // Engines of a new gang were free: the previous frame on them has retired
+    if (start_resume[e] != f.away || start_save_address[e*40+:40] != {
+          save_base[f.channel*28+:28], 12'd0
+        }) begin
+      $error("frame %0d slice %0d: resume %0d, save address %h, expected %0d %h", f.tag, s,
+             start_resume[e], start_save_address[e*40+:40], f.away,
+             {save_base[f.channel*28+:28], 12'd0});
+      errors++;
+    end
     if (engine_frame[e] != null && engine_frame[e] != f && !engine_frame[e].retired) begin
       $error("engine %0d given to frame %0d before frame %0d retired", e, f.tag,
              engine_frame[e].tag);
@@ -1146,6 +1335,7 @@ module tb_jk_sched;
   `include "jk_sched_release_cases.svh"
   `include "jk_sched_desc_cases.svh"
   `include "jk_sched_retire_cases.svh"
+  `include "jk_sched_preempt_cases.svh"
 
   initial begin
     Frame f;
@@ -1167,6 +1357,9 @@ module tb_jk_sched;
     window_base = 0;
     window_limit = 0;
     ring_size_log2 = {16{5'd12}};
+    channel_preempt = 0;
+    save_base = 0;
+    preempt_threshold = 32'h0010_0000;
     for (int c = 0; c < NC; c++) begin
       allocation[c] = 0;
       posted[c] = 0;
@@ -1197,6 +1390,12 @@ module tb_jk_sched;
     setup_channel(3, 13, 4);
     consumer_delay[3] = 400;
     run <= 1'b1;
+
+    // +preempt_only runs the preemption cases alone
+    if ($test$plusargs("preempt_only")) begin
+      preempt_cases();
+      finish_test();
+    end
 
     // Weights 1, 1, 2 and 4 on four backlogged channels with gangs of 1, 2,
     // 4 and 8 slices. Over every window of 100 frames of a channel, its
@@ -1849,8 +2048,12 @@ module tb_jk_sched;
     release_cases();
     desc_cases();
     retire_cases();
+    preempt_cases();
+    finish_test();
+  end
 
-    // Totals
+  // Totals
+  task automatic finish_test();
     wait_cycles(20);
     for (int c = 0; c < NC; c++) begin
       if (bins_counted[c] != bins_expected[c]) begin
@@ -1870,6 +2073,6 @@ module tb_jk_sched;
     $display("%0d frames, %0d cycles", frames.size(), cycle);
     if (errors == 0) $display("TEST PASSED");
     $finish;
-  end
+  endtask
 
 endmodule
