@@ -352,6 +352,55 @@ task automatic mode_case(string name, int change);
   wait_cycles(20);
 endtask
 
+// A completion write that fails for good stops the channel while a younger
+// frame of it is suspended: that frame is discarded without resuming
+task automatic stop_case();
+  Frame failed;
+  Frame victim;
+  Frame head;
+  int suspends_before;
+  suspends_before = suspends_seen[0];
+  preempt_threshold <= CASE_THRESHOLD;
+  channel_preempt[0] <= 1'b1;
+  failed = plain_frame(0, 0, 2500);
+  failed.completion_failures = 3;
+  failed.expect_visible = 0;
+  failed.expect_stop = 1;
+  post(failed);
+  victim = victim_frame(0, 0);
+  victim.expect_visible = 0;
+  post(victim);
+  wait_started(failed);
+  wait_started(victim);
+  preempt_watch = victim;
+  wait_below_threshold(0);
+  wait_cycles(60);
+  head = plain_frame(1, GANG_LOG2, 300);
+  post(head);
+  while (victim.suspensions == 0) @(posedge clk);
+  wait (stop_valid);
+  wait (!channel_busy[0]);
+  expect_equal(victim.resumes, 0, "stop: resumes of the younger suspended frame");
+  expect_equal(suspends_seen[0] - suspends_before, 1, "stop: SUSPENDS");
+  if (victim.visible || failed.visible || channel_stopped[0]) begin
+    $error("stop: a discarded frame became visible or the channel stays stopped");
+    errors++;
+  end
+  if (out_producer[0+:32] != failed.start[31:0]) begin
+    $error("stop: producer %h, expected the failed entry at %h", out_producer[0+:32],
+           failed.start[31:0]);
+    errors++;
+  end
+  order[0].delete();
+  allocation[0] = failed.start;
+  preempt_watch = null;
+  channel_preempt[0] <= 1'b0;
+  wait_cycles(20);
+  channel_enable[0] <= 1'b1;
+  post(new_frame(0, 0, 2, 256));
+  wait_quiet("stop with a younger suspended frame");
+endtask
+
 task automatic preempt_cases();
   for (int c = 0; c < NC; c++) save_base[c*28+:28] <= window_base[c*28+:28] + 28'h10;
   consumer_delay[0] = 20;
@@ -380,4 +429,5 @@ task automatic preempt_cases();
 
   mode_case("disabled while suspended", 1);
   mode_case("RUN cleared while suspending", 2);
+  if (NE >= 2) stop_case();
 endtask
