@@ -776,14 +776,6 @@ module tb_jk_sched;
     end
   end
 
-  // A resumed frame is back on engines once its gang has checked its start
-  always @(negedge clk) begin
-    for (int e = 0; e < NE; e++) begin
-      if (rst_n && start_valid[e] && start_resume[e] && engine_frame[e] != null)
-        engine_frame[e].away = 0;
-    end
-  end
-
   // A frame that fails while it suspends or resumes is ended with an abort
   function automatic bit engine_gang_ends_suspension(int e);
     Frame f;
@@ -1335,7 +1327,6 @@ module tb_jk_sched;
   `include "jk_sched_release_cases.svh"
   `include "jk_sched_desc_cases.svh"
   `include "jk_sched_retire_cases.svh"
-  `include "jk_sched_preempt_cases.svh"
 
   initial begin
     Frame f;
@@ -2074,5 +2065,18 @@ module tb_jk_sched;
     if (errors == 0) $display("TEST PASSED");
     $finish;
   endtask
+
+  // Preemption cases and their monitors, declared last so that the
+  // processes above keep their random streams
+
+  // A resumed frame is back on engines once its gang has checked its start
+  always @(negedge clk) begin
+    for (int e = 0; e < NE; e++) begin
+      if (rst_n && start_valid[e] && start_resume[e] && engine_frame[e] != null)
+        engine_frame[e].away = 0;
+    end
+  end
+
+  `include "jk_sched_preempt_cases.svh"
 
 endmodule
