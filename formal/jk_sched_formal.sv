@@ -27,6 +27,8 @@ module jk_sched_formal #(
     input wire [       `JK_MAX_CHANNELS*28-1:0] window_base,
     input wire [       `JK_MAX_CHANNELS*28-1:0] window_limit,
     input wire [        `JK_MAX_CHANNELS*5-1:0] ring_size_log2,
+    input wire [              NUM_CHANNELS-1:0] channel_preempt,
+    input wire [                          31:0] preempt_threshold,
 
     input wire                       m_read_ready,
     input wire                       return_valid,
@@ -194,9 +196,9 @@ module jk_sched_formal #(
       .window_base          (env_window_base),
       .window_limit         (env_window_limit),
       .ring_size_log2       (env_ring_size_log2),
-      .channel_preempt      ({NUM_CHANNELS{1'b0}}),
+      .channel_preempt      (channel_preempt),
       .save_base            ({`JK_MAX_CHANNELS{28'd0}}),
-      .preempt_threshold    (32'd0),
+      .preempt_threshold    (preempt_threshold),
       .desc_consumer        (),
       .out_producer         (out_producer),
       .channel_busy         (channel_busy),
@@ -493,8 +495,9 @@ module jk_sched_formal #(
       assert (dut.admit.claim_reg || !dut.admit.reserve_valid_reg ||
                                    lemma_count(dut.admit.reserve_mask_reg) ==
                                    (4'd1 << dut.admit.claim_size_reg));
-      // The engines are never ready for a suspension here, so no request,
-      // suspension or resume is under way
+      // The engines are never ready for a suspension here, so whatever
+      // PREEMPT and the threshold, no request, suspension or resume is under
+      // way
       lemma_no_suspension :
       assert (dut.preempt.request_stage_reg[1] == {NUM_ENGINES{1'b0}} &&
               dut.preempt.request_stage_reg[2] == {NUM_ENGINES{1'b0}} &&

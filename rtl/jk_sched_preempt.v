@@ -98,7 +98,7 @@ module jk_sched_preempt #(
   localparam [SUM_W-1:0] BITS_PER_ENGINE = 60000;
 
   // Request stages: the gang's bit sum is formed over three cycles from the
-  // bit counts of the request cycle
+  // bit counts of the request cycle and the next, which the rule allows
   localparam integer REQUEST_STAGES = 3;
 
   integer b;
@@ -278,7 +278,7 @@ module jk_sched_preempt #(
     end
   end
 
-  // Gang's sum at the last stage, from the bit counts of its request cycle
+  // Gang's sum at the last stage
   reg [SUM_W-1:0] gang_bits[0:NUM_ENGINES-1];
   reg [NUM_ENGINES-1:0] bits_enough;
   localparam integer LAST = REQUEST_STAGES - 1;
