@@ -762,8 +762,9 @@ for unknown outputs, so it cannot catch an output that is known but wrong.
 9. Preemption
 =============
 
-This section describes preemption, a later feature that the RTL does not
-yet contain.
+This section describes preemption, a later feature. Every unit of the RTL
+has its share of it, but the first engine of a gang does not yet offer
+suspension to the scheduler, so no frame is suspended.
 
 A running frame can be suspended at a row-group boundary. Its gang saves the
 state of every slice to the channel's memory and is freed, and the frame is

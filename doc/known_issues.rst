@@ -171,54 +171,48 @@ Item  Kind            Reason
                       gate-level runs (``make gates``) use no cell delays, and the
                       reset check from unknown values only looks for unknown
                       outputs, so it cannot catch a known but wrong one.
-7     missed target   The default build misses 533 MHz at the slow corner by 132.4
-                      ps in the synthesis timer's ideal-clock report, while its
-                      layout estimate meets by +94 ps (``make synth``, run twice on
-                      the current RTL with the same result, 1,101,350 cells, 227,571
-                      registers and 3,396 MB reported by synthesis). The worst path
-                      is now new: partition 0's decoder (decode_count_reg of jk_ad
-                      in jk_pe_front) into the stream's valid_reg in jk_bsfe (-132.4
-                      ps in engine 2), followed by the reservation's channel in
-                      jk_sched_admit into the claim (-59.2 ps), partition 2's stream
-                      into the forwarding registers of bank 2 of jk_ctx (-51.7 ps),
-                      the prediction issue into the partition queues' counts (-44.5
-                      ps) and the register file's read address into its read data
-                      (-34.7 ps). No attempt has been made at these paths yet. The
-                      two paths of the last measurement were taken off. The deficit
-                      update of jk_sched_share holds only the lower 20-bit add, the
-                      upper increment or decrement and the final select: every
-                      reader of the deficit (the positive flags, the cap, the
-                      saturation and the DESC charge near its floor) takes flags
-                      registered with it from the same next value, so every cycle is
-                      as before (a 3,000,000-cycle side-by-side comparison with the
-                      old unit, and ``make equiv-unit UNIT=jk_sched`` proved), and
-                      the adds are written as prefix networks because synthesis
-                      built them as ripple chains. The loop meets by +24.6 ps in
-                      ``make synth-unit UNIT=jk_sched``, which gives -91.4 ps
-                      (estimate +1 ps) twice, in the admission (commit's slice_reg
-                      to cursor_reg, and the channel_enable input at -81.6 ps),
-                      followed by the reservation's idle sum (-42.5 ps) and the
-                      takeover's amount left (-16.4 ps), whose upper parts synthesis
-                      still builds as chains. Partition 3 forms its bank address
-                      from registers: the contexts of the current group and of the
-                      group after a coded-group flag of 0 are formed side by side,
-                      the state decodes come from copies of their own, and the
-                      returning flag only selects between them, so every request
-                      keeps its cycle. In the slice engine alone (``make synth-unit
-                      UNIT=jk_se``, run twice) no path into jk_ctx is among the 200
-                      worst end points, against -110.5 ps before, and the engine's
-                      worst slack moved from -121.6 to -68.1 ps, into partition 0's
-                      decoder. ``make synth-unit UNIT=jk_pe_tu`` moved from +49.4 to
-                      -15.4 ps, on jk_ad's decode from the bank-data input port,
-                      which did not change and gave -19.3 to +19.0 ps across the
-                      versions tried. The bins per cycle of jk_se and top_e1_frames
-                      are unchanged. Registering the bank address a cycle ahead is
-                      not built, because the context after a coded-group flag is
-                      known only when the flag returns. No reset path is among the
-                      worst end points. The ideal-clock report takes wire loads by
-                      fan-out and leaves the nets of high fan-out unbuffered, and in
-                      the whole e2c4 layout of the release's RTL every path met the
-                      clock.
+7     missed target   The default build misses 533 MHz at the slow corner. On the
+                      release's RTL ``make synth`` gave -132.4 ps in the synthesis
+                      timer's ideal-clock report and +94 ps in its layout estimate
+                      (1,101,350 cells, 227,571 registers, run twice with the same
+                      result). Two attempts have been made at the clock since, each
+                      on the worst paths of its time, and the miss is kept with
+                      those figures. The first closed the deficit update loop of
+                      jk_sched_share (+24.6 ps in ``make synth-unit UNIT=jk_sched``,
+                      which gives -91.4 ps in the admission) and the bank-3 address
+                      path of partition 3 (no path into jk_ctx among the 200 worst
+                      of ``make synth-unit UNIT=jk_se``). The second took the next
+                      paths. The consumed-bit count of jk_ad reads its own copy of
+                      the bin count, and the stream forms its offered and end counts
+                      through written-out borrow networks, which moved the stream's
+                      offered count from +100.5 to +234.2 ps and its end flag from
+                      +88.4 to +156.7 ps in ``make synth-unit UNIT=jk_se``. jk_regs
+                      decodes the read channel as the address is taken and ORs the
+                      channels' words, which moved the read data from +234.6 to
+                      +350.3 ps in ``make synth-unit UNIT=jk_regs``. ``make
+                      equiv-unit`` proved jk_ad, jk_bsfe and jk_regs, and the bins
+                      per cycle of jk_se and top_e1_frames are unchanged. In the
+                      whole design neither path stayed among the 200 worst end
+                      points, but the ideal-clock slack of a ``make synth`` run with
+                      these changes and a RAM wrapper change that was then taken
+                      back was -237.2 ps (estimate +2 ps), on paths that did not
+                      change: the memory interface's read return (drain_single_reg
+                      into return_poison_reg, -237.2 ps), partition 3's state
+                      (-195.0 ps), the level decoder's context update (-182.1 ps)
+                      and partition 2's tag count (-171.1 ps). Paths that did not
+                      change moved by up to 100 ps between runs. The design with the
+                      preemption units has not been synthesized whole. Two changes
+                      were taken back: kept count steps in jk_fifo moved the
+                      partition queues' late pop onto the stored count (-173.6 ps),
+                      and a held copy in the RAM wrapper took the forwarded-data
+                      enable of bank 2 (-51.7 ps) off the late read enable but put a
+                      select in front of the decoders' bank data (-143.1 ps). The
+                      reservation's channel into the claim (-59.2 to -110 ps) was
+                      not attempted, because the preemption policy changes the
+                      reservation's block choice there. The ideal-clock report takes
+                      wire loads by fan-out and leaves the nets of high fan-out
+                      unbuffered, and in the whole e2c4 layout of the release's RTL
+                      every path met the clock.
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
@@ -304,40 +298,44 @@ Item  Kind            Reason
                       descriptor slots and the fetch generation are checked in
                       simulation by their checker and not proved.
 15    missed target   ``make ci`` misses 60 minutes on two cores, and the
-                      requirements' aim of half an hour. On a clean clone of an
-                      earlier commit of this change, with an empty home folder,
-                      under ``taskset -c 0,1`` and two jobs, it took 5,510 s (91.8
-                      minutes) with 10,942 s of processor time (Top-Level Test Plan,
-                      section 9.3): lint 777 s, elaboration 72 s and the proofs 696
-                      s beside the tests, the tests 4,226 s (7,626 s of processor
-                      time), coverage 7 s and the mutants 1,277 s (2,536 s). That is
-                      within CI's limit of 120 minutes but not well inside it. That
-                      run's tests differed from the current ones in the jk_regs unit
-                      test, which failed there because the register table was ahead
-                      of the register file, and in top_preempt_registers (about 150
-                      s of processor time), which it did not have. The tests'
-                      processor time goes to the Verilator builds (3,543 s: the
-                      default top 956 s, the three scheduler builds 863 s, the six
-                      parameter builds 1,267 s), the top-level Verilator runs (2,407
-                      s, the longest set by the fairness, throughput and isolation
-                      figures that they measure) and the team simulator's runs
-                      (1,016 s). A mutant's model now takes every generated file
-                      that its one-line change leaves alone from the compiler cache,
-                      which took a scheduler mutant's build from about 400 s to 24 s
-                      of processor time. The team simulator runs
-                      top_credit_fetching, top_isolation_paced and
-                      top_stall_holder_four only in ``make test-all``, because their
-                      runs there took 502, 367 and 259 s; their Verilator runs stay
-                      in ``make ci`` with every check and figure, and the scheduler
-                      unit test runs their rules in both simulators. The two-core
-                      time was not measured on the current commit. The proofs run
-                      beside the tests with a limit of 400 s each, and a loaded
-                      machine can cut one off at that limit, as happened once to
-                      sched_takeover. The team simulator runs every unit test but
-                      only the top-level set of section 9.4 of the Top-Level Test
-                      Plan, so a difference between the simulators in the other
-                      top-level tests is found only by ``make test-all``, which runs
-                      outside CI and was not run on the current commit.
+                      requirements' aim of half an hour, after two attempts. On a
+                      clean clone of the second attempt's commit, with an empty home
+                      folder, under ``taskset -c 0,1`` and two jobs, it took 5,666 s
+                      (94.4 minutes) with 10,698 s of processor time (Top-Level Test
+                      Plan, section 9.3): lint 778 s, elaboration 64 s and the
+                      proofs 1,364 s beside the tests, the tests 4,138 s (7,323 s of
+                      processor time), coverage 8 s and the mutants 1,520 s (2,720
+                      s), while the other six cores of the machine were loaded. The
+                      first attempt's commit took 5,510 s. That run failed because
+                      the proof sched_takeover_wait, sharing the two cores with the
+                      tests' two jobs, was stopped at its limit of 400 s of wall
+                      time; alone it passed in 321 s. The tests and mutants of
+                      ``make ci`` now run at a lower priority than lint, elaboration
+                      and the proofs, so a proof keeps a whole core, but no two-core
+                      run has been made since that change, nor with the preemption
+                      tests, which add about 1,700 s of processor time
+                      (top_preempt_gangs and top_preempt_widths take about 530 s
+                      each in Verilator on a loaded machine). The models that no
+                      mutant rebuilds compile their C++ in four groups, which took
+                      the Verilator builds from 3,543 s to 2,930 s of processor
+                      time, and a mutant's model takes every generated file that its
+                      one-line change leaves alone from the compiler cache. The rest
+                      goes to the Verilator runs (3,019 s, the longest set by the
+                      fairness, throughput and isolation figures that they measure),
+                      the team simulator's runs (1,094 s) and the mutants; three of
+                      the scheduler mutants run to the testbench's watchdog, and the
+                      last of them ran alone on one core for 343 s. Coverage
+                      instrumentation costs about 2 % of a build and is kept. The
+                      team simulator runs top_credit_fetching, top_isolation_paced
+                      and top_stall_holder_four only in ``make test-all``, because
+                      their runs there took 502, 367 and 259 s; their Verilator runs
+                      stay in ``make ci`` with every check and figure, and the
+                      scheduler unit test runs their rules in both simulators. The
+                      team simulator runs every unit test but only the top-level set
+                      of section 9.4 of the Top-Level Test Plan, so a difference
+                      between the simulators in the other top-level tests is found
+                      only by ``make test-all``, which runs outside CI and was not
+                      run on the current commit.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
@@ -450,28 +448,54 @@ Item  Kind            Reason
                       local names E and I (engine and stream index) remain in the
                       requester blocks of jk_memif_read.
 29    not built       Preemption at row-group boundaries, the first later feature,
-                      is built only in its programming interface and the reference
-                      model. jk_regs holds CONTROL.PREEMPT, SAVE_BASE and
-                      PREEMPT_THRESHOLD, checks the save area against the window
-                      when PREEMPT is set, and answers SUSPENDS with zero, because
-                      no frame can be suspended. Nothing outside jk_regs reads these
-                      registers yet: the scheduler requests no suspension, and the
-                      engines have no save or restore, so a channel with PREEMPT set
-                      decodes exactly as one without it. VERSION stays 1.0 until the
-                      mechanism works. The interface specification gives the
-                      registers, the save-area layout, status RESTORE (12), the
-                      policy, the mode changes, the concurrent cases and the bounds,
-                      with the reset threshold of 1,048,576 engine-cycles computed
-                      in its section 10.13. The reference model gives each slice's
-                      state at every row-group boundary, writes it in the save-area
-                      layout and reads it back, and its tests require a frame
-                      resumed from the parsed state to equal the uninterrupted
-                      decode. top_preempt_registers checks the registers and enable
-                      rules in both simulators and runs frames with PREEMPT set at a
-                      threshold of 0. No testbench compares a save area written by
-                      the RTL with the model's, because nothing is saved yet, and
-                      the suspend, resume, fairness and throughput figures with
-                      preemption are not measured.
+                      is built in every unit but not switched on. The first engine
+                      of a gang holds suspend_ready at 0 (jk_se), so jk_sched never
+                      requests a suspension, and a channel with PREEMPT set decodes
+                      exactly as one without it. SUSPENDS is a real counter and
+                      reads zero because nothing increments it. VERSION stays 1.0.
+                      Each unit was tested alone. jk_sched applies the policy of
+                      section 10.9 of the interface specification (qualifying
+                      frames, requests on the reserved block, the remaining-bits
+                      rule, the reserved block's choice, suspended heads, resumes,
+                      SUSPENDS increments, errors and mode changes), tested in its
+                      unit test with behavioural engines, and the five scheduler
+                      proofs show that no suspension starts while the engines never
+                      offer one. The slice engine's suspend and resume sequencers
+                      (jk_se_suspend, jk_se_resume) answer a request, stop every
+                      partition at the boundary, write the context, state and
+                      line-buffer blocks through the record lane, and on a resume
+                      read them back, restore the banks, decoders, streams, line
+                      buffer and counts and continue the lane. jk_se_preempt checks
+                      the save words against the model's state at the boundary and
+                      the records after a resume against the uninterrupted decode,
+                      for a one-slice gang and for slice 1 of a two-slice gang.
+                      jk_ad, jk_bsfe, jk_ctx, jk_se_neighbor, jk_rec and jk_memif
+                      have their save and restore ports and their unit tests. Not
+                      unit-tested: a frame stop (rather than an abort) during a
+                      save, a header or image failure at a resume, a first engine of
+                      a gang of more than one waiting for the final engine's row; in
+                      jk_sched a suspended holder keeping its reservation through a
+                      disable, a holder without credit, a suspended frame taking
+                      over a narrower reservation, a stop with an older suspended
+                      frame and a reset in mid-run. No suspension has run at the top
+                      level. A trial with suspend_ready connected ran
+                      top_preempt_basic in Verilator and still saw no suspension;
+                      its cause has not been found. The top-level tests
+                      top_preempt_basic, top_preempt_gangs, top_preempt_widths,
+                      top_preempt_save_error, top_preempt_restore_error,
+                      top_preempt_disable and top_preempt_run_clear compare every
+                      save area with the model at the first resume read, SUSPENDS
+                      with the suspensions seen and the error and mode-change
+                      outcomes, and they fail on their suspensions check alone in
+                      both simulators, as their lines in the test list say;
+                      top_preempt_off passes. The testbench's monitors count one
+                      start per frame, and top_preempt_registers sets PREEMPT
+                      without save expectations, so both need changes once
+                      suspensions happen. ENABLE or RUN cleared while a frame is
+                      suspending, stops with older and younger suspended frames, a
+                      reset during a save and a resume, top_preempt_random, and the
+                      suspend, resume, fairness and throughput figures with
+                      preemption are not built or measured.
 30    weakness        The scheduler checker's own count of the wait on a busy block
                       ends only at a frame of the holder placed on engines, as the
                       shared reference count does, but it does not require the
@@ -491,4 +515,41 @@ Item  Kind            Reason
                       fails on a lost record was shown only through a changed
                       expected ring word, and on a WATCHDOG retire through a
                       watchdog limit of 40.
+32    failing test    top_preempt_error_row fails in both simulators on the location
+                      of a READ error, besides its suspensions check of item 29. A
+                      poisoned stream beat at byte 384 of partition 2 of its frame
+                      is reported by the block at row 8, column 0, and by the
+                      reference model at row 8, column 1 with 33 committed CTUs, so
+                      the completion entry, LAST_STATUS and five output ring words
+                      differ. The case does not depend on preemption. Its generator
+                      takes only beats for which the model's location agrees with
+                      its own committed CTU count (Bitstream Format, section 8.2),
+                      and on this frame the model's location often disagreed with
+                      its count (a beat at byte 448 of partition 4 gave row 9,
+                      column 0 with 39 CTUs, where the block gave column 3), so the
+                      model is as likely at fault as the block. Neither has been
+                      analyzed yet. The test's line in the test list names these
+                      checks.
+33    weakness        Two rules of the suspension policy are built more narrowly
+                      than the interface specification states. A frame qualifies
+                      only when its whole length, from the descriptor, is below 2^29
+                      bytes, where section 10.9 asks for every partition's length
+                      below 2^29 bytes, because no port carries the partitions'
+                      lengths to the scheduler. A frame of 2^29 bytes or more
+                      therefore runs uninterrupted even when every partition is
+                      shorter. A resumed gang is given the WATCHDOG_LIMIT in force
+                      at the resume, not the value at the frame's first start.
+                      Neither can be seen while no suspension is requested (item
+                      29).
+34    weakness        At a suspension the save sequencer reads each decoder's range
+                      and offset and each stream's bit count in its state-block
+                      phase, at least 256 cycles after the save starts, with the
+                      decoders told to take their pending renormalization shifts
+                      from the start of the save. A decoder whose pending shift
+                      still lacks stream bits by then, which would need a memory
+                      slower than the bound of section 10.13 of the interface
+                      specification, would save a state that does not match its
+                      stream. No flag tells the sequencer that every shift has been
+                      taken. The case cannot arise while no suspension is requested
+                      (item 29).
 ====  ==============  ==============================================================
