@@ -200,19 +200,29 @@ Item  Kind            Reason
                       into return_poison_reg, -237.2 ps), partition 3's state
                       (-195.0 ps), the level decoder's context update (-182.1 ps)
                       and partition 2's tag count (-171.1 ps). Paths that did not
-                      change moved by up to 100 ps between runs. The design with the
-                      preemption units has not been synthesized whole. Two changes
-                      were taken back: kept count steps in jk_fifo moved the
-                      partition queues' late pop onto the stored count (-173.6 ps),
-                      and a held copy in the RAM wrapper took the forwarded-data
-                      enable of bank 2 (-51.7 ps) off the late read enable but put a
-                      select in front of the decoders' bank data (-143.1 ps). The
-                      reservation's channel into the claim (-59.2 to -110 ps) was
-                      not attempted, because the preemption policy changes the
-                      reservation's block choice there. The ideal-clock report takes
-                      wire loads by fan-out and leaves the nets of high fan-out
-                      unbuffered, and in the whole e2c4 layout of the release's RTL
-                      every path met the clock.
+                      change moved by up to 100 ps between runs. With the preemption
+                      units, ``make synth`` gives -158.4 ps (estimate -72 ps,
+                      1,266,266 cells, 268,173 registers, one run), its worst paths
+                      the reservation's channel in jk_sched_admit into the claim
+                      (-158.4 ps), which the policy's block choice lengthened, and
+                      the bypass bins of the decoders into their estimate updates
+                      (-152.0 ps). ``make synth-unit UNIT=jk_se`` gives -120.8 ps
+                      (estimate +50 ps) from the start input into the streams' line
+                      issue, which the resume added, and ``make synth-unit
+                      UNIT=jk_sched`` -101.9 ps (estimate +26 ps) from the retire's
+                      visible sequence into the admission's head, each one run.
+                      These paths have had no attempt. Two changes were taken back:
+                      kept count steps in jk_fifo moved the partition queues' late
+                      pop onto the stored count (-173.6 ps), and a held copy in the
+                      RAM wrapper took the forwarded-data enable of bank 2 (-51.7
+                      ps) off the late read enable but put a select in front of the
+                      decoders' bank data (-143.1 ps). The reservation's channel
+                      into the claim was not attempted, because the preemption
+                      policy was changing the reservation's block choice there at
+                      the time. The ideal-clock report takes wire loads by fan-out
+                      and leaves the nets of high fan-out unbuffered, and in the
+                      whole e2c4 layout of the release's RTL every path met the
+                      clock.
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
