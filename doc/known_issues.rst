@@ -488,23 +488,33 @@ Item  Kind            Reason
                       disable, a holder without credit, a suspended frame taking
                       over a narrower reservation, a stop with an older suspended
                       frame and a reset in mid-run. No suspension has run at the top
-                      level. A trial with suspend_ready connected ran
-                      top_preempt_basic in Verilator and still saw no suspension;
-                      its cause has not been found. The top-level tests
-                      top_preempt_basic, top_preempt_gangs, top_preempt_widths,
-                      top_preempt_save_error, top_preempt_restore_error,
-                      top_preempt_disable and top_preempt_run_clear compare every
-                      save area with the model at the first resume read, SUSPENDS
-                      with the suspensions seen and the error and mode-change
-                      outcomes, and they fail on their suspensions check alone in
-                      both simulators, as their lines in the test list say;
-                      top_preempt_off passes. The testbench's monitors count one
-                      start per frame, and top_preempt_registers sets PREEMPT
-                      without save expectations, so both need changes once
-                      suspensions happen. ENABLE or RUN cleared while a frame is
-                      suspending, stops with older and younger suspended frames, a
-                      reset during a save and a resume, top_preempt_random, and the
-                      suspend, resume, fairness and throughput figures with
+                      level. A trial with suspend_ready connected (the one line in
+                      jk_se that holds it at 0 replaced by the sequencer's own
+                      ready) ran top_preempt_basic in Verilator and still saw no
+                      suspension, because the policy's condition on the holder's
+                      credit closes before a request can be made (item 35). With
+                      that condition also removed, as an experiment, one frame was
+                      requested, saved, counted in SUSPENDS, resumed and finished,
+                      and the testbench found its save area equal to the model's and
+                      every record and count exact, but the test still failed its
+                      own expectation of two suspensions of one frame and a resume
+                      on other engines, which one frame suspending or suspended per
+                      channel and its single competing channel do not allow; the
+                      test's scenario needs changing with the policy. The top-level
+                      tests top_preempt_basic, top_preempt_gangs,
+                      top_preempt_widths, top_preempt_save_error,
+                      top_preempt_restore_error, top_preempt_disable and
+                      top_preempt_run_clear compare every save area with the model
+                      at the first resume read, SUSPENDS with the suspensions seen
+                      and the error and mode-change outcomes, and they fail on their
+                      suspensions check alone in both simulators, as their lines in
+                      the test list say; top_preempt_off passes. The testbench's
+                      monitors count one start per frame, and top_preempt_registers
+                      sets PREEMPT without save expectations, so both need changes
+                      once suspensions happen. ENABLE or RUN cleared while a frame
+                      is suspending, stops with older and younger suspended frames,
+                      a reset during a save and a resume, top_preempt_random, and
+                      the suspend, resume, fairness and throughput figures with
                       preemption are not built or measured.
 30    weakness        The scheduler checker's own count of the wait on a busy block
                       ends only at a frame of the holder placed on engines, as the
@@ -562,4 +572,25 @@ Item  Kind            Reason
                       stream. No flag tells the sequencer that every shift has been
                       taken. The case cannot arise while no suspension is requested
                       (item 29).
+35    weakness        A frame can be suspended only while the reservation's holder
+                      holds credit (section 10.9 of the interface specification),
+                      and that credit is short. The engines that a reservation holds
+                      idle are charged to the holder, and no channel gains a quantum
+                      while the holder waits and no other channel is selectable
+                      (section 10.2), so the holder's positive deficit lasts about
+                      its deficit at the reservation divided by its idle reserved
+                      engines, a few hundred cycles. A gang that starts beside a new
+                      reservation begins its first CTU, which it must before it
+                      qualifies, only after that (in top_preempt_basic channel 1
+                      reserved all eight engines with a deficit of +1,384 at cycle
+                      4,263, lost its credit at 4,542 with five engines idle, and
+                      channel 0's gangs began their first CTUs at 4,931 and 5,361),
+                      so none of its frames is ever requested. The rule is built as
+                      written. Preemption needs a change of the policy before it can
+                      be switched on, for example a holder's credit that counts from
+                      the reservation whatever its deficit for a bounded time, and
+                      the test scenarios need frames that the policy can cut. In the
+                      same run channel 0's 1-slice head reserved engine 0 at cycle
+                      277 and lost the reservation at 2,174 to an 8-slice frame of
+                      channel 1, and why it was dropped was not traced.
 ====  ==============  ==============================================================
