@@ -874,7 +874,7 @@ module tb_jk_cabac;
       if (seen !== entry_word(f, k)) begin
         if (mismatches == 0) begin
           report($sformatf(
-                 "%s: completion entry word %0d expected %08h seen %08h",
+                 "completion: %s: entry word %0d expected %08h seen %08h",
                  where,
                  k,
                  entry_word(
@@ -1100,13 +1100,13 @@ module tb_jk_cabac;
       if (offset == REG_IRQ_STATUS) continue;
       register_read(offset, value);
       if (value !== expected) begin
-        report($sformatf("register %03h expected %08h read %08h", offset, expected, value));
+        report($sformatf("registers: %03h expected %08h read %08h", offset, expected, value));
       end
       if (offset >= PAGE_BASE && (offset - PAGE_BASE) % PAGE_BYTES inside {CH_FRAMES_LO,
           CH_FAILED_LO, CH_BINS_LO}) begin
         register_read(offset + 4, value);
         if (value !== 32'd0)
-          report($sformatf("register %03h expected 0 read %08h", offset + 4, value));
+          report($sformatf("registers: %03h expected 0 read %08h", offset + 4, value));
       end
     end
 
@@ -1141,7 +1141,7 @@ module tb_jk_cabac;
       if (seen !== expected_words[k][63:0]) begin
         if (waited == 0) begin
           report($sformatf(
-                 "output ring word at %h expected %016h seen %016h",
+                 "output ring: word at %h expected %016h seen %016h",
                  address,
                  expected_words[k][63:0],
                  seen
@@ -1150,7 +1150,7 @@ module tb_jk_cabac;
         waited++;
       end
     end
-    if (waited > 1) report($sformatf("%0d output ring words differ in all", waited));
+    if (waited > 1) report($sformatf("output ring: %0d words differ in all", waited));
   endtask
 
   task automatic report_rates();
