@@ -57,9 +57,9 @@ module jk_regs #(
     output wire [ `JK_MAX_CHANNELS*5-1:0] ring_size_log2,
 
     // Preemption controls
-    output wire [    NUM_CHANNELS-1:0] channel_preempt,
+    output wire [       NUM_CHANNELS-1:0] channel_preempt,
     output wire [`JK_MAX_CHANNELS*28-1:0] save_base,
-    output wire [                 31:0] preempt_threshold,
+    output wire [                   31:0] preempt_threshold,
 
     // State from the scheduler
     input wire [NUM_CHANNELS*16-1:0] desc_consumer,
@@ -881,7 +881,7 @@ module jk_regs #(
   endgenerate
 
   assign config_write_value = w_data_reg;
-  assign preempt_threshold = preempt_threshold_reg;
+  assign preempt_threshold  = preempt_threshold_reg;
 
   // Unused inputs of the AXI4-Lite port
   wire unused_inputs = &{1'b0, s_axil_awprot, s_axil_arprot, s_axil_wstrb};

@@ -115,15 +115,15 @@ module jk_sched #(
     input wire [                 NUM_ENGINES*6-1:0] bins_decoded,
 
     // Suspension
-    output wire [                NUM_ENGINES-1:0] suspend_request,
-    output wire [                NUM_ENGINES-1:0] suspend_group_valid,
-    output wire [              NUM_ENGINES*8-1:0] suspend_group,
-    input  wire [                NUM_ENGINES-1:0] suspend_ready,
+    output wire [            NUM_ENGINES-1:0] suspend_request,
+    output wire [            NUM_ENGINES-1:0] suspend_group_valid,
+    output wire [          NUM_ENGINES*8-1:0] suspend_group,
+    input  wire [            NUM_ENGINES-1:0] suspend_ready,
     input  wire [NUM_ENGINES*REMAINING_W-1:0] remaining_bits,
-    input  wire [                NUM_ENGINES-1:0] suspend_answer_valid,
-    input  wire [                NUM_ENGINES-1:0] suspend_answer_take,
-    input  wire [              NUM_ENGINES*8-1:0] suspend_answer_group,
-    input  wire [                NUM_ENGINES-1:0] suspend_done,
+    input  wire [            NUM_ENGINES-1:0] suspend_answer_valid,
+    input  wire [            NUM_ENGINES-1:0] suspend_answer_take,
+    input  wire [          NUM_ENGINES*8-1:0] suspend_answer_group,
+    input  wire [            NUM_ENGINES-1:0] suspend_done,
 
     // Neighbor routing
     output wire [             NUM_ENGINES-1:0] engine_owned,

@@ -52,7 +52,7 @@ module jk_sched_admit #(
     // Suspended frames as heads, and their resume
     input  wire [       NUM_CHANNELS-1:0] channel_resumable,
     input  wire [     NUM_CHANNELS*2-1:0] resume_slices_log2,
-    input  wire [     `JK_ADDR_W-1:0] resume_address,
+    input  wire [         `JK_ADDR_W-1:0] resume_address,
     input  wire [                   31:0] resume_length,
     input  wire [          `JK_ROW_W-1:0] resume_rows,
     input  wire [                   31:0] resume_region_start,
@@ -281,9 +281,9 @@ module jk_sched_admit #(
   // ---------------------------------------------------------------------------
   // Heads, with a suspended frame ahead of the descriptor slots
   // ---------------------------------------------------------------------------
-  wire [NUM_CHANNELS-1:0] own_ready = head_ready | channel_resumable;
-  wire [NUM_CHANNELS-1:0] own_error = head_error & ~channel_resumable;
-  reg [NUM_CHANNELS*2-1:0] own_slices_log2;
+  wire [  NUM_CHANNELS-1:0] own_ready = head_ready | channel_resumable;
+  wire [  NUM_CHANNELS-1:0] own_error = head_error & ~channel_resumable;
+  reg  [NUM_CHANNELS*2-1:0] own_slices_log2;
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       own_slices_log2[c*2+:2] = channel_resumable[c] ? resume_slices_log2[c*2+:2] :

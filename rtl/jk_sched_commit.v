@@ -48,19 +48,19 @@ module jk_sched_commit #(
     output wire [`JK_CHANNEL_W-1:0] desc_take_channel,
 
     // Suspended frames as heads, and their resume
-    input  wire [     NUM_CHANNELS-1:0] channel_resumable,
-    input  wire [   NUM_CHANNELS*2-1:0] resume_slices_log2,
-    input  wire [       `JK_ADDR_W-1:0] resume_address,
-    input  wire [                 31:0] resume_length,
-    input  wire [        `JK_ROW_W-1:0] resume_rows,
-    input  wire [                 31:0] resume_region_start,
-    input  wire [                 31:0] resume_region_big,
-    input  wire [                 31:0] resume_region_small,
-    input  wire [                  2:0] resume_region_split,
-    input  wire [           SLOT_W-1:0] resume_slot,
+    input  wire [       NUM_CHANNELS-1:0] channel_resumable,
+    input  wire [     NUM_CHANNELS*2-1:0] resume_slices_log2,
+    input  wire [         `JK_ADDR_W-1:0] resume_address,
+    input  wire [                   31:0] resume_length,
+    input  wire [          `JK_ROW_W-1:0] resume_rows,
+    input  wire [                   31:0] resume_region_start,
+    input  wire [                   31:0] resume_region_big,
+    input  wire [                   31:0] resume_region_small,
+    input  wire [                    2:0] resume_region_split,
+    input  wire [             SLOT_W-1:0] resume_slot,
     input  wire [`JK_MAX_CHANNELS*28-1:0] save_base,
-    output wire                         resume_fire,
-    output wire [    `JK_CHANNEL_W-1:0] resume_channel,
+    output wire                           resume_fire,
+    output wire [      `JK_CHANNEL_W-1:0] resume_channel,
 
     // Frame of each started gang
     output wire [`JK_CHANNEL_W-1:0] gang_start_channel,
@@ -355,9 +355,7 @@ module jk_sched_commit #(
   // A suspended frame resumes whatever ENABLE, STOPPED and its slot head
   wire commit_valid = (state_reg == STATE_COMMIT) && run &&
       (chosen_resume || (chosen_enable && !chosen_stopped && chosen_ready));
-  wire [`JK_ADDR_W-1:0] chosen_save_address = {
-    save_base[chosen_reg*28+:28], 12'd0
-  };
+  wire [`JK_ADDR_W-1:0] chosen_save_address = {save_base[chosen_reg*28+:28], 12'd0};
   wire chosen_holder = reserve_valid && (reserve_channel == chosen_reg);
 
   // Lowest free slot
@@ -412,27 +410,27 @@ module jk_sched_commit #(
   // Read, commit and start
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg            <= STATE_IDLE;
-      chosen_reg           <= {`JK_CHANNEL_W{1'b0}};
-      frame_address_reg    <= {`JK_ADDR_W{1'b0}};
-      frame_length_reg     <= 32'd0;
-      frame_slices_reg     <= 2'd0;
-      frame_rows_reg       <= {`JK_ROW_W{1'b0}};
-      frame_bin_cap_reg    <= {`JK_BIN_CAP_W{1'b0}};
-      frame_watchdog_reg   <= 32'd0;
-      frame_base_reg       <= {`JK_ENGINE_W{1'b0}};
-      frame_mask_reg       <= {`JK_MAX_ENGINES{1'b0}};
-      frame_big_reg        <= 32'd0;
-      frame_small_reg      <= 32'd0;
-      frame_split_reg      <= 3'd0;
-      cursor_reg           <= 32'd0;
-      allocation_start_reg <= 32'd0;
-      slice_reg            <= {`JK_ENGINE_W{1'b0}};
-      start_valid_reg      <= {NUM_ENGINES{1'b0}};
-      frame_resume_reg     <= 1'b0;
-      frame_save_reg       <= {`JK_ADDR_W{1'b0}};
+      state_reg              <= STATE_IDLE;
+      chosen_reg             <= {`JK_CHANNEL_W{1'b0}};
+      frame_address_reg      <= {`JK_ADDR_W{1'b0}};
+      frame_length_reg       <= 32'd0;
+      frame_slices_reg       <= 2'd0;
+      frame_rows_reg         <= {`JK_ROW_W{1'b0}};
+      frame_bin_cap_reg      <= {`JK_BIN_CAP_W{1'b0}};
+      frame_watchdog_reg     <= 32'd0;
+      frame_base_reg         <= {`JK_ENGINE_W{1'b0}};
+      frame_mask_reg         <= {`JK_MAX_ENGINES{1'b0}};
+      frame_big_reg          <= 32'd0;
+      frame_small_reg        <= 32'd0;
+      frame_split_reg        <= 3'd0;
+      cursor_reg             <= 32'd0;
+      allocation_start_reg   <= 32'd0;
+      slice_reg              <= {`JK_ENGINE_W{1'b0}};
+      start_valid_reg        <= {NUM_ENGINES{1'b0}};
+      frame_resume_reg       <= 1'b0;
+      frame_save_reg         <= {`JK_ADDR_W{1'b0}};
       frame_region_start_reg <= 32'd0;
-      frame_slot_reg       <= {SLOT_W{1'b0}};
+      frame_slot_reg         <= {SLOT_W{1'b0}};
     end else begin
       start_valid_reg <= {NUM_ENGINES{1'b0}};
       case (state_reg)

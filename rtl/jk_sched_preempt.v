@@ -16,12 +16,12 @@ module jk_sched_preempt #(
     input wire rst_n,
 
     // Configuration
-    input wire [                 NUM_CHANNELS-1:0] channel_enable,
-    input wire [                 NUM_CHANNELS-1:0] channel_preempt,
-    input wire [                             31:0] preempt_threshold,
+    input wire [              NUM_CHANNELS-1:0] channel_enable,
+    input wire [              NUM_CHANNELS-1:0] channel_preempt,
+    input wire [                          31:0] preempt_threshold,
     input wire [NUM_CHANNELS*`JK_DEFICIT_W-1:0] deficit,
-    input wire [                 NUM_CHANNELS-1:0] deficit_positive,
-    input wire [                 NUM_CHANNELS-1:0] credit_hold,
+    input wire [              NUM_CHANNELS-1:0] deficit_positive,
+    input wire [              NUM_CHANNELS-1:0] credit_hold,
 
     // Head-of-line reservation
     input wire                       reserve_valid,
@@ -29,18 +29,18 @@ module jk_sched_preempt #(
     input wire [`JK_MAX_ENGINES-1:0] reserve_mask,
 
     // Gang starts with the frame's own fields
-    input wire                          gang_start,
-    input wire [      `JK_ENGINE_W-1:0] gang_start_base,
-    input wire [     `JK_CHANNEL_W-1:0] gang_start_channel,
-    input wire [        `JK_ADDR_W-1:0] gang_start_address,
-    input wire [                  31:0] gang_start_length,
-    input wire [         `JK_ROW_W-1:0] gang_start_rows,
-    input wire [                   1:0] gang_start_slices_log2,
-    input wire [                  31:0] gang_start_region_start,
-    input wire [                  31:0] gang_start_region_big,
-    input wire [                  31:0] gang_start_region_small,
-    input wire [                   2:0] gang_start_region_split,
-    input wire [            SLOT_W-1:0] gang_start_slot,
+    input wire                     gang_start,
+    input wire [ `JK_ENGINE_W-1:0] gang_start_base,
+    input wire [`JK_CHANNEL_W-1:0] gang_start_channel,
+    input wire [   `JK_ADDR_W-1:0] gang_start_address,
+    input wire [             31:0] gang_start_length,
+    input wire [    `JK_ROW_W-1:0] gang_start_rows,
+    input wire [              1:0] gang_start_slices_log2,
+    input wire [             31:0] gang_start_region_start,
+    input wire [             31:0] gang_start_region_big,
+    input wire [             31:0] gang_start_region_small,
+    input wire [              2:0] gang_start_region_split,
+    input wire [       SLOT_W-1:0] gang_start_slot,
 
     // Gang phases
     input wire [NUM_ENGINES-1:0] gang_running,
@@ -51,14 +51,14 @@ module jk_sched_preempt #(
     input wire [NUM_ENGINES*`JK_ENGINE_W-1:0] engine_gang_base,
 
     // Engine side
-    output wire [              NUM_ENGINES-1:0] suspend_request,
-    output wire [              NUM_ENGINES-1:0] suspend_group_valid,
-    output wire [            NUM_ENGINES*8-1:0] suspend_group,
-    input  wire [              NUM_ENGINES-1:0] suspend_ready,
+    output wire [            NUM_ENGINES-1:0] suspend_request,
+    output wire [            NUM_ENGINES-1:0] suspend_group_valid,
+    output wire [          NUM_ENGINES*8-1:0] suspend_group,
+    input  wire [            NUM_ENGINES-1:0] suspend_ready,
     input  wire [NUM_ENGINES*REMAINING_W-1:0] remaining_bits,
-    input  wire [              NUM_ENGINES-1:0] suspend_answer_valid,
-    input  wire [              NUM_ENGINES-1:0] suspend_answer_take,
-    input  wire [            NUM_ENGINES*8-1:0] suspend_answer_group,
+    input  wire [            NUM_ENGINES-1:0] suspend_answer_valid,
+    input  wire [            NUM_ENGINES-1:0] suspend_answer_take,
+    input  wire [          NUM_ENGINES*8-1:0] suspend_answer_group,
 
     // Suspension state per gang base and per channel
     output wire [ NUM_ENGINES-1:0] suspend_taken,
@@ -69,20 +69,20 @@ module jk_sched_preempt #(
     output wire [       SLOTS-1:0] slot_suspended,
 
     // Suspended frames as heads, and their resume and discard
-    input  wire [NUM_CHANNELS-1:0] suspended_discard,
-    output wire [NUM_CHANNELS-1:0] channel_resumable,
+    input  wire [  NUM_CHANNELS-1:0] suspended_discard,
+    output wire [  NUM_CHANNELS-1:0] channel_resumable,
     output wire [NUM_CHANNELS*2-1:0] resume_slices_log2,
-    input  wire                     resume_fire,
-    input  wire [`JK_CHANNEL_W-1:0] resume_channel,
-    input  wire [NUM_CHANNELS-1:0] allocation_reset,
-    output wire [   `JK_ADDR_W-1:0] resume_address,
-    output wire [             31:0] resume_length,
-    output wire [    `JK_ROW_W-1:0] resume_rows,
-    output wire [             31:0] resume_region_start,
-    output wire [             31:0] resume_region_big,
-    output wire [             31:0] resume_region_small,
-    output wire [              2:0] resume_region_split,
-    output wire [       SLOT_W-1:0] resume_slot
+    input  wire                      resume_fire,
+    input  wire [ `JK_CHANNEL_W-1:0] resume_channel,
+    input  wire [  NUM_CHANNELS-1:0] allocation_reset,
+    output wire [    `JK_ADDR_W-1:0] resume_address,
+    output wire [              31:0] resume_length,
+    output wire [     `JK_ROW_W-1:0] resume_rows,
+    output wire [              31:0] resume_region_start,
+    output wire [              31:0] resume_region_big,
+    output wire [              31:0] resume_region_small,
+    output wire [               2:0] resume_region_split,
+    output wire [        SLOT_W-1:0] resume_slot
 );
 
   // ---------------------------------------------------------------------------
@@ -101,24 +101,24 @@ module jk_sched_preempt #(
   // bit counts of the request cycle and the next, which the rule allows
   localparam integer REQUEST_STAGES = 3;
 
-  integer b;
-  integer c;
-  integer e;
-  integer k;
+  integer                     b;
+  integer                     c;
+  integer                     e;
+  integer                     k;
 
   // ---------------------------------------------------------------------------
   // Frame of each gang, kept by its base engine
   // ---------------------------------------------------------------------------
-  reg [ `JK_CHANNEL_W-1:0] gang_channel_reg[0:`JK_MAX_ENGINES-1];
-  reg [    `JK_ADDR_W-1:0] gang_address_reg[0:`JK_MAX_ENGINES-1];
-  reg [              31:0] gang_length_reg [0:`JK_MAX_ENGINES-1];
-  reg [     `JK_ROW_W-1:0] gang_rows_reg   [0:`JK_MAX_ENGINES-1];
-  reg [               1:0] gang_slices_reg [0:`JK_MAX_ENGINES-1];
-  reg [              31:0] gang_start_reg  [0:`JK_MAX_ENGINES-1];
-  reg [              31:0] gang_big_reg    [0:`JK_MAX_ENGINES-1];
-  reg [              31:0] gang_small_reg  [0:`JK_MAX_ENGINES-1];
-  reg [               2:0] gang_split_reg  [0:`JK_MAX_ENGINES-1];
-  reg [        SLOT_W-1:0] gang_slot_reg   [0:`JK_MAX_ENGINES-1];
+  reg     [`JK_CHANNEL_W-1:0] gang_channel_reg[0:`JK_MAX_ENGINES-1];
+  reg     [   `JK_ADDR_W-1:0] gang_address_reg[0:`JK_MAX_ENGINES-1];
+  reg     [             31:0] gang_length_reg [0:`JK_MAX_ENGINES-1];
+  reg     [    `JK_ROW_W-1:0] gang_rows_reg   [0:`JK_MAX_ENGINES-1];
+  reg     [              1:0] gang_slices_reg [0:`JK_MAX_ENGINES-1];
+  reg     [             31:0] gang_start_reg  [0:`JK_MAX_ENGINES-1];
+  reg     [             31:0] gang_big_reg    [0:`JK_MAX_ENGINES-1];
+  reg     [             31:0] gang_small_reg  [0:`JK_MAX_ENGINES-1];
+  reg     [              2:0] gang_split_reg  [0:`JK_MAX_ENGINES-1];
+  reg     [       SLOT_W-1:0] gang_slot_reg   [0:`JK_MAX_ENGINES-1];
 
   // Kept for all eight bases, so that any engine index selects an entry
   always @(posedge clk) begin
@@ -152,22 +152,20 @@ module jk_sched_preempt #(
   // ---------------------------------------------------------------------------
   // Channel state
   // ---------------------------------------------------------------------------
-  reg [  NUM_CHANNELS-1:0] suspending_reg;
-  reg [  NUM_CHANNELS-1:0] suspended_reg;
-  reg [  `JK_ENGINE_W-1:0] suspend_base_reg [0:NUM_CHANNELS-1];
+  reg [NUM_CHANNELS-1:0] suspending_reg;
+  reg [NUM_CHANNELS-1:0] suspended_reg;
+  reg [`JK_ENGINE_W-1:0] suspend_base_reg[0:NUM_CHANNELS-1];
 
   // Deficit below -T, registered
-  reg [  NUM_CHANNELS-1:0] below_reg;
+  reg [NUM_CHANNELS-1:0] below_reg;
   always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (!rst_n) begin
         below_reg[c] <= 1'b0;
       end else begin
-        below_reg[c] <= $signed(
-            {deficit[c*`JK_DEFICIT_W+`JK_DEFICIT_W-1], deficit[c*`JK_DEFICIT_W+:`JK_DEFICIT_W]}
-        ) + $signed(
-            {{(`JK_DEFICIT_W - 31) {1'b0}}, preempt_threshold}
-        ) < 0;
+        below_reg[c] <= $signed({deficit[c*`JK_DEFICIT_W+`JK_DEFICIT_W-1],
+                                 deficit[c*`JK_DEFICIT_W+:`JK_DEFICIT_W]}) +
+            $signed({{(`JK_DEFICIT_W - 31) {1'b0}}, preempt_threshold}) < 0;
       end
     end
   end
@@ -184,8 +182,8 @@ module jk_sched_preempt #(
   always @(*) begin
     for (b = 0; b < NUM_ENGINES; b = b + 1) begin
       gang_mask[b] = (8'hFF >> (4'd8 - (4'd1 << gang_slices_reg[b]))) << b;
-      channel_of = gang_channel_reg[b];
-      qualify[b] = 1'b0;
+      channel_of   = gang_channel_reg[b];
+      qualify[b]   = 1'b0;
       for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
         if (channel_of == c[`JK_CHANNEL_W-1:0]) begin
           qualify[b] = gang_running[b] && !gang_error[b] && channel_enable[c] &&
@@ -267,8 +265,7 @@ module jk_sched_preempt #(
         for (e = 0; e < 8; e = e + 1) engine_bits_reg[k][e] <= engine_bits_reg[k-1][e];
       end
       for (e = 0; e < 4; e = e + 1) begin
-        pair_bits_reg[1][e] <= {1'b0, engine_bits_reg[0][2*e]} +
-            {1'b0, engine_bits_reg[0][2*e+1]};
+        pair_bits_reg[1][e] <= {1'b0, engine_bits_reg[0][2*e]} + {1'b0, engine_bits_reg[0][2*e+1]};
         pair_bits_reg[2][e] <= pair_bits_reg[1][e];
       end
       for (e = 0; e < 2; e = e + 1) begin

@@ -588,22 +588,22 @@ module jk_sched_retire #(
     end
   end
 
-  assign retire_valid     = retire_valid_reg;
-  assign retire_channel   = retire_channel_reg;
-  assign retire_failed    = retire_failed_reg;
-  assign visible_valid    = visible_valid_reg;
-  assign visible_channel  = visible_channel_reg;
-  assign visible_tag      = visible_tag_reg;
-  assign visible_status   = visible_status_reg;
-  assign stop_valid       = stop_valid_reg;
-  assign stop_channel     = stop_channel_reg;
-  assign stop_tag         = stop_tag_reg;
-  assign stop_status      = stop_status_reg;
+  assign retire_valid      = retire_valid_reg;
+  assign retire_channel    = retire_channel_reg;
+  assign retire_failed     = retire_failed_reg;
+  assign visible_valid     = visible_valid_reg;
+  assign visible_channel   = visible_channel_reg;
+  assign visible_tag       = visible_tag_reg;
+  assign visible_status    = visible_status_reg;
+  assign stop_valid        = stop_valid_reg;
+  assign stop_channel      = stop_channel_reg;
+  assign stop_tag          = stop_tag_reg;
+  assign stop_status       = stop_status_reg;
 
-  assign slot_free        = ~slot_valid_reg;
-  assign allocation_reset = channel_drop;
+  assign slot_free         = ~slot_valid_reg;
+  assign allocation_reset  = channel_drop;
   assign suspended_discard = discard_bits;
-  assign pool_used        = pool_used_reg;
+  assign pool_used         = pool_used_reg;
 
   generate
     for (h = 0; h < NUM_CHANNELS; h = h + 1) begin : gen_channel

@@ -321,7 +321,7 @@ module jk_se_neighbor #(
   end
 
   assign line_read_data = save_data_reg;
-  assign line_row_end = row_end_written_reg;
+  assign line_row_end   = row_end_written_reg;
 
   // ===========================================================================
   // Wavefront and the above properties of partition 0
