@@ -83,8 +83,8 @@ module jk_se_resume #(
   localparam [PHASE_W-1:0] PHASE_FAILED = 3'd6;
 
   // Save area offsets in 64-byte lines
-  localparam [33:0] STATE_LINE_OFFSET = 34'd128;
-  localparam [33:0] LINE_LINE_OFFSET = 34'd136;
+  localparam [33:0] STATE_LINE_OFFSET = `JK_SAVE_STATE_OFFSET / 64;
+  localparam [33:0] LINE_LINE_OFFSET = `JK_SAVE_LINE_OFFSET / 64;
 
   // Reads: 16 lines of the context block, 1 of the state block, then up to
   // 16 of the line-buffer block; two beats each

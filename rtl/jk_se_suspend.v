@@ -82,8 +82,8 @@ module jk_se_suspend (
   localparam [PHASE_W-1:0] PHASE_DONE = 3'd6;
 
   // Save area offsets in 8-byte words
-  localparam [36:0] STATE_WORD_OFFSET = 37'd1024;
-  localparam [36:0] LINE_WORD_OFFSET = 37'd1088;
+  localparam [36:0] STATE_WORD_OFFSET = `JK_SAVE_STATE_OFFSET / 8;
+  localparam [36:0] LINE_WORD_OFFSET = `JK_SAVE_LINE_OFFSET / 8;
   localparam [2:0] STATE_WORDS_LAST = 3'd7;
 
   // Cycles that partition 0 is held after a request, until the boundary
