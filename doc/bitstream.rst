@@ -71,10 +71,11 @@ zero in all five entries.
 2.3 Header Checks
 -----------------
 
-Every violation of sections 2.1 and 2.2 is a HEADER error, as is a header or
-table read that returns poisoned data. The descriptor's slice count must equal
-S and the descriptor's row count must equal R, and R must equal
-ceil(height / 64). A frame with a HEADER error produces no records.
+Every violation of sections 2.1 and 2.2 is a HEADER error, as is a poisoned
+beat that holds header or table bytes. A poisoned beat of the header read that
+holds neither is ignored. The descriptor's slice count must equal S and the
+descriptor's row count must equal R, and R must equal ceil(height / 64). A
+frame with a HEADER error produces no records.
 
 3. Arithmetic Coding
 ====================
@@ -661,10 +662,11 @@ and the watchdog (DESC 1, WRITE 10, WATCHDOG 11).
 Every bin counts toward the bin cap (context, bypass and terminate bins, not
 the initialization). Bin number cap + 1 of a partition in a CTU raises BINCAP
 before it is decoded, so a partition's error in a CTU is always the first in
-its own bin order. An error in the context image (any of its 64-byte reads
+its own bin order. BINCAP also comes before the OVERRUN of a partition with L
+equal to zero. An error in the context image (any of its 64-byte reads
 refused by the window gives WINDOW, else any poisoned beat gives READ) is
-located at CTU (0, 0), partition 0. The initialization of a partition
-belongs to the slice's first CTU.
+located at CTU (0, 0), partition 0, and comes before every stream error. The
+initialization of a partition belongs to the slice's first CTU.
 
 8.2 Result of a Bad Frame
 -------------------------

@@ -271,7 +271,8 @@ The access types used below are as follows.
 5.2 Global Page
 ---------------
 
-The global page holds the registers below.
+The global page holds the registers below. Bits not listed read as zero and
+are ignored on write, so CONTROL bits 31:1 read as zero.
 
 .. table:: Global registers
 
@@ -381,20 +382,27 @@ registers so that software can set both rings' positions while the channel is
 disabled and idle. A write of OUT_PRODUCER also sets the point from which the
 next reservation is made.
 
-LAST_TAG and LAST_STATUS hold the tag and status word (section 8) of the last
-frame of the channel that became visible, or of the frame whose completion
-write failed.
+LAST_TAG and LAST_STATUS hold the tag and status word (section 8) of the frame
+of the channel that last became visible or whose completion write last failed
+for good (section 10.7), whichever happened later. An older frame made
+visible after the failure therefore replaces the failed one. When both
+happen in the same cycle, the failed frame is shown.
 
 FRAMES counts frames that retired, that is frames whose completion entry write
 ended, successfully or not. FAILED counts those of them whose status is not
 OK, WRITE included. BINS adds, every cycle, the bins decoded by every engine
 running a frame of the channel. CYCLES adds, every cycle, the number of
-engines that belong to gangs running frames of the channel, from admission to
-the cycle the gang is freed, and from each resume to the cycle the gang is
-freed again. SUSPENDS counts the channel's completed suspensions (section
-10.9). It is a 32-bit count that wraps at 2^32, and a read of it leaves the
-high-word latch (section 5.5) unchanged. The counters are cleared only by
-reset.
+engines that belong to gangs running frames of the channel, which are the
+ENGINE_BUSY bits of those gangs. A gang's bits are set from the cycle after
+its admission or resume until the cycle in which it is freed. At a frame end
+that is the fifth cycle after the write response of the frame's completion
+entry (its last attempt), and ENGINE_BUSY shows the engines free from the next
+cycle. The admission comes before the gang's header reads, but the wait from
+it to their addresses at the port depends on the read arbitration and on
+m_axi_arready, and is free. SUSPENDS counts the channel's completed
+suspensions (section 10.9). It is a 32-bit count that wraps at 2^32, and a
+read of it leaves the high-word latch (section 5.5) unchanged. The counters
+are cleared only by reset.
 
 5.4 Configuration and Enable
 ----------------------------
@@ -459,11 +467,12 @@ irq is high while any bit of IRQ_STATUS is set together with its bit in
 IRQ_ENABLE. It is a registered output and follows a change of IRQ_STATUS or
 IRQ_ENABLE one cycle later.
 
-IRQ_STATUS.COMPLETE of channel c is set when the channel's OUT_PRODUCER
-advances. IRQ_STATUS.ERROR of channel c is set when a frame with a status
-other than OK becomes visible, and when a completion write of the channel
-fails for good. Writing 1 to a bit clears it. When the block sets a bit in
-the same cycle as software clears it, the bit stays set.
+IRQ_STATUS.COMPLETE of channel c is set when the block advances the channel's
+OUT_PRODUCER. A software write of OUT_PRODUCER does not set it.
+IRQ_STATUS.ERROR of channel c is set when a frame with a status other than OK
+becomes visible, and when a completion write of the channel fails for good.
+Writing 1 to a bit clears it. When the block sets a bit in the same cycle as
+software clears it, the bit stays set.
 
 6. Descriptors
 ==============
@@ -476,7 +485,8 @@ with n in DESC_SIZE (0 to 15). The producer and consumer indices are
 free-running 16-bit counts that wrap at 2^16. Entry i lies at DESC_BASE +
 32 x (i mod 2^n). The ring holds descriptors from the consumer index up to,
 not including, the producer index. Software must keep the producer index no
-more than 2^n ahead of the consumer index and must never move it back.
+more than 2^n ahead of the consumer index and must never move it back, except
+while the channel is disabled and idle (section 10.7).
 
 The block holds at most two fetched descriptors per channel, in the channel's
 head slot and next slot. The head slot always holds the descriptor at the
@@ -596,6 +606,15 @@ IRQ_STATUS.COMPLETE of the channel is set. A frame that retires before an
 older frame of its channel waits for it. OUT_PRODUCER therefore always points
 at the entry of the oldest frame not yet visible, and it never passes an
 entry that has not been written.
+
+The block makes frames visible one at a time, at most one every second cycle
+over all channels. Counted from the later of the write response of the frame's
+completion entry and those of its older frames, OUT_PRODUCER passes the frame
+within 8 + 2k cycles, and IRQ_STATUS.COMPLETE is set one cycle later, where k
+is the number of frames made visible ahead of it in that time. Completion
+entries are issued at most one every third cycle, so k is at most 3F + 2
+(section 10.1) and the bound is at most 205 cycles in every build. Every frame
+observed in verification became visible within 100 cycles.
 
 The host reads the completion entry at OUT_CONSUMER, then the records of each
 slice, and then advances OUT_CONSUMER by the reservation size given in the
@@ -976,19 +995,49 @@ responses, so late data never reaches the next frame.
 The frame's result is the one of the Bitstream Format, section 8.2. The block
 keeps the earliest error reported by the gang's engines, in raster order and
 then rank, and broadcasts it to every engine of the gang. The error becomes
-final in the cycle in which every engine of the gang has stopped. From that
-cycle until the completion entry's write response is received and the gang is
-freed takes at most 2,000 cycles, with a memory whose read and write latency
-is at most 400 cycles. The time from the first error flag to the cycle the
-error becomes final is not bounded, because older CTUs of the frame are still
-decoded in it. The testbench reports both intervals for every bad frame.
+final in the cycle in which every engine of the gang has stopped. WRITE,
+WATCHDOG and RESTORE stop the gang at once. For an error located at a CTU,
+older CTUs of the frame are still decoded before the error becomes final, so
+the time from the first error flag to that cycle is not bounded. The gang is
+freed once every read of the gang has returned, every write has its response
+and the completion entry's write response has been received.
+
+With a memory whose read and write latency is at most 400 cycles, the frame
+retires and its gang is freed within 2,000 cycles of the event given below
+for its status.
+
+.. table:: Start of the retire bound
+
+   ===========================  ==============================================
+   Status                       Counted from
+   ===========================  ==============================================
+   WRITE                        the failing write response (SLVERR or DECERR)
+                                of a record or save write of the frame
+   WATCHDOG                     the cycle in which an engine of the gang fires
+                                its watchdog
+   HEADER                       the last beat of the gang's header reads
+   WINDOW or READ of the        the poisoned image beat, or the cycle in which
+   context image                an image read is refused
+   other stream errors          the later of the gang's last read beat and its
+                                last record write response
+   RESTORE                      the failing read response or the refusal
+                                (section 10.12)
+   DESC                         the take of the frame (see below)
+   ===========================  ==============================================
+
+The testbench reports, for every bad frame, the time from the first error
+flag to the cycle in which the error becomes final and from that cycle to the
+retire.
 
 A frame whose descriptor check failed still needs the 64 bytes of its
 completion entry and is retired without engines, in order with the other
 frames of its channel. Its error is detected when it is taken from the head
 with those 64 bytes reserved (desc_take_valid, section 10.2), because until
-then a disable can still discard it. It retires within 2,000 cycles of that
-cycle, with the same memory.
+then a disable can still discard it. The take follows the data of the frame's
+descriptor read after the descriptor check and the frame's turn at its
+channel's head, and the length of that wait is free. In verification, the DESC
+frames of a channel that sent only failing descriptors retired within 467
+cycles of the return of their descriptor reads.
 
 10.5 Context Load
 -----------------
@@ -1073,20 +1122,31 @@ empty.
 10.7 Completion Write Failure
 -----------------------------
 
-A completion entry whose write fails is written again, up to three attempts
-in all. When the third attempt fails, the frame retires with status WRITE and
-is never made visible, so OUT_PRODUCER stays at its entry. The gang is freed,
-the channel's ENABLE is cleared, STATUS.STOPPED and STATUS.WRITE_FAILED are
-set, LAST_TAG and LAST_STATUS report the frame with status WRITE, and
+A completion entry whose write fails is written again, up to three attempts in
+all. When the third attempt fails, the frame retires with status WRITE and is
+never made visible, so OUT_PRODUCER stays at its entry. The gang is freed, the
+channel's ENABLE is cleared, STATUS.STOPPED and STATUS.WRITE_FAILED are set,
+LAST_TAG and LAST_STATUS report the frame with status WRITE, and
 IRQ_STATUS.ERROR of the channel is set. Older frames of the channel still
-become visible. Frames of the channel in flight run to completion, and those
-younger than the failed one are discarded without becoming visible (a
-suspended one without resuming, section 10.11), and both
-descriptor slots are emptied as at a disable. When none is left, the
-allocation point returns to OUT_PRODUCER, STOPPED is cleared and the channel
-reports IDLE. DESC_CONSUMER counts the discarded frames, so software rewrites
-it to submit them again. A head-of-line reservation held for the channel is
-dropped in the cycle after STOPPED is set (section 10.2).
+become visible, and each one then replaces the failed frame in LAST_TAG and
+LAST_STATUS (section 5.3). Frames of the channel in flight run to completion,
+and those younger than the failed one are discarded without becoming visible
+(a suspended one without resuming, section 10.11), and both descriptor slots
+are emptied as at a disable. When none is left, the allocation point returns
+to OUT_PRODUCER, STOPPED is cleared and the channel reports IDLE. A
+head-of-line reservation held for the channel is dropped in the cycle after
+STOPPED is set (section 10.2).
+
+DESC_CONSUMER counts the discarded frames, and software may already have
+reused their ring entries. To submit the failed and discarded frames again
+once the channel reports IDLE, software writes their descriptors again from
+the failed frame's index, then writes that index to DESC_CONSUMER and enables
+the channel. When DESC_PRODUCER is more than 2^n ahead of the failed frame's
+index, those descriptors do not fit the ring beside the later ones. Software
+then first writes DESC_PRODUCER back to at most the failed frame's index plus
+2^n, which is allowed while the channel is disabled and idle because the block
+fetches nothing then, and submits the later descriptors again once the ring
+has room.
 
 10.8 Suspension and Resume
 --------------------------
