@@ -329,8 +329,9 @@ class FrameDecode:
     decoded row by row in raster order.
 
     decode_rows(end) decodes up to row end (exclusive) and returns False once
-    the frame has failed, with the error in result. next_row is the first
-    row not yet decoded. The decoders, the property map and the slices' used
+    the frame has failed, with the error in result. A failed frame stays
+    stopped at its first error (Bitstream Format, section 8.2), so a later
+    call decodes nothing. next_row is the first row not yet decoded. The decoders, the property map and the slices' used
     record bytes are the state that crosses a row boundary.
     """
 
@@ -374,6 +375,8 @@ class FrameDecode:
         return self.bins_before + sum(d.total_bins for ds in self.decoders for d in ds)
 
     def decode_rows(self, end):
+        if self.failed:
+            return False
         result, slices, columns = self.result, self.slices, self.columns
         for row in range(self.next_row, min(end, self.rows)):
             s = row % slices
