@@ -27,13 +27,15 @@ target, not built or weakness.
 ====  ==============  ==============================================================
 Item  Kind            Reason
 ====  ==============  ==============================================================
-1     failing test    top_fairness fails in Verilator. The weight-1 channels' worst
-                      windows of 100 frames were 5.84 % and 4.86 % over their share
-                      and those of the weight-2 and weight-4 channels 0.45 % and
-                      1.12 % (``make test-all`` on the release commit). In the team
-                      simulator the same test passes (3.35, 4.79, 1.04 and 1.32 %),
-                      and its line in the test list marks it as failing in Verilator
-                      only. The held-credit rule of section 10.2 of the interface
+1     failing test    top_fairness fails in Verilator on channel 0. The weight-1
+                      channels' worst windows of 100 frames were 5.84 % and 4.86 %
+                      over their share and those of the weight-2 and weight-4
+                      channels 0.45 % and 1.12 % (``make test-all`` on the release
+                      commit), so only channel 0 exceeds the tolerance of 5 %. In
+                      the team simulator the same test passes (3.35, 4.79, 1.04 and
+                      1.32 %). Its line in the test list takes, in Verilator only,
+                      the fairness error of channel 0 above its share and no other
+                      error. The held-credit rule of section 10.2 of the interface
                       specification is built as written. The test prints the bound
                       of that rule computed from its own frames, one largest frame
                       of the channel with the idle engines of its reservation plus
@@ -52,13 +54,15 @@ Item  Kind            Reason
                       attempts at the figure, and the second was not kept.
 2     failing test    top_desc_flood fails in Verilator on its rate check against a
                       control run: channel 2 ran 5.42 % faster than in a run of the
-                      same three channels without the flood, against 5 %. In the
-                      team simulator the rates held within -2.06 to +0.55 %, and the
-                      test passes there. In both simulators the engines were in use
-                      0.957 and 0.964 of the backlogged interval against the test's
-                      0.85, and all 900 DESC frames that the generator sends were
-                      taken and retired, at most 423 cycles after being taken from
-                      the head (466 and 467 after their check), against 2,000
+                      same three channels without the flood, against 5 %. Its line
+                      in the test list takes, in Verilator only, the isolation error
+                      of channel 2 faster than the control run and no other error.
+                      In the team simulator the rates held within -2.06 to +0.55 %,
+                      and the test passes there. In both simulators the engines were
+                      in use 0.957 and 0.964 of the backlogged interval against the
+                      test's 0.85, and all 900 DESC frames that the generator sends
+                      were taken and retired, at most 423 cycles after being taken
+                      from the head (466 and 467 after their check), against 2,000
                       (``make test`` in Verilator on the current RTL, and a run of
                       the test alone in the team simulator). The three channels are
                       backlogged, so each one's rate depends on the order in which
@@ -502,19 +506,20 @@ Item  Kind            Reason
                       channel and its single competing channel do not allow; the
                       test's scenario needs changing with the policy. The top-level
                       tests top_preempt_basic, top_preempt_gangs,
-                      top_preempt_widths, top_preempt_save_error,
-                      top_preempt_restore_error, top_preempt_disable and
-                      top_preempt_run_clear compare every save area with the model
-                      at the first resume read, SUSPENDS with the suspensions seen
-                      and the error and mode-change outcomes, and they fail on their
-                      suspensions check alone in both simulators, as their lines in
-                      the test list say; top_preempt_off passes. The testbench's
-                      monitors count one start per frame, and top_preempt_registers
-                      sets PREEMPT without save expectations, so both need changes
-                      once suspensions happen. ENABLE or RUN cleared while a frame
-                      is suspending, stops with older and younger suspended frames,
-                      a reset during a save and a resume, top_preempt_random, and
-                      the suspend, resume, fairness and throughput figures with
+                      top_preempt_widths, top_preempt_error_row,
+                      top_preempt_save_error, top_preempt_restore_error,
+                      top_preempt_disable and top_preempt_run_clear compare every
+                      save area with the model at the first resume read, SUSPENDS
+                      with the suspensions seen and the error and mode-change
+                      outcomes, and they fail on their suspensions check alone in
+                      both simulators, as their lines in the test list say;
+                      top_preempt_off passes. The testbench's monitors count one
+                      start per frame, and top_preempt_registers sets PREEMPT
+                      without save expectations, so both need changes once
+                      suspensions happen. ENABLE or RUN cleared while a frame is
+                      suspending, stops with older and younger suspended frames, a
+                      reset during a save and a resume, top_preempt_random, and the
+                      suspend, resume, fairness and throughput figures with
                       preemption are not built or measured.
 30    weakness        The scheduler checker's own count of the wait on a busy block
                       ends only at a frame of the holder placed on engines, as the
@@ -535,21 +540,6 @@ Item  Kind            Reason
                       fails on a lost record was shown only through a changed
                       expected ring word, and on a WATCHDOG retire through a
                       watchdog limit of 40.
-32    failing test    top_preempt_error_row fails in both simulators on the location
-                      of a READ error, besides its suspensions check of item 29. A
-                      poisoned stream beat at byte 384 of partition 2 of its frame
-                      is reported by the block at row 8, column 0, and by the
-                      reference model at row 8, column 1 with 33 committed CTUs, so
-                      the completion entry, LAST_STATUS and five output ring words
-                      differ. The case does not depend on preemption. Its generator
-                      takes only beats for which the model's location agrees with
-                      its own committed CTU count (Bitstream Format, section 8.2),
-                      and on this frame the model's location often disagreed with
-                      its count (a beat at byte 448 of partition 4 gave row 9,
-                      column 0 with 39 CTUs, where the block gave column 3), so the
-                      model is as likely at fault as the block. Neither has been
-                      analyzed yet. The test's line in the test list names these
-                      checks.
 33    weakness        Two rules of the suspension policy are built more narrowly
                       than the interface specification states. A frame qualifies
                       only when its whole length, from the descriptor, is below 2^29

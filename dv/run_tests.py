@@ -122,11 +122,14 @@ OPTIMIZATION_LEVELS = ("O0", "O1", "O2", "Os")
 # every simulator when left out) and the checks that fail (xfail_checks=
 # fairness,jk_regs_checker). A check is the word before the first colon of an
 # error message, spaces written as underscores, or the file stem of a checker
-# that reports an assertion. The run counts as the known failure only if it
-# reached the testbench's closing line and every error line belongs to a
-# listed check, so a watchdog, a crash or a record mismatch still fails. In a
-# simulator it is not listed for, the test must pass, and a listed run that
-# passes fails make test until its item and its xfail are taken out.
+# that reports an assertion. An entry CHECK/TEXT takes only the messages of
+# that check whose text after the check's colon starts with TEXT, spaces
+# again written as underscores (fairness/channel_0_above_its_share). The run
+# counts as the known failure only if it reached the testbench's closing line
+# and every error line belongs to a listed entry, so a watchdog, a crash or a
+# record mismatch still fails. In a simulator it is not listed for, the test
+# must pass, and a listed run that passes fails make test until its item and
+# its xfail are taken out.
 XFAIL_SIMULATORS = ("verilator", "team")
 EXPECTED_VERDICTS = ("PASS", "XFAIL")
 CLOSING_LINE = re.compile(r"^\s*\d+ frames checked, \d+ errors, \d+ cycles\s*$")
@@ -170,6 +173,9 @@ def read_test_list(path):
             raise SystemExit(f"{path}:{number}: a known failure must name its checks (xfail_checks=)")
         if not xfail and ("xfail_in" in options or "xfail_checks" in options):
             raise SystemExit(f"{path}:{number}: xfail_in and xfail_checks need xfail:reason")
+        if "xfail_checks" in options and any(
+                not check for check, _, _ in xfail_entries(options["xfail_checks"])):
+            raise SystemExit(f"{path}:{number}: xfail_checks takes CHECK or CHECK/TEXT entries")
         if any(name not in XFAIL_SIMULATORS for name in options.get("xfail_in", "").split(",") if name):
             raise SystemExit(f"{path}:{number}: xfail_in takes {', '.join(XFAIL_SIMULATORS)}")
         names.add(words[0])
@@ -302,7 +308,8 @@ def run_command(command, cwd, log_path, timeout, usage=None):
 
 
 def error_checks(line):
-    """The check name and the reporting file's stem of one error line."""
+    """The check name and the reporting file's stem of one error line, and
+    its message after the check name with spaces as underscores."""
     text = ERROR_LINE.sub("", line, count=1).lstrip(": ").strip()
     stem = ""
     location = LOCATION.match(text)
@@ -311,7 +318,15 @@ def error_checks(line):
         text = text[location.end():]
     text = ASSERTION.sub("", text, count=1)
     name = CHECK_NAME.match(text)
-    return {name.group("name").replace(" ", "_") if name else "", stem} - {""}
+    if name:
+        text = text[name.end():]
+    checks = {name.group("name").replace(" ", "_") if name else "", stem} - {""}
+    return checks, text.strip().replace(" ", "_")
+
+
+def xfail_entries(listing):
+    """(check, "/", text) of each entry of an xfail_checks value."""
+    return [entry.partition("/") for entry in listing.split(",")]
 
 
 def listed_failing(test, simulator):
@@ -333,12 +348,13 @@ def known_failure(test, simulator, outcome):
     lines = Path(outcome.log).read_text(errors="replace").splitlines() if outcome.log else []
     if not any(CLOSING_LINE.match(line) for line in lines):
         return False, "ended before the testbench's closing line"
-    expected = set(test.options["xfail_checks"].split(","))
+    entries = xfail_entries(test.options["xfail_checks"])
     errors = [line for line in lines if ERROR_LINE.match(line) and not COUNT_LINE.search(line)]
     if not errors:
         return False, "no error line"
     for line in errors:
-        if not error_checks(line) & expected:
+        checks, message = error_checks(line)
+        if not any(check in checks and message.startswith(text) for check, _, text in entries):
             return False, f"unlisted error: {line.strip()}"
     return True, ""
 

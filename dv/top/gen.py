@@ -1654,11 +1654,10 @@ def poison_in_rows(system, case, channel, index, rows):
                                   len(system.outcomes[channel]), system.num_engines,
                                   system.max_width, system.failing_lines,
                                   capturing_decode(case.saves))[index]
-            # The committed CTUs must be those before the error's CTU
-            # (Bitstream Format, section 8.2); a beat whose model result
-            # breaks that is passed over
-            if (outcome.status == READ and outcome.row in rows
-                    and outcome.ctus[0] == outcome.row * columns + outcome.column):
+            if outcome.status == READ and outcome.row in rows:
+                # The committed CTUs are those before the error's CTU
+                # (Bitstream Format, section 8.2)
+                assert outcome.ctus[0] == outcome.row * columns + outcome.column, outcome.ctus
                 return outcome.row
             for address in range(beat, beat + 32):
                 system.memory.poison.pop(address, None)

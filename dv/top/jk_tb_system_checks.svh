@@ -376,8 +376,9 @@
                          c, window));
       end else if (worst_deviation > tolerance) begin
         report($sformatf(
-               "fairness: channel %0d share %0.4f in frames %0d to %0d, target %0.4f (%0.1f %%)",
+               "fairness: channel %0d %s its share, %0.4f in frames %0d to %0d, target %0.4f (%0.1f %%)",
                c,
+               worst_share > target ? "above" : "below",
                worst_share,
                worst_first,
                worst_first + window - 1,
@@ -1087,8 +1088,9 @@
                          c, reference_span[c], channel_span(c)));
       end
       if (rate_checked && (change > limit || change < -limit)) begin
-        report($sformatf("isolation: channel %0d moved %0.2f %% against the clean run", c,
-                         100.0 * change));
+        report($sformatf("isolation: channel %0d %s by %0.2f %% than in the clean run", c,
+                         change > 0.0 ? "faster" : "slower",
+                         100.0 * (change > 0.0 ? change : -change)));
       end
       if (get("isolation_conditions") != 0) begin
         below_share(c);
