@@ -50,6 +50,7 @@ from dv.model.casefile import MEMORY_BASE  # noqa: E402
 from dv.model.register_rules import (ENABLE, IDLE, LOCKED, PREEMPT, REFUSED,  # noqa: E402
                                      SAVE_GRANULES, RegisterModel)
 from dv.model.ring import GRANULE  # noqa: E402
+from dv.top.cases_poisoned_reads import test_poisoned_reads  # noqa: E402
 
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
@@ -1785,6 +1786,7 @@ TESTS = {
     "top_preempt_restore_error": test_preempt_restore_error,
     "top_preempt_disable": test_preempt_disable,
     "top_preempt_run_clear": test_preempt_run_clear,
+    "top_poisoned_reads": test_poisoned_reads,
 }
 
 
