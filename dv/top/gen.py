@@ -50,6 +50,7 @@ from dv.model.casefile import MEMORY_BASE  # noqa: E402
 from dv.model.register_rules import (ENABLE, IDLE, LOCKED, PREEMPT, REFUSED,  # noqa: E402
                                      SAVE_GRANULES, RegisterModel)
 from dv.model.ring import GRANULE  # noqa: E402
+from dv.top.cases_poisoned_reads import test_poisoned_reads  # noqa: E402
 
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
@@ -1654,11 +1655,10 @@ def poison_in_rows(system, case, channel, index, rows):
                                   len(system.outcomes[channel]), system.num_engines,
                                   system.max_width, system.failing_lines,
                                   capturing_decode(case.saves))[index]
-            # The committed CTUs must be those before the error's CTU
-            # (Bitstream Format, section 8.2); a beat whose model result
-            # breaks that is passed over
-            if (outcome.status == READ and outcome.row in rows
-                    and outcome.ctus[0] == outcome.row * columns + outcome.column):
+            if outcome.status == READ and outcome.row in rows:
+                # The committed CTUs are those before the error's CTU
+                # (Bitstream Format, section 8.2)
+                assert outcome.ctus[0] == outcome.row * columns + outcome.column, outcome.ctus
                 return outcome.row
             for address in range(beat, beat + 32):
                 system.memory.poison.pop(address, None)
@@ -1786,6 +1786,7 @@ TESTS = {
     "top_preempt_restore_error": test_preempt_restore_error,
     "top_preempt_disable": test_preempt_disable,
     "top_preempt_run_clear": test_preempt_run_clear,
+    "top_poisoned_reads": test_poisoned_reads,
 }
 
 
