@@ -40,7 +40,8 @@ The units are listed below in data-flow order.
    jk_sched            1                      descriptor fetch and checks, deficit
                                               selection, head-of-line reservation, gang
                                               allocation, frame control, completion order
-   jk_gang             1                      neighbor routing inside every gang
+   jk_gang             1                      neighbor routing and gang-wide status
+                                              inside every gang
    jk_se               NUM_ENGINES            slice engine
    jk_bsfe             1 per engine           header checks, five prefetch streams
    jk_ctx              1 per engine           five context banks and the image loader
@@ -430,9 +431,18 @@ inputs, so no other partition or engine is blocked by it.
 ----------
 
 Each partition counts its bins in the current CTU and raises BINCAP instead
-of decoding bin number cap + 1. The watchdog counts consecutive cycles in
-which the engine has work and nothing advances, and raises WATCHDOG at the
-programmed limit.
+of decoding bin number cap + 1. The watchdog of an engine counts consecutive
+cycles in which the engine has work and no engine of its gang advances, and
+raises WATCHDOG at the programmed limit. An engine advances in a cycle in
+which a partition decodes a bin or finishes a CTU, the record assembler takes
+a record, commits a CTU or passes a record to its lane, the neighbor port
+moves a property, or a read returns to the engine. jk_gang forms the OR over
+each gang from registered copies, so the count restarts at once when the
+engine advances and two cycles after another engine of the gang does. A slice
+that waits for the rows of the slices above it therefore never fires while
+they are decoded, and a hung partition, a memory that stops answering or a
+neighbor that never delivers is detected once every engine of the gang has
+stopped.
 
 5. Memory Interface
 ===================
@@ -563,6 +573,8 @@ the AXI stream rules.
                                committed_bytes, committed_ctus
    Frame stop (jk_sched to     frame_stop_valid, frame_stop_row,
    jk_se)                      frame_stop_column, frame_stop_rank
+   Gang status (jk_se to       progress, and gang_progress back to each
+   jk_gang and back)           engine
    Suspension (jk_sched to     suspend_request, suspend_group_valid,
    jk_se)                      suspend_group, and start_resume and
                                start_save_address with a start

@@ -241,6 +241,10 @@ module jk_cabac #(
   wire [                          NUM_ENGINES-1:0] neighbor_in_row_end;
   wire [                          NUM_ENGINES-1:0] neighbor_in_to_line_buffer;
 
+  // Progress of each engine, and of its gang
+  wire [                          NUM_ENGINES-1:0] engine_progress;
+  wire [                          NUM_ENGINES-1:0] gang_progress;
+
   // Preemption between the scheduler, the engines and the record writer
   wire [                          NUM_ENGINES-1:0] engine_start_resume;
   wire [               NUM_ENGINES*`JK_ADDR_W-1:0] engine_start_save_address;
@@ -547,7 +551,9 @@ module jk_cabac #(
       .m_neighbor_data          (neighbor_in_data),
       .m_neighbor_column        (neighbor_in_column),
       .m_neighbor_row_end       (neighbor_in_row_end),
-      .m_neighbor_to_line_buffer(neighbor_in_to_line_buffer)
+      .m_neighbor_to_line_buffer(neighbor_in_to_line_buffer),
+      .engine_progress          (engine_progress),
+      .gang_progress            (gang_progress)
   );
 
   jk_memif #(
@@ -735,6 +741,8 @@ module jk_cabac #(
           .bins_decoded             (bins_decoded[e*6+:6]),
           .busy                     (engine_active[e]),
           .partition_bins           (partition_bins[e*15+:15]),
+          .progress                 (engine_progress[e]),
+          .gang_progress            (gang_progress[e]),
           .suspend_request          (engine_suspend_request[e]),
           .suspend_group_valid      (engine_suspend_group_valid[e]),
           .suspend_group            (engine_suspend_group[e*8+:8]),

@@ -1,6 +1,6 @@
 // =============================================================================
 // jk_gang.v
-// Registered neighbor-property crossbar between gang engines
+// Neighbor crossbar and gang-wide status between engines
 // =============================================================================
 
 `include "jk_defs.vh"
@@ -29,7 +29,11 @@ module jk_gang #(
     output wire [NUM_ENGINES*`JK_RECORD_W-1:0] m_neighbor_data,
     output wire [NUM_ENGINES*`JK_COLUMN_W-1:0] m_neighbor_column,
     output wire [             NUM_ENGINES-1:0] m_neighbor_row_end,
-    output wire [             NUM_ENGINES-1:0] m_neighbor_to_line_buffer
+    output wire [             NUM_ENGINES-1:0] m_neighbor_to_line_buffer,
+
+    // Progress, gathered over the engine's gang
+    input  wire [NUM_ENGINES-1:0] engine_progress,
+    output wire [NUM_ENGINES-1:0] gang_progress
 );
 
   localparam ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
@@ -54,6 +58,7 @@ module jk_gang #(
   reg     [   NUM_ENGINES-1:0] source_reg      [0:NUM_ENGINES-1];
   reg     [   NUM_ENGINES-1:0] destination_reg [0:NUM_ENGINES-1];
   reg     [   NUM_ENGINES-1:0] first_reg;
+  reg     [   NUM_ENGINES-1:0] member_reg      [0:NUM_ENGINES-1];
 
   reg     [  `JK_ENGINE_W-1:0] base;
   reg     [  `JK_ENGINE_W-1:0] last;
@@ -61,6 +66,9 @@ module jk_gang #(
   reg     [ENGINE_INDEX_W-1:0] next_source     [0:NUM_ENGINES-1];
   reg     [ENGINE_INDEX_W-1:0] next_destination[0:NUM_ENGINES-1];
   reg     [   NUM_ENGINES-1:0] next_first;
+  reg     [   NUM_ENGINES-1:0] next_member     [0:NUM_ENGINES-1];
+  reg     [               1:0] size_log2;
+  reg     [   NUM_ENGINES-1:0] size_mask;
 
   always @(*) begin
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
@@ -71,6 +79,11 @@ module jk_gang #(
       next_destination[e] = (index == last) ? base[ENGINE_INDEX_W-1:0] :
           index[ENGINE_INDEX_W-1:0] + 1'b1;
       next_first[e] = index == base;
+      // The size is taken modulo 2^NUM_ENGINES, so a gang of every engine
+      // gets the whole mask
+      size_log2 = engine_owned[e] ? engine_gang_size_log2[e*2+:2] : 2'd0;
+      size_mask = (ENGINE_ONE << (4'd1 << size_log2)) - ENGINE_ONE;
+      next_member[e] = size_mask << base;
     end
   end
 
@@ -80,10 +93,12 @@ module jk_gang #(
         source_reg[e]      <= ENGINE_ONE << e;
         destination_reg[e] <= ENGINE_ONE << e;
         first_reg[e]       <= 1'b1;
+        member_reg[e]      <= ENGINE_ONE << e;
       end else begin
         source_reg[e]      <= ENGINE_ONE << next_source[e];
         destination_reg[e] <= ENGINE_ONE << next_destination[e];
         first_reg[e]       <= next_first[e];
+        member_reg[e]      <= next_member[e];
       end
     end
   end
@@ -160,5 +175,24 @@ module jk_gang #(
       assign s_neighbor_ready[h] = |(queue_room & destination_reg[h]);
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Gang-wide progress
+  // ---------------------------------------------------------------------------
+  // The input is an engine register, and the result is registered here, so
+  // the path does not cross the engine array in one cycle
+  reg [NUM_ENGINES-1:0] progress_reg;
+
+  always @(posedge clk) begin
+    for (e = 0; e < NUM_ENGINES; e = e + 1) begin
+      if (!rst_n) begin
+        progress_reg[e] <= 1'b0;
+      end else begin
+        progress_reg[e] <= |(engine_progress & member_reg[e]);
+      end
+    end
+  end
+
+  assign gang_progress = progress_reg;
 
 endmodule

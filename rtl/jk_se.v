@@ -48,6 +48,10 @@ module jk_se #(
     output wire                    busy,
     output wire [            14:0] partition_bins,
 
+    // Gang-wide progress
+    output wire progress,
+    input  wire gang_progress,
+
     // Suspension
     input  wire        suspend_request,
     input  wire        suspend_group_valid,
@@ -331,6 +335,18 @@ module jk_se #(
   wire engine_progress = (part_bins != {(PARTITIONS * 3) {1'b0}}) || (|part_ctu_done_valid) ||
       assembler_progress || neighbor_progress || (return_valid && return_mine);
 
+  // Registered before it crosses the engine array to the gang
+  reg progress_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      progress_reg <= 1'b0;
+    end else begin
+      progress_reg <= engine_progress;
+    end
+  end
+
+  assign progress = progress_reg;
+
   jk_se_control control (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -387,6 +403,7 @@ module jk_se #(
       .assembler_done        (assembler_done),
       .neighbor_done         (neighbor_done),
       .progress              (engine_progress),
+      .gang_progress         (gang_progress),
       .boundary_valid        (boundary_valid),
       .boundary_row          (boundary_row),
       .watchdog_pause        (watchdog_pause),

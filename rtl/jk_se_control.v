@@ -78,6 +78,7 @@ module jk_se_control (
     input wire                    assembler_done,
     input wire                    neighbor_done,
     input wire                    progress,
+    input wire                    gang_progress,
 
     // Suspension and resume
     input  wire                 boundary_valid,
@@ -240,7 +241,10 @@ module jk_se_control (
   // The watchdog rests from the boundary until the gang is freed, and from
   // a resume until the slice starts on its restored state
   wire watchdog_rest = watchdog_pause || (state_reg == STATE_SAVE) || (resume_reg && !started_reg);
-  wire watchdog_fire = working && !progress && !own_locked_reg && !watchdog_rest &&
+  // Progress of any engine of the gang restarts the count, because a slice
+  // can wait far longer than the limit for the rows of the slices above it
+  wire watchdog_progress = progress || gang_progress;
+  wire watchdog_fire = working && !watchdog_progress && !own_locked_reg && !watchdog_rest &&
       (watchdog_limit_reg != 32'd0) && (watchdog_count_reg == watchdog_limit_reg);
 
   // ===========================================================================
@@ -322,7 +326,7 @@ module jk_se_control (
     end
 
     // Watchdog
-    if (!working || progress || own_locked_reg || watchdog_rest) begin
+    if (!working || watchdog_progress || own_locked_reg || watchdog_rest) begin
       watchdog_count_next = 32'd0;
     end else begin
       watchdog_count_next = watchdog_count_reg + 32'd1;

@@ -16,6 +16,8 @@ module jk_se_control_checker (
     input wire                    bsfe_abort,
     input wire                    load_start_issue,
     input wire                    load_pending_reg,
+    input wire                    progress,
+    input wire                    gang_progress,
     input wire                    watchdog_fire,
     input wire [            31:0] watchdog_count_reg,
     input wire [            31:0] watchdog_limit_reg,
@@ -88,6 +90,10 @@ module jk_se_control_checker (
                    watchdog_limit_reg != 32'd0)
   else $error("jk_se_control: watchdog fired away from its limit");
 
+  watchdog_no_progress :
+  assert property (watchdog_fire |-> !progress && !gang_progress)
+  else $error("jk_se_control: watchdog fired while an engine of the gang progressed");
+
   watchdog_status :
   assert property (watchdog_fire |=> own_locked_reg && own_status_reg == `JK_STATUS_WATCHDOG && halt)
   else $error("jk_se_control: watchdog fired without its error and halt");
@@ -135,6 +141,8 @@ bind jk_se_control jk_se_control_checker jk_se_control_checker_instance (
     .bsfe_abort        (bsfe_abort),
     .load_start_issue  (load_start_issue),
     .load_pending_reg  (load_pending_reg),
+    .progress          (progress),
+    .gang_progress     (gang_progress),
     .watchdog_fire     (watchdog_fire),
     .watchdog_count_reg(watchdog_count_reg),
     .watchdog_limit_reg(watchdog_limit_reg),

@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_jk_gang.sv
-// Neighbor routes for gangs of one, two, four and eight engines
+// Neighbor routes and gang-wide progress for gangs of every size
 // =============================================================================
 
 module tb_jk_gang;
@@ -36,6 +36,8 @@ module tb_jk_gang;
   wire [ NE*7-1:0] m_neighbor_column;
   wire [   NE-1:0] m_neighbor_row_end;
   wire [   NE-1:0] m_neighbor_to_line_buffer;
+  reg  [   NE-1:0] engine_progress;
+  wire [   NE-1:0] gang_progress;
 
   jk_gang #(
       .NUM_ENGINES(NE)
@@ -55,7 +57,9 @@ module tb_jk_gang;
       .m_neighbor_data          (m_neighbor_data),
       .m_neighbor_column        (m_neighbor_column),
       .m_neighbor_row_end       (m_neighbor_row_end),
-      .m_neighbor_to_line_buffer(m_neighbor_to_line_buffer)
+      .m_neighbor_to_line_buffer(m_neighbor_to_line_buffer),
+      .engine_progress          (engine_progress),
+      .gang_progress            (gang_progress)
   );
 
   // Gang of each engine as the test set it: base, size, owned
@@ -301,6 +305,45 @@ module tb_jk_gang;
     end
   endtask
 
+  // ===========================================================================
+  // Gang-wide progress
+  // ===========================================================================
+  function automatic bit same_gang(int d, int k);
+    if (!gang_owned[d]) return k == d;
+    return k >= gang_base[d] && k < gang_base[d] + gang_size[d];
+  endfunction
+
+  // One cycle after the inputs, each engine sees the OR of its gang's
+  // progress
+  task automatic check_status_once(string name, bit [NE-1:0] progress);
+    bit want_progress;
+    engine_progress = progress;
+    @(negedge clk);
+    for (int d = 0; d < NE; d++) begin
+      want_progress = 1'b0;
+      for (int k = 0; k < NE; k++) begin
+        if (same_gang(d, k)) want_progress |= progress[k];
+      end
+      checks++;
+      if (gang_progress[d] !== want_progress) begin
+        $error("%s: engine %0d sees gang progress %0d, expected %0d (progress %b)", name, d,
+               gang_progress[d], want_progress, progress);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic check_status(string name);
+    for (int e = 0; e < NE; e++) begin
+      check_status_once(name, NE'(1) << e);
+    end
+    check_status_once(name, '0);
+    for (int round = 0; round < 64; round++) begin
+      check_status_once(name, NE'($urandom) & NE'($urandom));
+    end
+    engine_progress = '0;
+  endtask
+
   task automatic check_gangs(string name);
     ready_percent = 100;
     sending = 1'b0;
@@ -316,7 +359,8 @@ module tb_jk_gang;
     scoring = 1'b0;
     s_neighbor_valid = '0;
     s_neighbor_row_end = '0;
-    $display("%s routes checked", name);
+    check_status(name);
+    $display("%s routes and progress checked", name);
   endtask
 
   initial begin
@@ -328,6 +372,7 @@ module tb_jk_gang;
     s_neighbor_column = 0;
     s_neighbor_row_end = 0;
     m_neighbor_ready = 0;
+    engine_progress = 0;
     send_percent = 0;
     ready_percent = 100;
     repeat (3) @(negedge clk);

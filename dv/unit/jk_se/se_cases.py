@@ -94,6 +94,8 @@ CHECK_RUN_AHEAD = 1
 REPORT_RATE = 2
 REPORT_BUDGET = 4
 REPORT_TREE = 8
+GANG_WAIT = 16
+GANG_STALL = 32
 
 FIELDS = ("memory_beats", "window_base", "window_limit", "frame_address", "frame_length",
           "slices_log2", "slice_index", "rows", "bin_cap", "region_bytes", "image_address",
@@ -448,6 +450,13 @@ def main_cases():
                   slice_index=0, neighbor_mode=NEIGHBOR_LINE))
     idle = frame_case(128, 128, 4, 20, "typical", "idle")
     add(SliceCase("idle_slice", idle, slice_index=3, neighbor_mode=NEIGHBOR_FIFO))
+
+    # The previous engine decodes far longer than the watchdog limit before
+    # its first neighbor word, and in the second case then stalls for good
+    add(SliceCase("gang_wait", two, slice_index=1, neighbor_mode=NEIGHBOR_FIFO),
+        watchdog_limit=3000, flags=GANG_WAIT)
+    add(SliceCase("gang_stall", two, slice_index=1, neighbor_mode=NEIGHBOR_FIFO),
+        watchdog_limit=3000, flags=GANG_STALL, expect_watchdog=True)
 
     # Watchdog: the memory stops answering, in the slice and in the image load
     dog = frame_case(256, 128, 1, 21, "typical", "dog")

@@ -39,6 +39,12 @@ module tb_jk_se #(
   localparam int REPORT_RATE = 2;
   localparam int REPORT_BUDGET = 4;
   localparam int REPORT_TREE = 8;
+  localparam int GANG_WAIT = 16;
+  localparam int GANG_STALL = 32;
+
+  // Cycles the previous engine of a gang case decodes before its first
+  // neighbor word, or before it stalls
+  localparam int GANG_WAIT_CYCLES = 12_000;
 
   // Bins per engine-cycle that every busy engine needs for 10 bins per cycle
   // over sixteen 2160p channels in 4 slices
@@ -79,6 +85,8 @@ module tb_jk_se #(
   wire  [                5:0] bins_decoded;
   wire                        busy;
   wire  [               14:0] partition_bins;
+  wire                        progress;
+  logic                       gang_progress = 1'b0;
 
   logic                       frame_stop_valid = 1'b0;
   logic [      `JK_ROW_W-1:0] frame_stop_row = '0;
@@ -185,6 +193,8 @@ module tb_jk_se #(
       .bins_decoded             (bins_decoded),
       .busy                     (busy),
       .partition_bins           (partition_bins),
+      .progress                 (progress),
+      .gang_progress            (gang_progress),
       .suspend_request          (suspend_request),
       .suspend_group_valid      (suspend_group_valid),
       .suspend_group            (suspend_group),
@@ -577,6 +587,7 @@ module tb_jk_se #(
   logic sink_ready = 1'b0;
   int columns = 1;
   int feed_limit = 0;
+  longint feed_from = 0;
   logic feed_valid = 1'b0;
   logic [71:0] feed_word = '0;
 
@@ -625,7 +636,7 @@ module tb_jk_se #(
         feed_valid <= 1'b0;
         in_sent <= in_sent + 1;
         if (in_sent + 1 == cs.neighbor_in) in_done_cycle <= case_cycle;
-      end else if (!feed_valid && in_sent < feed_limit && $urandom_range(
+      end else if (!feed_valid && in_sent < feed_limit && case_cycle >= feed_from && $urandom_range(
               9
           ) < 3 && (cs.neighbor_mode == NEIGHBOR_FIFO || in_sent < above_pops + columns)) begin
         feed_valid <= 1'b1;
@@ -669,6 +680,23 @@ module tb_jk_se #(
       frame_stop_valid <= valid;
       {frame_stop_row, frame_stop_column, frame_stop_rank} <= key;
     end
+  end
+
+  // ===========================================================================
+  // Rest of the gang
+  // ===========================================================================
+  // Registered like the gang-wide OR. In a gang case the previous engine
+  // decodes until it has sent its last word, or in a stalled gang for
+  // GANG_WAIT_CYCLES, with no word sent.
+  logic other_progress;
+  always @* begin
+    if ((cs.flags & GANG_WAIT) != 0) other_progress = in_sent < cs.neighbor_in;
+    else if ((cs.flags & GANG_STALL) != 0) other_progress = case_cycle < GANG_WAIT_CYCLES;
+    else other_progress = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    gang_progress <= progress || (case_active && other_progress);
   end
 
   // ===========================================================================
@@ -794,6 +822,7 @@ module tb_jk_se #(
     int records_checked;
     int suspended;
     int first_ends;
+    longint fired_at;
 
     slices = 1 << cs.slices_log2;
     for (int i = 0; i < MAX_BEATS; i++) memory[i] = '0;
@@ -849,6 +878,8 @@ module tb_jk_se #(
     // The previous engine of a suspended gang stops at the end of its row of
     // the group
     feed_limit = (cs.suspend_group != 0) ? cs.suspend_group * columns : cs.neighbor_in;
+    if ((cs.flags & GANG_STALL) != 0) feed_limit = 0;
+    feed_from = ((cs.flags & GANG_WAIT) != 0) ? longint'(GANG_WAIT_CYCLES) : 0;
     s_neighbor_to_line_buffer <= (cs.neighbor_mode != NEIGHBOR_FIFO);
 
     // Start the slice
@@ -886,6 +917,7 @@ module tb_jk_se #(
     end
     if (cs.expect_mode == EXPECT_WATCHDOG) begin
       while (!(error_valid && error_status == `JK_STATUS_WATCHDOG) && !slice_done) @(posedge clk);
+      fired_at = case_cycle;
       repeat (20) @(posedge clk);
     end else begin
       while (!slice_done) @(posedge clk);
@@ -930,6 +962,15 @@ module tb_jk_se #(
       default: begin
         check("error_status", longint'(error_status), `JK_STATUS_WATCHDOG);
         check("error_rank", longint'(error_rank), 5);
+        // A stalled gang fires one limit after its last progress, give or
+        // take the registered gang-wide OR
+        if ((cs.flags & GANG_STALL) != 0 &&
+            (fired_at < longint'(GANG_WAIT_CYCLES) + cs.watchdog_limit ||
+             fired_at > longint'(GANG_WAIT_CYCLES) + cs.watchdog_limit + 16)) begin
+          $error("%s: watchdog fired at cycle %0d, the gang progressed until cycle %0d", cs.name,
+                 fired_at, GANG_WAIT_CYCLES);
+          errors++;
+        end
       end
     endcase
 
