@@ -73,6 +73,7 @@ EXPECT_OTHER = 3
 EXPECT_WATCHDOG = 4
 EXPECT_ABORT = 5
 EXPECT_RESTORE = 6
+EXPECT_GANG_HEADER = 7
 
 # Faults of a suspension case
 FAULT_NONE = 0
@@ -97,6 +98,10 @@ REPORT_TREE = 8
 GANG_WAIT = 16
 GANG_STALL = 32
 
+# Delay of the frame stop after this engine's header check when another
+# engine's check fails
+GANG_HEADER_DELAY = 300
+
 FIELDS = ("memory_beats", "window_base", "window_limit", "frame_address", "frame_length",
           "slices_log2", "slice_index", "rows", "bin_cap", "region_bytes", "image_address",
           "watchdog_limit", "latency_fixed", "dead_after", "lane_mode", "neighbor_mode",
@@ -120,6 +125,7 @@ class SliceCase:
     dead_after: int = 0
     flags: int = 0
     expect_watchdog: bool = False
+    other_header: bool = False
     stop_delay: int = 0
     abort_at: int = 0
     suspend_at: int = 0
@@ -171,6 +177,39 @@ def syntax_variant(case, slice_index, partition):
     return variant
 
 
+def last_slice_variants(case):
+    """HEADER errors in the last slice's table entries alone, with slice 0's
+    entries and the frame header valid."""
+    slices = case.descriptor.slices
+    last = slices - 1
+    variants = []
+    if slices > case.encoded.rows:
+        variant = case.copy("last_idle_length")
+        offset, _ = variant.table_entry(last, 4)
+        variant.set_table_entry(last, 4, offset, 2)
+        variants.append(variant)
+    coded = [p for p in range(corrupt.PARTITIONS) if case.table_entry(last, p)[1] > 0]
+    if coded:
+        variant = case.copy("last_offset_alignment")
+        offset, length = variant.table_entry(last, coded[0])
+        variant.set_table_entry(last, coded[0], offset + 8, length)
+        variants.append(variant)
+        variant = case.copy("last_length_past_end")
+        offset, _ = variant.table_entry(last, coded[-1])
+        variant.set_table_entry(last, coded[-1], offset, case.descriptor.length - offset + 1)
+        variants.append(variant)
+    first_beat = (corrupt.TABLE_OFFSET + 8 * corrupt.PARTITIONS) // BEAT_BYTES
+    last_beat = (corrupt.TABLE_OFFSET + 8 * corrupt.PARTITIONS * last) // BEAT_BYTES
+    if last_beat > first_beat:
+        variant = case.copy("last_entries_poisoned")
+        variant.memory.poison_beat(case.descriptor.address + BEAT_BYTES * last_beat, READ)
+        variants.append(variant)
+    for variant in variants:
+        if variant.run().status != HEADER:
+            raise SystemExit(f"{variant.name}: the model gives {variant.result.status}, not HEADER")
+    return variants
+
+
 def search_status(case, status, rng, partitions=(3, 4), tries=60):
     """A single bit flip whose decode ends in the given status, if one is found."""
     for _ in range(tries):
@@ -201,7 +240,7 @@ def finish(case):
 
     stop = None
     if result.status == HEADER:
-        expect = EXPECT_HEADER
+        expect = EXPECT_GANG_HEADER if case.other_header else EXPECT_HEADER
     elif result.status == OK:
         expect = EXPECT_NONE
     else:
@@ -244,6 +283,8 @@ def finish(case):
     region = NO_REGION if budget is None else region_bytes(rows, slices, s, budget)
     status = result.status
     external = stop if expect == EXPECT_OTHER else None
+    if expect == EXPECT_GANG_HEADER:
+        external = (0, 0, 0)
     case.fields = {
         "window_base": frame.memory.window[0],
         "window_limit": frame.memory.window[1],
@@ -450,6 +491,12 @@ def main_cases():
                   slice_index=0, neighbor_mode=NEIGHBOR_LINE))
     idle = frame_case(128, 128, 4, 20, "typical", "idle")
     add(SliceCase("idle_slice", idle, slice_index=3, neighbor_mode=NEIGHBOR_FIFO))
+
+    # Another engine's table entries fail: the first engine reads no image
+    for label, frame in (("idle", idle), ("four", four)):
+        for variant in last_slice_variants(frame):
+            add(SliceCase(f"gang_header_{label}_{variant.name}", variant, other_header=True,
+                          stop_delay=GANG_HEADER_DELAY))
 
     # The previous engine decodes far longer than the watchdog limit before
     # its first neighbor word, and in the second case then stalls for good

@@ -27,6 +27,7 @@ module tb_jk_se #(
   localparam int EXPECT_WATCHDOG = 4;
   localparam int EXPECT_ABORT = 5;
   localparam int EXPECT_RESTORE = 6;
+  localparam int EXPECT_GANG_HEADER = 7;
   localparam int FAULT_ABORT_IN_SAVE = 1;
   localparam int FAULT_SAVE_POISONED = 2;
   localparam int LANE_READY = 0;
@@ -85,7 +86,9 @@ module tb_jk_se #(
   wire  [                5:0] bins_decoded;
   wire                        busy;
   wire  [               14:0] partition_bins;
+  wire                        header_passed;
   wire                        progress;
+  logic                       gang_headers_passed = 1'b0;
   logic                       gang_progress = 1'b0;
 
   logic                       frame_stop_valid = 1'b0;
@@ -193,7 +196,9 @@ module tb_jk_se #(
       .bins_decoded             (bins_decoded),
       .busy                     (busy),
       .partition_bins           (partition_bins),
+      .header_passed            (header_passed),
       .progress                 (progress),
+      .gang_headers_passed      (gang_headers_passed),
       .gang_progress            (gang_progress),
       .suspend_request          (suspend_request),
       .suspend_group_valid      (suspend_group_valid),
@@ -651,6 +656,14 @@ module tb_jk_se #(
   // Like the scheduler, the broadcast holds until the next frame starts
   logic external_on = 1'b0;
   logic [16:0] other_key = '0;
+  longint header_done_cycle = -1;
+  longint stop_from;
+  assign stop_from = (cs.expect_mode == EXPECT_GANG_HEADER) ? header_done_cycle : in_done_cycle;
+
+  always @(posedge clk) begin
+    if (case_active && header_done && header_done_cycle < 0) header_done_cycle <= case_cycle;
+  end
+
   always @(posedge clk) begin
     logic [16:0] own_key;
     logic [16:0] key;
@@ -661,8 +674,8 @@ module tb_jk_se #(
       frame_stop_valid <= 1'b0;
     end else begin
       if (case_active && cs.stop_valid != 0 && !external_on) begin
-        if (cs.stop_delay == 0 || (in_done_cycle >= 0 &&
-                                   case_cycle >= in_done_cycle + longint'(cs.stop_delay))) begin
+        if (cs.stop_delay == 0 || (stop_from >= 0 &&
+                                   case_cycle >= stop_from + longint'(cs.stop_delay))) begin
           external_on <= 1'b1;
           other_key   <= {7'(cs.stop_row), 7'(cs.stop_column), 3'(cs.stop_rank)};
         end
@@ -685,9 +698,10 @@ module tb_jk_se #(
   // ===========================================================================
   // Rest of the gang
   // ===========================================================================
-  // Registered like the gang-wide OR. In a gang case the previous engine
-  // decodes until it has sent its last word, or in a stalled gang for
-  // GANG_WAIT_CYCLES, with no word sent.
+  // Registered like the gang-wide AND and OR. The other engines' header
+  // checks pass unless the case has another slice's table entries fail. In a
+  // gang case the previous engine decodes until it has sent its last word,
+  // or in a stalled gang for GANG_WAIT_CYCLES, with no word sent.
   logic other_progress;
   always @* begin
     if ((cs.flags & GANG_WAIT) != 0) other_progress = in_sent < cs.neighbor_in;
@@ -696,7 +710,18 @@ module tb_jk_se #(
   end
 
   always @(posedge clk) begin
+    gang_headers_passed <= header_passed && (cs.expect_mode != EXPECT_GANG_HEADER);
     gang_progress <= progress || (case_active && other_progress);
+  end
+
+  // Image reads and load turns asked for by this engine
+  int context_reads = 0;
+  int image_requests = 0;
+  always @(posedge clk) begin
+    if (case_active && m_context_read_valid && m_context_read_ready) begin
+      context_reads <= context_reads + 1;
+    end
+    if (case_active && image_request) image_requests <= image_requests + 1;
   end
 
   // ===========================================================================
@@ -846,6 +871,9 @@ module tb_jk_se #(
       last_due[r] = 0;
     end
     accepted_reads = 0;
+    context_reads = 0;
+    image_requests = 0;
+    header_done_cycle = -1;
     lane_count = 0;
     save_count = 0;
     suspend_done_seen = 0;
@@ -950,6 +978,11 @@ module tb_jk_se #(
         check("lane_end pulses", lane_ends, 1);
         check("records after the failed restore", longint'(lane_count) * 8, boundary_bytes);
         check("busy", longint'(busy), 0);
+      end
+      EXPECT_GANG_HEADER: begin
+        check("error_valid", longint'(error_valid), 0);
+        check("context image reads", context_reads, 0);
+        check("image load turn requests", image_requests, 0);
       end
       EXPECT_OTHER: begin
         if (error_valid && ({error_row, error_column, error_rank} <
