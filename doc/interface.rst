@@ -303,8 +303,12 @@ PREEMPT_THRESHOLD holds the threshold T of the suspension policy (section
 cycle. The reset value and its basis are given in section 10.13.
 
 WATCHDOG_LIMIT is given to each engine of a gang when its frame starts. An
-engine fires its dependency watchdog when it has had work and made no progress
-for that many consecutive cycles. A limit of zero disables the watchdog.
+engine fires its dependency watchdog when it has had work and no engine of its
+gang has made progress for that many consecutive cycles. An engine makes
+progress in a cycle in which it decodes a bin, completes or commits a CTU,
+takes or passes a record or a neighbor property, or receives read data. A
+slice that waits for the rows of the slices above it therefore does not count
+while those slices decode. A limit of zero disables the watchdog.
 
 Bits of IRQ_STATUS and IRQ_ENABLE for channels at or above NUM_CHANNELS read
 as zero. ENGINE_BUSY bits at or above NUM_ENGINES read as zero.
