@@ -273,6 +273,10 @@ A bypass request counts its bins against the cap, a context or terminate
 request counts one bin and the initialization none. The bins of a request
 are taken off the count one cycle later, and the partition sees the headroom
 saturated at seven, so the wide subtraction stays off the request path.
+Every partition gates a request with the headroom before its FSM takes the
+transition that follows the request. A request withheld at the cap thus
+leaves the partition on that bin until the requests ahead of it have
+returned, and the partition then raises BINCAP.
 
 The front end also compares the stop point with the CTU position. Partitions
 2 and 3 compare it in the same cycle. Partitions 0, 1 and 4 take it one

@@ -166,6 +166,11 @@ module jk_pe_prediction_issue #(
   wire cap_wide = cap_headroom[2];
   wire [2:0] cap_small = {1'b0, cap_headroom[1:0]};
 
+  // Every request but the initialization counts toward the cap. Requests are
+  // gated here, ahead of the transitions, so that a state never moves on a
+  // request that is not sent.
+  wire issue_open = tag_room && cap_open;
+
   // ===========================================================================
   // First request of a CU, also started in the cycle its previous CU ends
   // ===========================================================================
@@ -309,7 +314,7 @@ module jk_pe_prediction_issue #(
         if (value_known) begin
           if (value) begin
             want               = 1'b1;
-            request_valid      = tag_room;
+            request_valid      = issue_open;
             request_kind       = `JK_BIN_BYPASS;
             request_element    = ELEMENT_MERGE_INDEX;
             request_final_zero = 1'b1;
@@ -329,7 +334,7 @@ module jk_pe_prediction_issue #(
       STATE_MERGE_FLAG: begin
         if (value_known) begin
           want          = 1'b1;
-          request_valid = tag_room;
+          request_valid = issue_open;
           if (value) begin
             request_context    = CONTEXT_MERGE_INDEX;
             request_element    = ELEMENT_MERGE_INDEX;
@@ -352,7 +357,7 @@ module jk_pe_prediction_issue #(
 
       STATE_GREATER0_Y: begin
         want            = 1'b1;
-        request_valid   = tag_room;
+        request_valid   = issue_open;
         request_context = CONTEXT_GREATER0;
         request_element = ELEMENT_GREATER0_Y;
         if (request_valid && request_ready) state_next = STATE_GREATER1_X;
@@ -362,7 +367,7 @@ module jk_pe_prediction_issue #(
         if (greater_known[0]) begin
           if (greater_value[0]) begin
             want            = 1'b1;
-            request_valid   = tag_room;
+            request_valid   = issue_open;
             request_context = CONTEXT_GREATER1;
             request_element = ELEMENT_GREATER1_X;
             if (request_valid && request_ready) state_next = STATE_GREATER1_Y;
@@ -376,7 +381,7 @@ module jk_pe_prediction_issue #(
         if (greater_known[1]) begin
           if (greater_value[1]) begin
             want            = 1'b1;
-            request_valid   = tag_room;
+            request_valid   = issue_open;
             request_context = CONTEXT_GREATER1;
             request_element = ELEMENT_GREATER1_Y;
             if (request_valid && request_ready) begin
@@ -399,7 +404,7 @@ module jk_pe_prediction_issue #(
             component_next = COMPONENT_Y;
           end else begin
             want               = 1'b1;
-            request_valid      = tag_room;
+            request_valid      = issue_open;
             request_context    = CONTEXT_MVP;
             request_element    = ELEMENT_MVP;
             request_final_zero = 1'b1;
@@ -408,7 +413,7 @@ module jk_pe_prediction_issue #(
           end
         end else if (component_greater1_known) begin
           want          = 1'b1;
-          request_valid = tag_room;
+          request_valid = issue_open;
           request_kind  = `JK_BIN_BYPASS;
           if (component_greater1) begin
             request_element      = ELEMENT_PREFIX;
@@ -435,7 +440,7 @@ module jk_pe_prediction_issue #(
             state_next = STATE_HALT;
           end else if (value) begin
             want            = 1'b1;
-            request_valid   = tag_room;
+            request_valid   = issue_open;
             request_kind    = `JK_BIN_BYPASS;
             request_element = ELEMENT_PREFIX;
             request_await   = 1'b1;
@@ -448,7 +453,7 @@ module jk_pe_prediction_issue #(
 
       STATE_SIGN: begin
         want            = 1'b1;
-        request_valid   = tag_room;
+        request_valid   = issue_open;
         request_kind    = `JK_BIN_BYPASS;
         request_element = component_sign;
         if (request_valid && request_ready) begin
@@ -459,7 +464,7 @@ module jk_pe_prediction_issue #(
 
       STATE_MVP: begin
         want               = 1'b1;
-        request_valid      = tag_room;
+        request_valid      = issue_open;
         request_context    = CONTEXT_MVP;
         request_element    = ELEMENT_MVP;
         request_final_zero = 1'b1;
@@ -471,7 +476,7 @@ module jk_pe_prediction_issue #(
         if (value_known) begin
           if (value) begin
             want            = 1'b1;
-            request_valid   = tag_room;
+            request_valid   = issue_open;
             request_kind    = `JK_BIN_BYPASS;
             request_element = ELEMENT_MPM_INDEX;
             request_await   = 1'b1;
@@ -485,7 +490,7 @@ module jk_pe_prediction_issue #(
       STATE_MPM_INDEX: begin
         if (value_known) begin
           want          = 1'b1;
-          request_valid = tag_room;
+          request_valid = issue_open;
           if (value) begin
             request_kind    = `JK_BIN_BYPASS;
             request_element = ELEMENT_MPM_INDEX;
@@ -502,7 +507,7 @@ module jk_pe_prediction_issue #(
 
       STATE_CHROMA: begin
         want               = 1'b1;
-        request_valid      = tag_room;
+        request_valid      = issue_open;
         request_context    = CONTEXT_CHROMA;
         request_element    = ELEMENT_CHROMA_FIRST;
         request_await      = 1'b1;
@@ -542,7 +547,7 @@ module jk_pe_prediction_issue #(
 
       STATE_TERMINATE: begin
         want            = 1'b1;
-        request_valid   = tag_room;
+        request_valid   = issue_open;
         request_kind    = `JK_BIN_TERMINATE;
         request_element = ELEMENT_TERMINATE;
         request_await   = 1'b1;
@@ -563,7 +568,7 @@ module jk_pe_prediction_issue #(
     // Fixed bypass run: the first chunk goes out in the cycle it is known
     if (run_begin) begin
       want               = 1'b1;
-      request_valid      = tag_room && (run_chunk != 3'd0);
+      request_valid      = issue_open && (run_chunk != 3'd0);
       request_kind       = `JK_BIN_BYPASS;
       request_count      = run_chunk;
       request_element    = run_element;
@@ -598,11 +603,6 @@ module jk_pe_prediction_issue #(
       end else begin
         state_next = STATE_CU_START;
       end
-    end
-
-    // Every request but the initialization counts toward the cap
-    if (request_kind != `JK_BIN_INIT && !cap_open) begin
-      request_valid = 1'b0;
     end
 
     cap_raise = want && !cap_open && !in_flight;

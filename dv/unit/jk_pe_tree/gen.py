@@ -40,9 +40,10 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 sys.path.insert(0, ROOT)
 
-from dv.model.coder import (CONTEXT_BASE, CONTEXT_COUNT, CTX_GREATER0,  # noqa: E402
-                            CTX_GREATER1, CTX_MERGE_FLAG, CTX_MVP_FLAG, CtuDecoder,
-                            CtuEncoder, PartitionDecoder, PartitionEncoder)
+from dv.model.coder import (CONTEXT_BASE, CONTEXT_COUNT, CTX_CHROMA_MODE,  # noqa: E402
+                            CTX_GREATER0, CTX_GREATER1, CTX_MERGE_FLAG, CTX_MPM_FLAG,
+                            CTX_MVP_FLAG, CtuDecoder, CtuEncoder, PartitionDecoder,
+                            PartitionEncoder)
 from dv.model.errors import OVERRUN, READ, WINDOW, DecodeError  # noqa: E402
 from dv.model.frame import encode_picture  # noqa: E402
 from dv.model.generate import generate_picture, with_parameters  # noqa: E402
@@ -317,6 +318,53 @@ class Case:
                 prediction_most = max(prediction_most, len(bins))
         raise ValueError(f"{self.name}: no remaining intra mode to cap")
 
+    def cap_on_bin(self, kind, context=None, skip=0, after=None):
+        """Set the bin cap so that bin cap + 1 of partition 1 in a CTU is the
+        (skip + 1)-th bin of that kind (and context) there, optionally right
+        after a context bin of the context after, in the first CTU where
+        partition 0 stays within the cap up to it and partition 1 within it
+        in the CTUs before."""
+        words = self.picture.context_words
+        rows, columns = ctu_rows(self.height), ctu_columns(self.width)
+        props = PropertyMap(self.width, self.height)
+        coder = CtuDecoder(self.width, self.height, props)
+        traces = ([], [])
+        decoders = [PartitionDecoder(p, words, self.streams[(0, p)][0], self.streams[(0, p)][1],
+                                     None, None, traces[p]) for p in (0, 1)]
+        tree_most = 0
+        prediction_most = 0
+        for row in range(rows):
+            for column in range(columns):
+                first = row == 0 and column == 0
+                last = row == rows - 1 and column == columns - 1
+                starts = [len(t) for t in traces]
+                cus = []
+                if first:
+                    decoders[0].init()
+                    decoders[1].init()
+                coder._quadtree(decoders[0], column * 64, row * 64, 64, 0, cus)
+                if last:
+                    decoders[0].terminate()
+                coder._partition_1(decoders[1], {"row": row, "column": column, "cus": cus})
+                if last:
+                    decoders[1].terminate()
+                tree_most = max(tree_most, len(traces[0]) - starts[0])
+                bins = traces[1][starts[1]:]
+                found = 0
+                for cap, (bin_kind, bin_context, _) in enumerate(bins):
+                    if bin_kind != kind or (context is not None and bin_context != context):
+                        continue
+                    if after is not None and (cap == 0 or bins[cap - 1][:2] != ("context", after)):
+                        continue
+                    if cap < tree_most or cap < prediction_most:
+                        continue
+                    if found == skip:
+                        self.bin_cap = cap
+                        return
+                    found += 1
+                prediction_most = max(prediction_most, len(bins))
+        raise ValueError(f"{self.name}: no {kind} bin to cap")
+
     # Expected values
     def expect(self):
         words = self.picture.context_words
@@ -486,6 +534,38 @@ def build_cases():
         add(Case(f"bincap_in_run_{offset}", 256, 128, seed=54 + offset,
                  preset=with_parameters("fine", intra=0.6, skip=0.05))
             ).cap_inside_remaining_mode(offset)
+
+    # Bin cap on each kind of partition-1 bin, most of them issued in the
+    # cycle an earlier result returns
+    def add_capped(name, width, height, preset, kind, context=None, count=4, skips=(0, 1),
+                   after=None):
+        added = 0
+        for seed in range(80, 140):
+            for skip in skips:
+                case = Case(f"{name}_{added}", width, height, preset=preset, seed=seed)
+                try:
+                    case.cap_on_bin(kind, context, skip, after)
+                except ValueError:
+                    continue
+                add(case)
+                added += 1
+                if added == count:
+                    return
+        raise ValueError(f"{name}: {added} of {count} cases found")
+
+    inter = with_parameters("fine", intra=0.1, skip=0.1)
+    add_capped("bincap_merge_index", 128, 64, "skip", "bypass", count=6, skips=(0, 1, 2))
+    add_capped("bincap_greater0", 256, 128, inter, "context", CTX_GREATER0)
+    add_capped("bincap_greater1", 256, 128, inter, "context", CTX_GREATER1)
+    add_capped("bincap_mvp", 256, 128, inter, "context", CTX_MVP_FLAG)
+    add_capped("bincap_mvd_bypass", 256, 128, "stress", "bypass", count=2, after=CTX_GREATER1)
+    add_capped("bincap_mpm_index", 256, 128, with_parameters("fine", intra=0.6, skip=0.05),
+               "bypass", count=2, after=CTX_MPM_FLAG)
+    add_capped("bincap_chroma", 256, 128, with_parameters("fine", intra=0.6, skip=0.05),
+               "context", CTX_CHROMA_MODE)
+
+    # The terminate bin goes out with nothing in flight
+    add_capped("bincap_terminate", 64, 64, "typical", "terminate", count=2, skips=(0,))
 
     # Stop point from outside the partitions
     add(Case("external_stop", 256, 192, seed=61, external=(1, 2)))

@@ -44,9 +44,11 @@ if ROOT not in sys.path:
     sys.path.insert(0, ROOT)
 
 from dv.model import corrupt  # noqa: E402
-from dv.model.errors import (BUDGET, HEADER, LOCATION_SLICE, OK, READ, SYNTAX,  # noqa: E402
-                             WINDOW, STATUS_NAMES)
-from dv.model.frame import encode_frame, region_bytes  # noqa: E402
+from dv.model.errors import (BINCAP, BUDGET, HEADER, LOCATION_SLICE, OK, READ,  # noqa: E402
+                             SYNTAX, WINDOW, STATUS_NAMES)
+from dv.model.coder import (CTX_CHROMA_MODE, CTX_GREATER0, CTX_GREATER1,  # noqa: E402
+                            CTX_MERGE_IDX)
+from dv.model.frame import encode_frame, encode_picture, region_bytes  # noqa: E402
 from dv.model.frame import open_frame  # noqa: E402
 from dv.model.generate import generate_picture, with_parameters  # noqa: E402
 from dv.model.preempt import boundaries, capture_state, row_groups  # noqa: E402
@@ -181,6 +183,55 @@ def search_status(case, status, rng, partitions=(3, 4), tries=60):
         if variant.run().status == status:
             return variant
     return None
+
+
+def bin_caps_on(encoded, partition, count):
+    """Bin caps whose first excess, in raster order of the CTUs and then in
+    partition order, is in the given partition: count of them, spread over
+    the range of such caps."""
+    busiest = max(bins for stats in encoded.ctu_stats.values() for bins, _ in stats)
+    caps = []
+    for cap in range(busiest):
+        first = next(p for r in range(encoded.rows) for c in range(ctu_columns(encoded.width))
+                     for p, (bins, _) in enumerate(encoded.ctu_stats[(r, c)]) if bins > cap)
+        if first == partition:
+            caps.append(cap)
+    if len(caps) < count:
+        raise SystemExit(f"{len(caps)} bin caps fall on partition {partition}, {count} wanted")
+    return [caps[(len(caps) - 1) * k // max(1, count - 1)] for k in range(count)]
+
+
+def partition1_caps(encoded, after, count):
+    """Bin caps at which bin cap + 1 of partition 1 in a CTU is the bin after
+    a context bin of the given context, with every partition within the cap
+    in the CTUs before and partition 0 within it in that CTU: count of them,
+    spread over the slice in decode order."""
+    trace = encode_picture(encoded.picture, trace=True)[4][0][1]
+    ctus = []
+    for item in trace:
+        if item[0] == "ctu":
+            ctus.append(((item[1], item[2]), []))
+        else:
+            ctus[-1][1].append(item)
+    caps = []
+    before = 0
+    for (row, column), bins in ctus:
+        stats = encoded.ctu_stats[(row, column)]
+        for cap in range(1, len(bins)):
+            if bins[cap - 1][:2] == ("context", after) and cap >= before and cap >= stats[0][0]:
+                caps.append(cap)
+        before = max(before, max(total for total, _ in stats))
+    if len(caps) < count:
+        raise SystemExit(f"{len(caps)} bin caps fall after context {after}, {count} wanted")
+    return [caps[(len(caps) - 1) * k // max(1, count - 1)] for k in range(count)]
+
+
+def check_bin_cap(case, partition):
+    """The model must end a bin-cap case with BINCAP in the intended partition."""
+    fields = case.fields
+    if (fields["status"], fields["rank"]) != (BINCAP, partition):
+        raise SystemExit(f"{case.name}: the model ends in status {fields['status']} of"
+                         f" partition {fields['rank']}, not BINCAP of {partition}")
 
 
 # =============================================================================
@@ -420,6 +471,26 @@ def main_cases():
     add(SliceCase("overrun_zero", corrupt.truncated(base, 0, 4, base.table_entry(0, 4)[1])))
     add(SliceCase("terminate", corrupt.extended(base, 0, 2, 1)))
     add(SliceCase("bincap", corrupt.bin_capped(base)))
+
+    # Bin cap in each partition, in the first CTU and in later ones
+    capped = frame_case(256, 128, 1, 22, "fine", "capped")
+    later = frame_case(256, 128, 1, 44, "typical", "later")
+    for frame, partition, count in ((capped, 0, 2), (capped, 1, 4), (capped, 2, 2),
+                                    (capped, 3, 2), (capped, 4, 2), (later, 1, 8)):
+        for cap in bin_caps_on(frame.encoded, partition, count):
+            add(SliceCase(f"bincap_{frame.name}_p{partition}_{cap}",
+                          corrupt.bin_capped(frame, cap)))
+            check_bin_cap(cases[-1], partition)
+
+    # Bin cap on partition 1 at the bin after a merge index's first bin, a
+    # greater-0 flag, a greater-1 flag and a chroma flag
+    for frame in (capped, later):
+        for after in (CTX_MERGE_IDX, CTX_GREATER0, CTX_GREATER1, CTX_CHROMA_MODE):
+            for cap in partition1_caps(frame.encoded, after, 2):
+                add(SliceCase(f"bincap_{frame.name}_after{after}_{cap}",
+                              corrupt.bin_capped(frame, cap)))
+                check_bin_cap(cases[-1], 1)
+
     add(SliceCase("budget", corrupt.budget_limited(base, 0, 5)), lane_mode=LANE_STALLS)
     add(SliceCase("read_stream",
                   corrupt.poisoned(base, 0, 4, base.table_entry(0, 4)[1] // 2, READ)))
