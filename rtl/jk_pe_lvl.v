@@ -291,6 +291,10 @@ module jk_pe_lvl (
   wire ctu_advance = take_end && !last_ctu;
   wire end_of_slice = take_end && last_ctu;
 
+  // A terminate result that returns after a lower partition has stopped
+  // this CTU finishes nothing, so no done report or marker follows it
+  wire terminate_done = terminate_wait_reg && !halted && decode_special_done;
+
 
   // ===========================================================================
   // Slice sequence
@@ -334,7 +338,7 @@ module jk_pe_lvl (
         terminate_pending_reg <= !bits_length_zero;
         finished_reg          <= bits_length_zero;
       end
-      if (terminate_wait_reg && decode_special_done) begin
+      if (terminate_done) begin
         terminate_wait_reg <= 1'b0;
         final_marker_reg   <= 1'b1;
       end
@@ -375,8 +379,8 @@ module jk_pe_lvl (
   // Progress and errors
   // ===========================================================================
   wire error_take = decode_error_valid && !halted && !error_latched_reg;
-  wire ctu_finish = (ctu_advance || (end_of_slice && bits_length_zero) ||
-                     (terminate_wait_reg && decode_special_done)) && !error_take;
+  wire ctu_finish = (ctu_advance || (end_of_slice && bits_length_zero) || terminate_done) &&
+      !error_take;
 
   always @(posedge clk) begin
     if (!rst_n || slice_start) begin

@@ -37,22 +37,24 @@ import os
 import random
 import struct
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 if ROOT not in sys.path:
     sys.path.insert(0, ROOT)
 
 from dv.model import corrupt  # noqa: E402
+from dv.model.coder import (CTX_GREATER0, CTX_GREATER1, CTX_MERGE_FLAG,  # noqa: E402
+                            CtuEncoder, PartitionEncoder)
 from dv.model.errors import (BUDGET, HEADER, LOCATION_SLICE, OK, READ, SYNTAX,  # noqa: E402
                              WINDOW, STATUS_NAMES)
-from dv.model.frame import encode_frame, region_bytes  # noqa: E402
+from dv.model.frame import build_frame, encode_frame, region_bytes  # noqa: E402
 from dv.model.frame import open_frame  # noqa: E402
 from dv.model.generate import generate_picture, with_parameters  # noqa: E402
 from dv.model.preempt import boundaries, capture_state, row_groups  # noqa: E402
 from dv.model.save_area import (CONTEXT_BYTES, LINE_OFFSET, STATE_BYTES,  # noqa: E402
                                 save_words)
-from dv.model.syntax import INTRA, SKIP, PropertyMap, ctu_columns  # noqa: E402
+from dv.model.syntax import INTER, INTRA, SKIP, PropertyMap, ctu_columns  # noqa: E402
 
 BEAT_BYTES = 32
 WINDOW_BASE = 0x20_0000_0000
@@ -133,11 +135,56 @@ class SliceCase:
 # =============================================================================
 # Frames
 # =============================================================================
-def frame_case(width, height, slices, seed, params, name, **options):
+def frame_case(width, height, slices, seed, params, name, empty_partitions="zero",
+               **options):
     picture = generate_picture(width, height, slices, seed=seed, params=params)
-    encoded = encode_frame(picture, CONTEXT_ADDRESS)
+    encoded = encode_frame(picture, CONTEXT_ADDRESS, empty_partitions=empty_partitions)
     return corrupt.make_case(encoded, name, frame_address=FRAME_ADDRESS,
                              window=(WINDOW_BASE, WINDOW_LIMIT), **options)
+
+
+def mvd_prefix_16_shared(picture, nth, name):
+    """A one-CTU frame whose partition 1 codes an Exp-Golomb prefix of 16 ones
+    in the motion vector difference of its nth inter CU, and whose partitions
+    2 to 4 all point at one 2-byte terminate-only substream."""
+    if len(picture.ctus) != 1:
+        raise SystemExit(f"{name}: the picture has {len(picture.ctus)} CTUs")
+    encoded = encode_frame(picture, CONTEXT_ADDRESS)
+    words = picture.context_words
+
+    # Partition 1 up to the broken difference
+    prediction = PartitionEncoder(1, words)
+    coder = CtuEncoder(picture.width, picture.height, None)
+    seen = 0
+    for cu in picture.ctus[(0, 0)].coding_units():
+        if cu.mode == INTER:
+            seen += 1
+            if seen == nth:
+                prediction.context(CTX_MERGE_FLAG, 0)
+                prediction.context(CTX_GREATER0, 1)
+                prediction.context(CTX_GREATER0, 0)
+                prediction.context(CTX_GREATER1, 1)
+                for _ in range(16):
+                    prediction.bypass(1)
+                break
+        coder._prediction(prediction, cu)
+    if seen != nth:
+        raise SystemExit(f"{name}: no inter CU number {nth}")
+    prediction.terminate()
+
+    # One terminate-only substream placed once for partitions 2 to 4
+    empty = PartitionEncoder(2, words)
+    empty.terminate()
+    shared = empty.arith.finish()
+    substreams = [[encoded.substreams[0][0], prediction.arith.finish(), shared, shared,
+                   shared]]
+    data, table = build_frame(picture.width, picture.height, 1, substreams, CONTEXT_ADDRESS,
+                              overlap=True)
+    if len({table[0][p] for p in (2, 3, 4)}) != 1 or table[0][4][1] != 2:
+        raise SystemExit(f"{name}: partitions 2 to 4 do not share one substream")
+    encoded = replace(encoded, data=data, substreams=substreams, table=table)
+    return corrupt.make_case(encoded, name, frame_address=FRAME_ADDRESS,
+                             window=(WINDOW_BASE, WINDOW_LIMIT))
 
 
 def bottom_words(encoded):
@@ -431,6 +478,21 @@ def main_cases():
     for name in ("header_magic", "header_rows", "header_length_past_end", "header_poisoned",
                  "header_descriptor_slices"):
         add(SliceCase(name, headers[name]))
+
+    # Partition 1 fails the slice's only CTU around the cycle in which
+    # partition 4 requests its terminate bin, which must then finish nothing.
+    # Partitions 2 to 4 read one shared terminate-only substream as the
+    # residual syntax of dense inter CUs, some of them turned into skip CUs.
+    for seed, skips in ((1568, (7,)), (338, (5,)), (441, (2, 7))):
+        shared = generate_picture(32, 16, 1, seed=seed, params="dense")
+        units = shared.ctus[(0, 0)].coding_units()
+        for index in skips:
+            units[index].mode, units[index].merge_flag, units[index].merge_idx = SKIP, 1, 0
+        name = f"syntax_p1_shared_{seed}"
+        add(SliceCase(name, mvd_prefix_16_shared(shared, 1, name)), latency_fixed=1,
+            lane_mode=LANE_READY)
+    skip_one = frame_case(8, 8, 1, 29, "skip", "skip_one", empty_partitions="terminate")
+    add(SliceCase("terminate_p1_skip_one", corrupt.extended(skip_one, 0, 1, 1)))
 
     # Several slices: this engine fed by a previous engine, or first of the gang
     two = frame_case(192, 256, 2, 18, "typical", "two")
