@@ -411,10 +411,10 @@ module jk_sched_frame #(
             if (gang_restore_any[e]) begin
               gang_restore_reg[e] <= 1'b1;
             end
-            // A failed save write ends a suspending gang, whose engines wait
-            // after their saves until they are stopped
-            if ((gang_watchdog_any[e] || gang_restore_any[e] ||
-                 (suspend_taken[e] && gang_failed_any[e])) && !gang_abort_sent_reg[e]) begin
+            // A failed record or save write stops the gang at once, and the
+            // engines of a suspending gang wait after their saves until then
+            if ((gang_watchdog_any[e] || gang_restore_any[e] || gang_failed_any[e]) &&
+                !gang_abort_sent_reg[e]) begin
               abort_reg[e]           <= 1'b1;
               gang_abort_sent_reg[e] <= 1'b1;
             end

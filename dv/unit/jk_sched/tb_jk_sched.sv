@@ -66,6 +66,7 @@ module tb_jk_sched;
     bit header_error[8];
     bit watchdog[8];
     bit lane_failed[8];
+    int write_fail_time[8];
     int bytes[8];
     int ctus[8];
     int completion_failures;
@@ -98,6 +99,7 @@ module tb_jk_sched;
     int start_base;
     longint last_done;
     longint retire_cycle;
+    longint fail_cycle;
   endclass
 
   Frame                           frames                [ $];
@@ -479,10 +481,12 @@ module tb_jk_sched;
       f.header_error[s] = 0;
       f.watchdog[s] = 0;
       f.lane_failed[s] = 0;
+      f.write_fail_time[s] = 0;
       f.bytes[s] = (s < count) ? 8 * $urandom_range(0, 200) : 0;
       f.ctus[s] = (s < count) ? $urandom_range(0, 600) : 0;
     end
     f.completion_failures = 0;
+    f.fail_cycle = -1;
     f.expect_visible = 1;
     f.ready_after = 0;
     f.answer_take = 1;
@@ -704,6 +708,7 @@ module tb_jk_sched;
           engine_reads_idle[e] <= 1'b1;
           lane_done[e] <= 1'b1;
           lane_failed[e] <= f.save_failed[s];
+          if (f.save_failed[s] && f.fail_cycle < 0) f.fail_cycle = cycle;
         end
         if ((engine_saving[e] || engine_parked[e]) && (frame_abort[e] || frame_stop_valid[e])) begin
           engine_saving[e] = 0;
@@ -724,9 +729,12 @@ module tb_jk_sched;
           errors++;
         end
         if (frame_abort[e] && !engine_aborted[e]) begin
-          if (!f.watchdog[s] && !engine_has_watchdog_gang(e) && !engine_gang_ends_suspension(e)) begin
+          // A failed write of the gang stops it from the cycle after the
+          // failing response
+          if (!f.watchdog[s] && !engine_has_watchdog_gang(e) && !engine_gang_ends_suspension(e) &&
+              !(f.fail_cycle >= 0 && cycle > f.fail_cycle)) begin
             $error(
-                "engine %0d aborted in frame %0d (slice %0d of %0d, started %0d) without a watchdog",
+                "engine %0d aborted in frame %0d (slice %0d of %0d, started %0d) without a watchdog or a failed write",
                 e, f.tag, s, 1 << f.slices_log2, engine_start[e]);
             errors++;
           end
@@ -758,6 +766,11 @@ module tb_jk_sched;
             error_status[e*4+:4] <= WATCHDOG;
             error_rank[e*3+:3] <= 5;
           end
+          // A record write of the slice fails while it decodes
+          if (f.write_fail_time[s] > 0 && cycle == engine_start[e] + f.write_fail_time[s]) begin
+            lane_failed[e] <= 1'b1;
+            if (f.fail_cycle < 0) f.fail_cycle = cycle;
+          end
         end else if (cycle == engine_done_at[e]) begin
           if (cycle > f.last_done) f.last_done = cycle;
           slice_done[e] <= 1'b1;
@@ -770,6 +783,7 @@ module tb_jk_sched;
           if (cycle == engine_lane_at[e]) begin
             lane_done[e]   <= 1'b1;
             lane_failed[e] <= f.lane_failed[s] || f.save_failed[s];
+            if ((f.lane_failed[s] || f.save_failed[s]) && f.fail_cycle < 0) f.fail_cycle = cycle;
           end
         end
       end
@@ -1048,6 +1062,12 @@ module tb_jk_sched;
         if (!f.desc && cycle - f.last_done > 2000) begin
           $error("frame %0d retired %0d cycles after its engines stopped", f.tag,
                  cycle - f.last_done);
+          errors++;
+        end
+        // and from the first failing write response, which stops the gang
+        if (f.fail_cycle >= 0 && cycle - f.fail_cycle > 2000) begin
+          $error("frame %0d retired %0d cycles after its failing write response", f.tag,
+                 cycle - f.fail_cycle);
           errors++;
         end
         if (retire_failed != (expected_status(
@@ -2040,6 +2060,7 @@ module tb_jk_sched;
     desc_cases();
     retire_cases();
     preempt_cases();
+    fault_cases();
     finish_test();
   end
 
@@ -2078,5 +2099,6 @@ module tb_jk_sched;
   end
 
   `include "jk_sched_preempt_cases.svh"
+  `include "jk_sched_fault_cases.svh"
 
 endmodule
