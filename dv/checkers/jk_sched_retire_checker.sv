@@ -105,9 +105,18 @@ module jk_sched_retire_checker #(
   genvar c;
   generate
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin : g_channel
+      // A reset of one edge is already past when the next edge compares the
+      // index with its value before the reset, so that edge checks the reset
+      // value instead of a move
+      producer_reset_to_zero :
+      assert property (!$past(rst_n) |-> out_producer[c*32+:32] == 32'd0)
+      else $error("channel %0d producer index at %h after a reset", c, out_producer[c*32+:32]);
+
       producer_moves_on_visibility :
       assert property ($changed(
           out_producer[c*32+:32]
+      ) && $past(
+          rst_n
       ) |-> $past(
           out_producer_write[c] || (visible_found && apply_channel == c)
       ))
@@ -115,7 +124,7 @@ module jk_sched_retire_checker #(
 
       producer_to_frame_end :
       assert property ($past(
-          visible_found && apply_channel == c && !out_producer_write[c]
+          rst_n && visible_found && apply_channel == c && !out_producer_write[c]
       ) |-> out_producer[c*32+:32] == $past(
           apply_end
       ))

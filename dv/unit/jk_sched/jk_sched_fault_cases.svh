@@ -1,10 +1,10 @@
 // =============================================================================
 // jk_sched_fault_cases.svh
-// Record write failure outside a suspension
+// Record write failure and a one-edge reset
 // =============================================================================
 
 // Included last in the body of tb_jk_sched, so that the processes above keep
-// their random streams.
+// their random streams. The reset case clears the scheduler's state.
 
 // -----------------------------------------------------------------------------
 // Settings
@@ -19,9 +19,10 @@ localparam int FAULT_RETIRE_BOUND = 2000;
 // Cases
 // -----------------------------------------------------------------------------
 task automatic fault_cases();
-  Frame   f;
-  int     count;
-  longint limit;
+  Frame            f;
+  int              count;
+  longint          limit;
+  bit     [NC-1:0] saved_enable;
 
   // ---------------------------------------------------------------------------
   // Record write failure outside a suspension
@@ -51,4 +52,37 @@ task automatic fault_cases();
     errors++;
   end
   wait_quiet("record write failure");
+
+  // ---------------------------------------------------------------------------
+  // Reset of one edge after visible frames
+  // ---------------------------------------------------------------------------
+  // Admission is held off around the pulse, and the testbench's registers
+  // return to their reset values with the scheduler's
+  for (int k = 0; k < 3; k++) post(plain_frame(0, 0, 100));
+  wait_quiet("frames before a one-edge reset");
+  if (out_producer[31:0] == 32'd0) begin
+    $error("one-edge reset: channel 0 producer index at zero, case did not form");
+    errors++;
+  end
+  saved_enable = channel_enable;
+  run <= 1'b0;
+  channel_enable <= {NC{1'b0}};
+  wait_cycles(4);
+  rst_n <= 1'b0;
+  for (int c = 0; c < NC; c++) begin
+    posted[c] = 0;
+    allocation[c] = 0;
+    consumer_value[c] = 0;
+  end
+  @(posedge clk);
+  rst_n <= 1'b1;
+  wait_cycles(4);
+  if (out_producer != {(NC * 32) {1'b0}} || desc_consumer != {(NC * 16) {1'b0}}) begin
+    $error("one-edge reset: producers %h, consumers %h, expected zero", out_producer,
+           desc_consumer);
+    errors++;
+  end
+  run <= 1'b1;
+  channel_enable <= saved_enable;
+  wait_cycles(2);
 endtask
