@@ -252,12 +252,15 @@ module jk_sched_share #(
   // that no reader and no cap or saturation decision loads deficit_reg.
   // near_low_reg holds the lower part only while the deficit is within 2^20
   // below zero, where a DESC charge can stop at its floor, and is 0 elsewhere.
+  // quantum_low_reg holds the bits below one quantum for the DESC charge of
+  // a channel of WEIGHT 0.
   reg [NUM_CHANNELS-1:0] positive_reg;
   reg [NUM_CHANNELS-1:0] over_quantum_reg;
   reg [NUM_CHANNELS-1:0] top_reg;
   reg [NUM_CHANNELS-1:0] bottom_reg;
   reg [NUM_CHANNELS-1:0] far_reg;
   reg [NUM_CHANNELS*LOW_W-1:0] near_low_reg;
+  reg [NUM_CHANNELS*QUANTUM_LOG2-1:0] quantum_low_reg;
 
   // ---------------------------------------------------------------------------
   // Replenishment decision
@@ -287,12 +290,17 @@ module jk_sched_share #(
   // DESC charge above the floor
   // ---------------------------------------------------------------------------
   // Only the low bits are added, because WEIGHT x 512 is less than 2^17 and
-  // a deficit below -2^(LOW_W - 1) has no room above the floor
+  // a deficit below -2^(LOW_W - 1) has no room above the floor. With WEIGHT
+  // 0 the floor is zero, so a deficit of at most one quantum is charged down
+  // to it.
   localparam [AMOUNT_W-1:0] AMOUNT_FULL = QUANTUM[AMOUNT_W-1:0];
 
   function automatic [AMOUNT_W-1:0] desc_amount;
     input far;
+    input positive;
+    input over;
     input [LOW_W-1:0] near_low;
+    input [QUANTUM_LOG2-1:0] quantum_low;
     input [`JK_WEIGHT_W-1:0] channel_weight;
     reg [LOW_W:0] room;
     begin
@@ -309,8 +317,10 @@ module jk_sched_share #(
         end
       end else if (far) begin
         desc_amount = {AMOUNT_W{1'b0}};
-      end else begin
+      end else if (over || (channel_weight != {`JK_WEIGHT_W{1'b0}})) begin
         desc_amount = AMOUNT_FULL;
+      end else begin
+        desc_amount = {positive && (quantum_low == {QUANTUM_LOG2{1'b0}}), quantum_low};
       end
     end
   endfunction
@@ -322,7 +332,13 @@ module jk_sched_share #(
         desc_amount_reg[c*AMOUNT_W+:AMOUNT_W] <= {AMOUNT_W{1'b0}};
       end else begin
         desc_amount_reg[c*AMOUNT_W+:AMOUNT_W] <= desc_amount(
-            far_reg[c], near_low_reg[c*LOW_W+:LOW_W], weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W]);
+            far_reg[c],
+            positive_reg[c],
+            over_quantum_reg[c],
+            near_low_reg[c*LOW_W+:LOW_W],
+            quantum_low_reg[c*QUANTUM_LOG2+:QUANTUM_LOG2],
+            weight[c*`JK_WEIGHT_W+:`JK_WEIGHT_W]
+        );
       end
     end
   end
@@ -538,6 +554,7 @@ module jk_sched_share #(
       bottom_reg       <= {NUM_CHANNELS{1'b0}};
       far_reg          <= {NUM_CHANNELS{1'b0}};
       near_low_reg     <= {(NUM_CHANNELS * LOW_W) {1'b0}};
+      quantum_low_reg  <= {(NUM_CHANNELS * QUANTUM_LOG2) {1'b0}};
     end else begin
       positive_reg     <= positive_next;
       over_quantum_reg <= over_quantum_next;
@@ -545,6 +562,9 @@ module jk_sched_share #(
       bottom_reg       <= bottom_next;
       far_reg          <= far_next;
       near_low_reg     <= near_low_next;
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        quantum_low_reg[c*QUANTUM_LOG2+:QUANTUM_LOG2] <= deficit_next[c*DEFICIT_W+:QUANTUM_LOG2];
+      end
     end
   end
 
