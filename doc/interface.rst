@@ -1016,7 +1016,9 @@ for its status.
    Status                       Counted from
    ===========================  ==============================================
    WRITE                        the failing write response (SLVERR or DECERR)
-                                of a record or save write of the frame
+                                of a record or save write of the frame, or
+                                the refusal of such a write outside the
+                                window
    WATCHDOG                     the cycle in which an engine of the gang fires
                                 its watchdog
    HEADER                       the last beat of the gang's header reads
