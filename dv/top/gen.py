@@ -50,6 +50,9 @@ from dv.model.casefile import MEMORY_BASE  # noqa: E402
 from dv.model.register_rules import (ENABLE, IDLE, LOCKED, PREEMPT, REFUSED,  # noqa: E402
                                      SAVE_GRANULES, RegisterModel)
 from dv.model.ring import GRANULE  # noqa: E402
+from dv.top.cases_system_rules import (test_desc_weight_zero,  # noqa: E402
+                                      test_reset_one_edge, test_watchdog_wavefront,
+                                      test_write_abort)
 
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
@@ -1786,6 +1789,10 @@ TESTS = {
     "top_preempt_restore_error": test_preempt_restore_error,
     "top_preempt_disable": test_preempt_disable,
     "top_preempt_run_clear": test_preempt_run_clear,
+    "top_watchdog_wavefront": test_watchdog_wavefront,
+    "top_write_abort": test_write_abort,
+    "top_desc_weight_zero": test_desc_weight_zero,
+    "top_reset_one_edge": test_reset_one_edge,
 }
 
 

@@ -1221,6 +1221,7 @@ module tb_jk_cabac;
 `endif
 
 `include "jk_tb_preempt_checks.svh"
+`include "jk_tb_abort_checks.svh"
 
   // ===========================================================================
   // Static register checks, right after reset
@@ -1444,6 +1445,7 @@ module tb_jk_cabac;
     epoch++;
     system_checks();
     preempt_final_checks();
+    write_abort_checks();
     `JK_TB_MONITORED(isolation_checks();)
     if (u_memory.errors != 0) errors += u_memory.errors;
     errors += u_reset_monitor.errors;
