@@ -22,8 +22,8 @@ ENGINE_BINS_PER_CYCLE_MOST = 5 * (1 + 4)
 WAVEFRONT_LIMIT = 2000
 WAVEFRONT_MARGIN = 2
 
-# Cycles from a failed record write's response to the completion entry's
-# response (interface specification, Frame End and Retire Bound)
+# Cycles from a failed record write's response to the release of the gang
+# (interface specification, Frame End and Retire Bound)
 ABORT_BOUND = 2000
 
 
@@ -89,9 +89,8 @@ def test_write_abort():
     frame of dense CTUs, and a record in the middle of slice 1 of a
     four-slice frame four CTUs wide, while the gang's other engines decode.
     Every other write is answered OKAY, and read and write latency are fixed
-    at 100 cycles. Each frame must end WRITE with zero counts, and its
-    completion entry's response must follow the failing response within the
-    bound."""
+    at 100 cycles. Each frame must end WRITE with zero counts, and its gang
+    must be freed within the bound of the failing response."""
     def jobs():
         return [ChannelJob([FrameJob(picture(256, 128, 1, 9200, "dense"))]),
                 ChannelJob([FrameJob(picture(128, 128, 2, 9201, "dense"))]),

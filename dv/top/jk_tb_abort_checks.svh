@@ -60,10 +60,13 @@
   // ===========================================================================
   // Retire of a frame whose record write failed
   // ===========================================================================
-  // For every frame that the model ends WRITE in a slice, the completion
-  // entry's response must follow the first failed response of a record write
-  // of the frame within abort_bound cycles, and no record write of the frame
-  // may be issued after the entry's write.
+  // For every frame that the model ends WRITE in a slice, the gang must be
+  // freed within abort_bound cycles of the first failed response of a record
+  // write of the frame, and no record write of the frame may be issued after
+  // the entry's write. The gang is freed in the fifth cycle after the last
+  // response of its completion entry (interface specification, Channel Page).
+  localparam int ABORT_FREE_CYCLES = 5;
+
   task automatic write_abort_checks();
     longint bound = option_or_zero("abort_bound");
     int measured = 0;
@@ -74,6 +77,7 @@
       longint failed_at = -1;
       longint entry_address_at = -1;
       longint entry_answer_at = -1;
+      longint freed_at;
       int writes_after_failure = 0;
       int writes_after_entry = 0;
       string where;
@@ -110,13 +114,14 @@
         end
       end
       measured++;
-      $display("ABORT channel=%0d frame=%0d tag=%08h failed_response=%0d entry_response=%0d interval=%0d record_writes_after_failure=%0d bound=%0d",
+      freed_at = entry_answer_at + ABORT_FREE_CYCLES;
+      $display("ABORT channel=%0d frame=%0d tag=%08h failed_response=%0d entry_response=%0d freed=%0d interval=%0d record_writes_after_failure=%0d bound=%0d",
                channel, frame_word(f, 4), frame_word(f, 5), failed_at, entry_answer_at,
-               entry_answer_at - failed_at, writes_after_failure, bound);
-      if (entry_answer_at - failed_at > bound) begin
+               freed_at, freed_at - failed_at, writes_after_failure, bound);
+      if (freed_at - failed_at > bound) begin
         report($sformatf(
-               "write abort: %s: completion entry answered %0d cycles after the failed record write's response, bound %0d",
-               where, entry_answer_at - failed_at, bound));
+               "write abort: %s: gang freed %0d cycles after the failed record write's response, bound %0d",
+               where, freed_at - failed_at, bound));
       end
       if (writes_after_entry != 0) begin
         report($sformatf("write abort: %s: %0d record writes issued after its completion entry",
