@@ -51,6 +51,9 @@ from dv.model.register_rules import (ENABLE, IDLE, LOCKED, PREEMPT, REFUSED,  # 
                                      SAVE_GRANULES, RegisterModel)
 from dv.model.ring import GRANULE  # noqa: E402
 from dv.top.cases_poisoned_reads import test_poisoned_reads  # noqa: E402
+from dv.top.cases_system_rules import (test_desc_weight_zero,  # noqa: E402
+                                      test_reset_one_edge, test_watchdog_wavefront,
+                                      test_write_abort)
 
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
@@ -1787,6 +1790,10 @@ TESTS = {
     "top_preempt_disable": test_preempt_disable,
     "top_preempt_run_clear": test_preempt_run_clear,
     "top_poisoned_reads": test_poisoned_reads,
+    "top_watchdog_wavefront": test_watchdog_wavefront,
+    "top_write_abort": test_write_abort,
+    "top_desc_weight_zero": test_desc_weight_zero,
+    "top_reset_one_edge": test_reset_one_edge,
 }
 
 
