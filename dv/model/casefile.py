@@ -83,7 +83,7 @@ class FrameJob:
     """One descriptor of a channel: a picture and how to damage it."""
 
     picture: object = None
-    variant: str = "clean"
+    variant: object = "clean"   # a variant name or a function (see apply_variant)
     budget: int = None          # bytes per CTU row; None gives a fitting budget
     tag: int = None
     options: dict = field(default_factory=dict)
@@ -147,7 +147,13 @@ VARIANTS = ("clean",) + STREAM_VARIANTS + HEADER_VARIANTS + DESCRIPTOR_VARIANTS
 
 
 def apply_variant(case, name, rng):
-    """Return the damaged FrameCase (descriptor variants are applied later)."""
+    """Return the damaged FrameCase (descriptor variants are applied later).
+
+    name is a variant name, or a function of (case, rng) that returns the
+    damaged case, for a test that builds its own frame.
+    """
+    if callable(name):
+        return name(case, rng)
     encoded = case.encoded
     busy = [(s, p) for s in range(min(encoded.slices, encoded.rows)) for p in range(5)
             if case.table_entry(s, p)[1] > 0]

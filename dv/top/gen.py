@@ -51,6 +51,8 @@ from dv.model.register_rules import (ENABLE, IDLE, LOCKED, PREEMPT, REFUSED,  # 
                                      SAVE_GRANULES, RegisterModel)
 from dv.model.ring import GRANULE  # noqa: E402
 
+import cases_stream_rules  # noqa: E402
+
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
 OPTIONS = {
@@ -1786,6 +1788,11 @@ TESTS = {
     "top_preempt_restore_error": test_preempt_restore_error,
     "top_preempt_disable": test_preempt_disable,
     "top_preempt_run_clear": test_preempt_run_clear,
+    # Bin cap, header and stop-point rules at the ports
+    "top_bincap_merge_index": cases_stream_rules.test_bincap_merge_index,
+    "top_bincap_sweep": cases_stream_rules.test_bincap_sweep,
+    "top_header_last_slice": cases_stream_rules.test_header_last_slice,
+    "top_partition1_stop": cases_stream_rules.test_partition1_stop,
 }
 
 

@@ -86,6 +86,11 @@ module jk_tb_axi_memory (
   longint save_write_failures[int];
   longint save_read_faults[int];
 
+  // Byte ranges that no read may touch, such as the context image of a frame
+  // whose header fails
+  longint unread_base[$];
+  longint unread_bytes[$];
+
   // Record and completion writes, kept only when log_writes is set
   typedef struct {
     longint cycle;
@@ -159,6 +164,19 @@ module jk_tb_axi_memory (
       if (address >= ring_base[k] && address < ring_base[k] + ring_bytes[k]) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic void add_unread(longint base, longint bytes);
+    unread_base.push_back(base);
+    unread_bytes.push_back(bytes);
+  endfunction
+
+  // First unread range that a burst touches, or -1
+  function automatic int unread_range_of(longint address, longint bytes);
+    foreach (unread_base[k]) begin
+      if (address < unread_base[k] + unread_bytes[k] && address + bytes > unread_base[k]) return k;
+    end
+    return -1;
   endfunction
 
   function automatic void add_save_area(int channel, longint base);
@@ -320,6 +338,14 @@ module jk_tb_axi_memory (
             request.address + BEAT_BYTES * request.beats > hold_address) begin
           request.due += longint'(hold_cycles);
           held_reads++;
+        end
+        if (unread_range_of(request.address, longint'(BEAT_BYTES * request.beats)) >= 0) begin
+          automatic int range = unread_range_of(request.address,
+                                                longint'(BEAT_BYTES * request.beats));
+          $error("unread range: %0d-beat read of ID %0d at %h touches range %0d, %0d bytes at %h",
+                 request.beats, request.id, request.address, range, unread_bytes[range],
+                 unread_base[range]);
+          errors++;
         end
         read_serial++;
         read_bursts++;

@@ -524,6 +524,14 @@ module tb_jk_cabac;
     u_memory.write_error_index = int'(get("write_error_index"));
     if (get("read_error_address") != 0) u_memory.add_poison(get("read_error_address"), 4);
     if (get("write_error_address") != 0) u_memory.add_failing_line(get("write_error_address"));
+    u_memory.unread_base.delete();
+    u_memory.unread_bytes.delete();
+    if (option.exists("unread_ranges")) begin
+      for (int k = 0; k < int'(get("unread_ranges")); k++) begin
+        u_memory.add_unread(get($sformatf("unread_base_%0d", k)),
+                            get($sformatf("unread_bytes_%0d", k)));
+      end
+    end
   endfunction
 
   // ===========================================================================

@@ -6,7 +6,7 @@
 import os
 import struct
 
-from dv.model import casefile
+from dv.model import casefile, corrupt
 from dv.model.casefile import ChannelJob, FrameJob, build_system, write_case
 from dv.model.errors import DESC, HEADER, OK, TERMINATE, WRITE, LOCATION_FRAME, LOCATION_SLICE
 from dv.model.generate import generate_picture
@@ -82,6 +82,15 @@ def test_descriptor_variants():
     assert poisoned.tag == 0
     words = poisoned.entry_words()
     assert words[4:] == [0] * 12
+
+
+def test_variant_function():
+    def extended_last(case, rng):
+        return corrupt.extended(case, 0, 0, 1)
+
+    system = build([(picture(4, 64, 136, 1), extended_last, {})])
+    outcome = system.outcomes[0][0]
+    assert (outcome.status, outcome.partition, outcome.row) == (TERMINATE, 0, 2)
 
 
 def test_slices_above_gang():
