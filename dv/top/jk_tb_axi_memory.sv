@@ -328,6 +328,7 @@ module jk_tb_axi_memory (
       // Address accepted
       if (s_axi_arvalid && s_axi_arready) begin
         automatic read_t request;
+        automatic int unread;
         request.serial = read_serial;
         request.id = int'(s_axi_arid);
         request.address = longint'(s_axi_araddr);
@@ -339,12 +340,11 @@ module jk_tb_axi_memory (
           request.due += longint'(hold_cycles);
           held_reads++;
         end
-        if (unread_range_of(request.address, longint'(BEAT_BYTES * request.beats)) >= 0) begin
-          automatic int range = unread_range_of(request.address,
-                                                longint'(BEAT_BYTES * request.beats));
+        unread = unread_range_of(request.address, longint'(BEAT_BYTES * request.beats));
+        if (unread >= 0) begin
           $error("unread range: %0d-beat read of ID %0d at %h touches range %0d, %0d bytes at %h",
-                 request.beats, request.id, request.address, range, unread_bytes[range],
-                 unread_base[range]);
+                 request.beats, request.id, request.address, unread, unread_bytes[unread],
+                 unread_base[unread]);
           errors++;
         end
         read_serial++;
