@@ -48,6 +48,12 @@ module jk_se #(
     output wire                    busy,
     output wire [            14:0] partition_bins,
 
+    // Gang-wide header checks and progress
+    output wire header_passed,
+    output wire progress,
+    input  wire gang_headers_passed,
+    input  wire gang_progress,
+
     // Suspension
     input  wire        suspend_request,
     input  wire        suspend_group_valid,
@@ -331,6 +337,18 @@ module jk_se #(
   wire engine_progress = (part_bins != {(PARTITIONS * 3) {1'b0}}) || (|part_ctu_done_valid) ||
       assembler_progress || neighbor_progress || (return_valid && return_mine);
 
+  // Registered before it crosses the engine array to the gang
+  reg progress_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      progress_reg <= 1'b0;
+    end else begin
+      progress_reg <= engine_progress;
+    end
+  end
+
+  assign progress = progress_reg;
+
   jk_se_control control (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -354,6 +372,7 @@ module jk_se #(
       .bsfe_height           (bsfe_height),
       .bsfe_reads_idle       (bsfe_reads_idle),
       .bsfe_abort            (bsfe_abort),
+      .gang_headers_passed   (gang_headers_passed),
       .load_start_issue      (load_start_issue),
       .load_issuer           (load_issuer),
       .load_done             (load_done),
@@ -387,6 +406,7 @@ module jk_se #(
       .assembler_done        (assembler_done),
       .neighbor_done         (neighbor_done),
       .progress              (engine_progress),
+      .gang_progress         (gang_progress),
       .boundary_valid        (boundary_valid),
       .boundary_row          (boundary_row),
       .watchdog_pause        (watchdog_pause),
@@ -407,6 +427,7 @@ module jk_se #(
       .halt                  (halt),
       .header_done           (header_done),
       .header_error          (header_error),
+      .header_passed         (header_passed),
       .error_valid           (error_valid),
       .error_status          (error_status),
       .error_row             (error_row),
@@ -473,8 +494,8 @@ module jk_se #(
   // Context banks and image loader
   // ===========================================================================
   // Engines other than the first clear their load status at the frame start
-  // and load with the gang's image beats; the first engine issues once its
-  // header is checked
+  // and load with the gang's image beats; the first engine issues once the
+  // header checks of the whole gang have passed
   wire load_start = (start_valid && !start_first) || load_start_issue;
   wire image_read_valid;
   wire [`JK_ADDR_W-1:0] image_read_address;
