@@ -55,6 +55,8 @@ from dv.top.cases_system_rules import (test_desc_weight_zero,  # noqa: E402
                                       test_reset_one_edge, test_watchdog_wavefront,
                                       test_write_abort)
 
+import cases_stream_rules  # noqa: E402
+
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
 OPTIONS = {
@@ -1794,6 +1796,11 @@ TESTS = {
     "top_write_abort": test_write_abort,
     "top_desc_weight_zero": test_desc_weight_zero,
     "top_reset_one_edge": test_reset_one_edge,
+    # Bin cap, header and stop-point rules at the ports
+    "top_bincap_merge_index": cases_stream_rules.test_bincap_merge_index,
+    "top_bincap_sweep": cases_stream_rules.test_bincap_sweep,
+    "top_header_last_slice": cases_stream_rules.test_header_last_slice,
+    "top_partition1_stop": cases_stream_rules.test_partition1_stop,
 }
 
 
