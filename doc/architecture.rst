@@ -432,7 +432,10 @@ the earliest across the gang and broadcasts it. Each partition compares its
 current CTU and its own index with the earliest known error, and works on a
 CTU only while it lies before that point. Lower partitions therefore finish
 the erroneous CTU and higher ones the CTU before it, which gives the
-specification's result. A stopped partition keeps taking and discarding its
+specification's result. A result that returns after the stop point has
+reached its CTU, such as partition 4's terminate bin of a slice's last CTU,
+is discarded, and the partition reports nothing more for that CTU. A stopped
+partition keeps taking and discarding its
 inputs, so no other partition or engine is blocked by it.
 
 4.5 Limits
