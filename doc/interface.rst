@@ -304,7 +304,8 @@ cycle. The reset value and its basis are given in section 10.13.
 
 WATCHDOG_LIMIT is given to each engine of a gang when its frame starts. An
 engine fires its dependency watchdog when it has had work and no engine of its
-gang has made progress for that many consecutive cycles. An engine makes
+gang has made progress for the limit plus two consecutive cycles, because the
+progress of the gang reaches each engine through two registers. An engine makes
 progress in a cycle in which it decodes a bin, completes or commits a CTU,
 takes or passes a record or a neighbor property, or receives read data. A
 slice that waits for the rows of the slices above it therefore does not count
