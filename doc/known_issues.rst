@@ -204,17 +204,26 @@ Item  Kind            Reason
                       into return_poison_reg, -237.2 ps), partition 3's state
                       (-195.0 ps), the level decoder's context update (-182.1 ps)
                       and partition 2's tag count (-171.1 ps). Paths that did not
-                      change moved by up to 100 ps between runs. With the preemption
-                      units, ``make synth`` gives -158.4 ps (estimate -72 ps,
-                      1,266,266 cells, 268,173 registers, one run), its worst paths
-                      the reservation's channel in jk_sched_admit into the claim
-                      (-158.4 ps), which the policy's block choice lengthened, and
-                      the bypass bins of the decoders into their estimate updates
-                      (-152.0 ps). ``make synth-unit UNIT=jk_se`` gives -120.8 ps
-                      (estimate +50 ps) from the start input into the streams' line
-                      issue, which the resume added, and ``make synth-unit
-                      UNIT=jk_sched`` -101.9 ps (estimate +26 ps) from the retire's
-                      visible sequence into the admission's head, each one run.
+                      change moved by up to 100 ps between runs. On the current
+                      RTL, with the preemption units, ``make synth`` gives -160.5 ps
+                      (estimate +42 ps, 1,266,586 cells, 268,269 registers, one
+                      run), its worst paths partition 3's tag read into its
+                      coded-group flag (-160.5 ps), partition 2's state into the
+                      forwarding register of bank 2 (-117.7 ps) and the bypass bins
+                      of the decoders into their estimate updates (-86.5 ps). An
+                      earlier run on the RTL before the latest changes of partitions
+                      1 and 4, the watchdog, the header wait and the scheduler's
+                      write abort and DESC charge gave -158.4 ps (estimate -72 ps),
+                      worst on the reservation's channel in jk_sched_admit into the
+                      claim, a path that those changes did not touch. ``make
+                      synth-unit UNIT=jk_pe_lvl`` gives
+                      -4.2 ps on the current RTL, in the level partition's emitter,
+                      and gave -9.1 ps before the change of its terminate result.
+                      ``make synth-unit UNIT=jk_se`` gave -120.8 ps (estimate +50
+                      ps) from the start input into the streams' line issue, which
+                      the resume added, and ``make synth-unit UNIT=jk_sched`` -101.9
+                      ps (estimate +26 ps) from the retire's visible sequence into
+                      the admission's head, each one run on commit 9583e0d.
                       These paths have had no attempt. Two changes were taken back:
                       kept count steps in jk_fifo moved the partition queues' late
                       pop onto the stored count (-173.6 ps), and a held copy in the
@@ -224,9 +233,9 @@ Item  Kind            Reason
                       into the claim was not attempted, because the preemption
                       policy was changing the reservation's block choice there at
                       the time. The ideal-clock report takes wire loads by fan-out
-                      and leaves the nets of high fan-out unbuffered, and in the
-                      whole e2c4 layout of the release's RTL every path met the
-                      clock.
+                      and leaves the nets of high fan-out unbuffered, and the whole
+                      e2c4 layouts of the release's RTL and of the current RTL met
+                      setup and hold at both corners (``make pnr``).
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
@@ -583,4 +592,12 @@ Item  Kind            Reason
                       same run channel 0's 1-slice head reserved engine 0 at cycle
                       277 and lost the reservation at 2,174 to an 8-slice frame of
                       channel 1, and why it was dropped was not traced.
+36    weakness        The interface specification (section 10.4) counts the
+                      2,000-cycle retire bound of each status from a port event. The
+                      testbench measures WRITE from the failing write response
+                      (top_write_abort) and DESC from the take, but HEADER, errors
+                      of the context image and stream errors only from the cycle in
+                      which the error becomes final, so their bound from the port
+                      events of that table is stated from the design and not
+                      measured.
 ====  ==============  ==============================================================
