@@ -214,14 +214,10 @@ described in the same paper (Figures 7.2.3 and 7.2.4).
 
 jk_ctx holds one bank per partition, each a jk_ram_1r1w of up to 128 words.
 The loader of the gang's first engine issues the sixteen 64-byte reads of a
-context image once per gang, and only after the header and length-table
-checks of every engine of the gang have passed. jk_gang forms the AND of the
-engines' passed checks over each gang and registers it. A frame whose header
-or any slice's table entries fail is stopped at its first CTU before the
-load is requested, so it takes no load turn and reads no image. The other
-engines of the gang only clear their load status at the frame start and
-begin their load with the gang's first image beat, so a frame that ends
-before its load leaves no engine waiting.
+context image once per gang. The other engines of the gang only clear their
+load status at the frame start and begin their load with the gang's first
+image beat, so a frame that ends before its load, such as one with a HEADER
+error, leaves no engine waiting.
 
 The beats are staged once for the whole block in jk_ctx_stage, which keeps a
 FIFO per bank and broadcasts one context per bank and cycle to the banks of
@@ -584,9 +580,8 @@ the AXI stream rules.
                                committed_bytes, committed_ctus
    Frame stop (jk_sched to     frame_stop_valid, frame_stop_row,
    jk_se)                      frame_stop_column, frame_stop_rank
-   Gang status (jk_se to       header_passed and progress, and
-   jk_gang and back)           gang_headers_passed and gang_progress back to
-                               each engine
+   Gang status (jk_se to       progress, and gang_progress back to each
+   jk_gang and back)           engine
    Suspension (jk_sched to     suspend_request, suspend_group_valid,
    jk_se)                      suspend_group, and start_resume and
                                start_save_address with a start

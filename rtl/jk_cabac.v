@@ -241,10 +241,8 @@ module jk_cabac #(
   wire [                          NUM_ENGINES-1:0] neighbor_in_row_end;
   wire [                          NUM_ENGINES-1:0] neighbor_in_to_line_buffer;
 
-  // Header checks and progress of each engine, and of its gang
-  wire [                          NUM_ENGINES-1:0] engine_header_passed;
+  // Progress of each engine, and of its gang
   wire [                          NUM_ENGINES-1:0] engine_progress;
-  wire [                          NUM_ENGINES-1:0] gang_headers_passed;
   wire [                          NUM_ENGINES-1:0] gang_progress;
 
   // Preemption between the scheduler, the engines and the record writer
@@ -554,9 +552,7 @@ module jk_cabac #(
       .m_neighbor_column        (neighbor_in_column),
       .m_neighbor_row_end       (neighbor_in_row_end),
       .m_neighbor_to_line_buffer(neighbor_in_to_line_buffer),
-      .engine_header_passed     (engine_header_passed),
       .engine_progress          (engine_progress),
-      .gang_headers_passed      (gang_headers_passed),
       .gang_progress            (gang_progress)
   );
 
@@ -745,9 +741,7 @@ module jk_cabac #(
           .bins_decoded             (bins_decoded[e*6+:6]),
           .busy                     (engine_active[e]),
           .partition_bins           (partition_bins[e*15+:15]),
-          .header_passed            (engine_header_passed[e]),
           .progress                 (engine_progress[e]),
-          .gang_headers_passed      (gang_headers_passed[e]),
           .gang_progress            (gang_progress[e]),
           .suspend_request          (engine_suspend_request[e]),
           .suspend_group_valid      (engine_suspend_group_valid[e]),

@@ -31,10 +31,8 @@ module jk_gang #(
     output wire [             NUM_ENGINES-1:0] m_neighbor_row_end,
     output wire [             NUM_ENGINES-1:0] m_neighbor_to_line_buffer,
 
-    // Header checks and progress, each gathered over the engine's gang
-    input  wire [NUM_ENGINES-1:0] engine_header_passed,
+    // Progress, gathered over the engine's gang
     input  wire [NUM_ENGINES-1:0] engine_progress,
-    output wire [NUM_ENGINES-1:0] gang_headers_passed,
     output wire [NUM_ENGINES-1:0] gang_progress
 );
 
@@ -179,26 +177,22 @@ module jk_gang #(
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Gang-wide header checks and progress
+  // Gang-wide progress
   // ---------------------------------------------------------------------------
-  // Both inputs are engine registers, and the results are registered here,
-  // so neither path crosses the engine array in one cycle
-  reg [NUM_ENGINES-1:0] headers_passed_reg;
+  // The input is an engine register, and the result is registered here, so
+  // the path does not cross the engine array in one cycle
   reg [NUM_ENGINES-1:0] progress_reg;
 
   always @(posedge clk) begin
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin
       if (!rst_n) begin
-        headers_passed_reg[e] <= 1'b0;
-        progress_reg[e]       <= 1'b0;
+        progress_reg[e] <= 1'b0;
       end else begin
-        headers_passed_reg[e] <= &(engine_header_passed | ~member_reg[e]);
-        progress_reg[e]       <= |(engine_progress & member_reg[e]);
+        progress_reg[e] <= |(engine_progress & member_reg[e]);
       end
     end
   end
 
-  assign gang_headers_passed = headers_passed_reg;
   assign gang_progress = progress_reg;
 
 endmodule

@@ -48,10 +48,8 @@ module jk_se #(
     output wire                    busy,
     output wire [            14:0] partition_bins,
 
-    // Gang-wide header checks and progress
-    output wire header_passed,
+    // Gang-wide progress
     output wire progress,
-    input  wire gang_headers_passed,
     input  wire gang_progress,
 
     // Suspension
@@ -372,7 +370,6 @@ module jk_se #(
       .bsfe_height           (bsfe_height),
       .bsfe_reads_idle       (bsfe_reads_idle),
       .bsfe_abort            (bsfe_abort),
-      .gang_headers_passed   (gang_headers_passed),
       .load_start_issue      (load_start_issue),
       .load_issuer           (load_issuer),
       .load_done             (load_done),
@@ -427,7 +424,6 @@ module jk_se #(
       .halt                  (halt),
       .header_done           (header_done),
       .header_error          (header_error),
-      .header_passed         (header_passed),
       .error_valid           (error_valid),
       .error_status          (error_status),
       .error_row             (error_row),
@@ -494,8 +490,8 @@ module jk_se #(
   // Context banks and image loader
   // ===========================================================================
   // Engines other than the first clear their load status at the frame start
-  // and load with the gang's image beats; the first engine issues once the
-  // header checks of the whole gang have passed
+  // and load with the gang's image beats; the first engine issues once its
+  // header is checked
   wire load_start = (start_valid && !start_first) || load_start_issue;
   wire image_read_valid;
   wire [`JK_ADDR_W-1:0] image_read_address;

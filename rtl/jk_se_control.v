@@ -37,7 +37,6 @@ module jk_se_control (
     input  wire [15:0] bsfe_height,
     input  wire        bsfe_reads_idle,
     output wire        bsfe_abort,
-    input  wire        gang_headers_passed,
 
     // Context image load
     output wire                    load_start_issue,
@@ -106,7 +105,6 @@ module jk_se_control (
     // Status to the scheduler
     output wire                    header_done,
     output wire                    header_error,
-    output wire                    header_passed,
     output wire                    error_valid,
     output wire [`JK_STATUS_W-1:0] error_status,
     output wire [   `JK_ROW_W-1:0] error_row,
@@ -168,7 +166,6 @@ module jk_se_control (
 
   reg header_done_reg, header_done_next;
   reg header_error_reg, header_error_next;
-  reg header_passed_reg, header_passed_next;
   reg slice_start_reg, slice_start_next;
   reg slice_skip_reg, slice_skip_next;
   reg started_reg, started_next;
@@ -278,7 +275,6 @@ module jk_se_control (
     frame_height8_next = frame_height8_reg;
     header_done_next = header_done_reg;
     header_error_next = header_error_reg;
-    header_passed_next = header_passed_reg;
     slice_start_next = 1'b0;
     slice_skip_next = 1'b0;
     started_next = started_reg;
@@ -373,7 +369,6 @@ module jk_se_control (
             slice_skip_next = 1'b1;
             bsfe_abort_next = 1'b1;
           end else begin
-            header_passed_next = 1'b1;
             state_next = STATE_GEOMETRY;
           end
         end
@@ -389,16 +384,11 @@ module jk_se_control (
 
       STATE_SIZE: begin
         slice_ctus_next = ctus_product[13:0];
-        // The issuer holds its image load until the header and table checks
-        // of every engine of the gang have passed. A failing check stops the
-        // frame at its first CTU, which ends the wait.
-        if (halt_reg || stop_at_first || (slice_rows_reg == 7'd0)) begin
+        if (halt_reg || (slice_rows_reg == 7'd0)) begin
           state_next = STATE_FINISH;
           settle_next = SETTLE_CYCLES;
           slice_skip_next = 1'b1;
           bsfe_abort_next = 1'b1;
-        end else if (first_reg && !gang_headers_passed) begin
-          state_next = STATE_SIZE;
         end else begin
           state_next  = STATE_LOAD;
           settle_next = SETTLE_CYCLES;
@@ -530,7 +520,6 @@ module jk_se_control (
       slice_ctus_next = 14'd0;
       header_done_next = 1'b0;
       header_error_next = 1'b0;
-      header_passed_next = 1'b0;
       slice_start_next = 1'b0;
       slice_skip_next = 1'b0;
       started_next = 1'b0;
@@ -585,7 +574,6 @@ module jk_se_control (
       settle_reg         <= 2'd0;
       header_done_reg    <= 1'b0;
       header_error_reg   <= 1'b0;
-      header_passed_reg  <= 1'b0;
       slice_start_reg    <= 1'b0;
       slice_skip_reg     <= 1'b0;
       started_reg        <= 1'b0;
@@ -607,7 +595,6 @@ module jk_se_control (
       settle_reg         <= settle_next;
       header_done_reg    <= header_done_next;
       header_error_reg   <= header_error_next;
-      header_passed_reg  <= header_passed_next;
       slice_start_reg    <= slice_start_next;
       slice_skip_reg     <= slice_skip_next;
       started_reg        <= started_next;
@@ -712,7 +699,6 @@ module jk_se_control (
 
   assign header_done = header_done_reg;
   assign header_error = header_error_reg;
-  assign header_passed = header_passed_reg;
   assign error_valid = own_valid_reg;
   assign error_status = own_status_reg;
   assign error_row = own_key_reg[KEY_W-1-:`JK_ROW_W];

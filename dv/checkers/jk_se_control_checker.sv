@@ -16,9 +16,6 @@ module jk_se_control_checker (
     input wire                    bsfe_abort,
     input wire                    load_start_issue,
     input wire                    load_pending_reg,
-    input wire                    first_reg,
-    input wire                    gang_headers_passed,
-    input wire                    header_passed,
     input wire                    progress,
     input wire                    gang_progress,
     input wire                    watchdog_fire,
@@ -127,14 +124,6 @@ module jk_se_control_checker (
                    $past(restore_done))
   else $error("jk_se_control: slice resized without a restore");
 
-  issue_after_gang_headers :
-  assert property (load_start_issue |-> first_reg && $past(gang_headers_passed) && header_passed)
-  else $error("jk_se_control: image load issued before every header check of the gang passed");
-
-  passed_or_failed :
-  assert property (!(header_passed && header_error))
-  else $error("jk_se_control: header both passed and failed");
-
   issue_once :
   assert property (load_start_issue |-> load_pending_reg ##1 !load_start_issue)
   else $error("jk_se_control: image load issued twice");
@@ -142,33 +131,30 @@ module jk_se_control_checker (
 endmodule
 
 bind jk_se_control jk_se_control_checker jk_se_control_checker_instance (
-    .clk                (clk),
-    .unit_rst_n         (rst_n),
-    .start_valid        (start_valid),
-    .state_reg          (state_reg),
-    .slice_start        (slice_start),
-    .slice_skip         (slice_skip),
-    .started_reg        (started_reg),
-    .bsfe_abort         (bsfe_abort),
-    .load_start_issue   (load_start_issue),
-    .load_pending_reg   (load_pending_reg),
-    .first_reg          (first_reg),
-    .gang_headers_passed(gang_headers_passed),
-    .header_passed      (header_passed),
-    .progress           (progress),
-    .gang_progress      (gang_progress),
-    .watchdog_fire      (watchdog_fire),
-    .watchdog_count_reg (watchdog_count_reg),
-    .watchdog_limit_reg (watchdog_limit_reg),
-    .own_locked_reg     (own_locked_reg),
-    .own_status_reg     (own_status_reg),
-    .halt               (halt),
-    .slice_done         (slice_done),
-    .header_error       (header_error),
-    .save_start         (save_start),
-    .save_finished      (save_finished),
-    .restore_start      (restore_start),
-    .restore_done       (restore_done),
-    .resume_reg         (resume_reg),
-    .boundary_valid     (boundary_valid)
+    .clk               (clk),
+    .unit_rst_n        (rst_n),
+    .start_valid       (start_valid),
+    .state_reg         (state_reg),
+    .slice_start       (slice_start),
+    .slice_skip        (slice_skip),
+    .started_reg       (started_reg),
+    .bsfe_abort        (bsfe_abort),
+    .load_start_issue  (load_start_issue),
+    .load_pending_reg  (load_pending_reg),
+    .progress          (progress),
+    .gang_progress     (gang_progress),
+    .watchdog_fire     (watchdog_fire),
+    .watchdog_count_reg(watchdog_count_reg),
+    .watchdog_limit_reg(watchdog_limit_reg),
+    .own_locked_reg    (own_locked_reg),
+    .own_status_reg    (own_status_reg),
+    .halt              (halt),
+    .slice_done        (slice_done),
+    .header_error      (header_error),
+    .save_start        (save_start),
+    .save_finished     (save_finished),
+    .restore_start     (restore_start),
+    .restore_done      (restore_done),
+    .resume_reg        (resume_reg),
+    .boundary_valid    (boundary_valid)
 );

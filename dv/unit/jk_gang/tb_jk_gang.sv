@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_jk_gang.sv
-// Neighbor routes and gang-wide status for gangs of every size
+// Neighbor routes and gang-wide progress for gangs of every size
 // =============================================================================
 
 module tb_jk_gang;
@@ -36,9 +36,7 @@ module tb_jk_gang;
   wire [ NE*7-1:0] m_neighbor_column;
   wire [   NE-1:0] m_neighbor_row_end;
   wire [   NE-1:0] m_neighbor_to_line_buffer;
-  reg  [   NE-1:0] engine_header_passed;
   reg  [   NE-1:0] engine_progress;
-  wire [   NE-1:0] gang_headers_passed;
   wire [   NE-1:0] gang_progress;
 
   jk_gang #(
@@ -60,9 +58,7 @@ module tb_jk_gang;
       .m_neighbor_column        (m_neighbor_column),
       .m_neighbor_row_end       (m_neighbor_row_end),
       .m_neighbor_to_line_buffer(m_neighbor_to_line_buffer),
-      .engine_header_passed     (engine_header_passed),
       .engine_progress          (engine_progress),
-      .gang_headers_passed      (gang_headers_passed),
       .gang_progress            (gang_progress)
   );
 
@@ -310,36 +306,25 @@ module tb_jk_gang;
   endtask
 
   // ===========================================================================
-  // Gang-wide header checks and progress
+  // Gang-wide progress
   // ===========================================================================
   function automatic bit same_gang(int d, int k);
     if (!gang_owned[d]) return k == d;
     return k >= gang_base[d] && k < gang_base[d] + gang_size[d];
   endfunction
 
-  // One cycle after the inputs, each engine sees the AND of its gang's
-  // passed checks and the OR of its gang's progress
-  task automatic check_status_once(string name, bit [NE-1:0] passed, bit [NE-1:0] progress);
-    bit want_passed;
+  // One cycle after the inputs, each engine sees the OR of its gang's
+  // progress
+  task automatic check_status_once(string name, bit [NE-1:0] progress);
     bit want_progress;
-    engine_header_passed = passed;
     engine_progress = progress;
     @(negedge clk);
     for (int d = 0; d < NE; d++) begin
-      want_passed = 1'b1;
       want_progress = 1'b0;
       for (int k = 0; k < NE; k++) begin
-        if (same_gang(d, k)) begin
-          want_passed &= passed[k];
-          want_progress |= progress[k];
-        end
+        if (same_gang(d, k)) want_progress |= progress[k];
       end
       checks++;
-      if (gang_headers_passed[d] !== want_passed) begin
-        $error("%s: engine %0d sees gang headers passed %0d, expected %0d (passed %b)", name, d,
-               gang_headers_passed[d], want_passed, passed);
-        errors++;
-      end
       if (gang_progress[d] !== want_progress) begin
         $error("%s: engine %0d sees gang progress %0d, expected %0d (progress %b)", name, d,
                gang_progress[d], want_progress, progress);
@@ -350,13 +335,12 @@ module tb_jk_gang;
 
   task automatic check_status(string name);
     for (int e = 0; e < NE; e++) begin
-      check_status_once(name, ~(NE'(1) << e), NE'(1) << e);
+      check_status_once(name, NE'(1) << e);
     end
-    check_status_once(name, '1, '0);
+    check_status_once(name, '0);
     for (int round = 0; round < 64; round++) begin
-      check_status_once(name, NE'($urandom), NE'($urandom) & NE'($urandom));
+      check_status_once(name, NE'($urandom) & NE'($urandom));
     end
-    engine_header_passed = '0;
     engine_progress = '0;
   endtask
 
@@ -376,7 +360,7 @@ module tb_jk_gang;
     s_neighbor_valid = '0;
     s_neighbor_row_end = '0;
     check_status(name);
-    $display("%s routes and status checked", name);
+    $display("%s routes and progress checked", name);
   endtask
 
   initial begin
@@ -388,7 +372,6 @@ module tb_jk_gang;
     s_neighbor_column = 0;
     s_neighbor_row_end = 0;
     m_neighbor_ready = 0;
-    engine_header_passed = 0;
     engine_progress = 0;
     send_percent = 0;
     ready_percent = 100;

@@ -86,9 +86,7 @@ module tb_jk_se #(
   wire  [                5:0] bins_decoded;
   wire                        busy;
   wire  [               14:0] partition_bins;
-  wire                        header_passed;
   wire                        progress;
-  logic                       gang_headers_passed = 1'b0;
   logic                       gang_progress = 1'b0;
 
   logic                       frame_stop_valid = 1'b0;
@@ -196,9 +194,7 @@ module tb_jk_se #(
       .bins_decoded             (bins_decoded),
       .busy                     (busy),
       .partition_bins           (partition_bins),
-      .header_passed            (header_passed),
       .progress                 (progress),
-      .gang_headers_passed      (gang_headers_passed),
       .gang_progress            (gang_progress),
       .suspend_request          (suspend_request),
       .suspend_group_valid      (suspend_group_valid),
@@ -698,10 +694,9 @@ module tb_jk_se #(
   // ===========================================================================
   // Rest of the gang
   // ===========================================================================
-  // Registered like the gang-wide AND and OR. The other engines' header
-  // checks pass unless the case has another slice's table entries fail. In a
-  // gang case the previous engine decodes until it has sent its last word,
-  // or in a stalled gang for GANG_WAIT_CYCLES, with no word sent.
+  // Registered like the gang-wide OR. In a gang case the previous engine
+  // decodes until it has sent its last word, or in a stalled gang for
+  // GANG_WAIT_CYCLES, with no word sent.
   logic other_progress;
   always @* begin
     if ((cs.flags & GANG_WAIT) != 0) other_progress = in_sent < cs.neighbor_in;
@@ -710,7 +705,6 @@ module tb_jk_se #(
   end
 
   always @(posedge clk) begin
-    gang_headers_passed <= header_passed && (cs.expect_mode != EXPECT_GANG_HEADER);
     gang_progress <= progress || (case_active && other_progress);
   end
 
