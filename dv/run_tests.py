@@ -129,10 +129,11 @@ OPTIMIZATION_LEVELS = ("O0", "O1", "O2", "Os")
 # and every error line belongs to a listed entry, so a watchdog, a crash or a
 # record mismatch still fails. In a simulator it is not listed for, the test
 # must pass, and a listed run that passes fails make test until its item and
-# its xfail are taken out.
+# its xfail are taken out. The closing line of the top-level testbench counts
+# frames, and that of a case-driven unit testbench counts its cases.
 XFAIL_SIMULATORS = ("verilator", "team")
 EXPECTED_VERDICTS = ("PASS", "XFAIL")
-CLOSING_LINE = re.compile(r"^\s*\d+ frames checked, \d+ errors, \d+ cycles\s*$")
+CLOSING_LINE = re.compile(r"^\s*(\d+ frames checked, \d+ errors, \d+ cycles|\d+ cases run)\s*$")
 COUNT_LINE = re.compile(r"\bcounted \d+ errors\b")
 LOCATION = re.compile(r"^(?P<path>[^\s:]+):\d+:\s*")
 ASSERTION = re.compile(r"^Assertion failed in \S+?(:\s*|$)")

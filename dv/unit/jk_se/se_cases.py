@@ -623,12 +623,6 @@ def main_cases():
     idle = frame_case(128, 128, 4, 20, "typical", "idle")
     add(SliceCase("idle_slice", idle, slice_index=3, neighbor_mode=NEIGHBOR_FIFO))
 
-    # Another engine's table entries fail: the first engine reads no image
-    for label, frame in (("idle", idle), ("four", four)):
-        for variant in last_slice_variants(frame):
-            add(SliceCase(f"gang_header_{label}_{variant.name}", variant, other_header=True,
-                          stop_delay=GANG_HEADER_DELAY))
-
     # The previous engine decodes far longer than the watchdog limit before
     # its first neighbor word, and in the second case then stalls for good
     add(SliceCase("gang_wait", two, slice_index=1, neighbor_mode=NEIGHBOR_FIFO),
@@ -661,6 +655,19 @@ def main_cases():
         stream = frame_case(256, 128, 1, seed, preset, "rate_" + preset)
         add(SliceCase("rate_" + preset, stream), latency_fixed=1, lane_mode=LANE_READY,
             flags=REPORT_RATE)
+    return cases
+
+
+def gang_header_cases():
+    """Another engine's table entries fail while this first engine's pass:
+    the engine must read no image and ask for no load turn."""
+    cases = []
+    four = frame_case(320, 320, 4, 19, "typical", "four")
+    idle = frame_case(128, 128, 4, 20, "typical", "idle")
+    for label, frame in (("idle", idle), ("four", four)):
+        for variant in last_slice_variants(frame):
+            cases.append(finish(SliceCase(f"gang_header_{label}_{variant.name}", variant,
+                                          other_header=True, stop_delay=GANG_HEADER_DELAY)))
     return cases
 
 
