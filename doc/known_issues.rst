@@ -600,4 +600,31 @@ Item  Kind            Reason
                       which the error becomes final, so their bound from the port
                       events of that table is stated from the design and not
                       measured.
+37    failing test    37    failing test    An 8-, 4- or 2-slice frame whose header
+                      and slice-0 length-table entries are valid but whose later
+                      slice's entries fail (a slice without rows given a length of
+                      2, a substream offset off the 64-byte grid, a substream past
+                      the frame, or the beat of those entries answered SLVERR) ends
+                      HEADER with zero counts, but the gang's first engine has
+                      already taken a load turn and read the 16 lines of the context
+                      image, against section 10.5 of the interface specification.
+                      top_header_last_slice fails on its unread_range check and the
+                      five cases of jk_se_gang_header fail on their image-read and
+                      load-turn counts, as their lines in the test list say. A mend
+                      was built and taken back: each engine raised a header_passed
+                      register once its own checks passed, jk_gang registered the
+                      AND of these over each gang (from a member mask registered
+                      from the owner table and gang sizes), and the first engine
+                      waited in its size step until the AND was set or the frame
+                      stop at the first CTU arrived. It passed both tests, but made
+                      every good multi-slice frame wait for the slowest of its
+                      engines' header reads, up to 350 cycles a frame at 50 to 400
+                      cycles of read latency (the wait of each frame was not
+                      measured), which moved top_fairness (channel 1 5.1 % over its
+                      share), top_stall_holder_eight (channel 1 7.01 % faster than
+                      its control run) and top_isolation_loaded (channel 4 needing
+                      1.510 engines against 1.440) past their limits. A mend that
+                      costs good frames less would have the gang's first engine read
+                      and check every slice's table entries itself, so that the load
+                      waits only for its own reads. It has not been built.
 ====  ==============  ==============================================================
