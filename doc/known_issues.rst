@@ -175,67 +175,70 @@ Item  Kind            Reason
                       gate-level runs (``make gates``) use no cell delays, and the
                       reset check from unknown values only looks for unknown
                       outputs, so it cannot catch a known but wrong one.
-7     missed target   The default build misses 533 MHz at the slow corner. On the
-                      release's RTL ``make synth`` gave -132.4 ps in the synthesis
-                      timer's ideal-clock report and +94 ps in its layout estimate
-                      (1,101,350 cells, 227,571 registers, run twice with the same
-                      result). Two attempts have been made at the clock since, each
-                      on the worst paths of its time, and the miss is kept with
-                      those figures. The first closed the deficit update loop of
-                      jk_sched_share (+24.6 ps in ``make synth-unit UNIT=jk_sched``,
-                      which gives -91.4 ps in the admission) and the bank-3 address
-                      path of partition 3 (no path into jk_ctx among the 200 worst
-                      of ``make synth-unit UNIT=jk_se``). The second took the next
-                      paths. The consumed-bit count of jk_ad reads its own copy of
-                      the bin count, and the stream forms its offered and end counts
-                      through written-out borrow networks, which moved the stream's
-                      offered count from +100.5 to +234.2 ps and its end flag from
-                      +88.4 to +156.7 ps in ``make synth-unit UNIT=jk_se``. jk_regs
-                      decodes the read channel as the address is taken and ORs the
-                      channels' words, which moved the read data from +234.6 to
-                      +350.3 ps in ``make synth-unit UNIT=jk_regs``. ``make
-                      equiv-unit`` proved jk_ad, jk_bsfe and jk_regs, and the bins
-                      per cycle of jk_se and top_e1_frames are unchanged. In the
-                      whole design neither path stayed among the 200 worst end
-                      points, but the ideal-clock slack of a ``make synth`` run with
-                      these changes and a RAM wrapper change that was then taken
-                      back was -237.2 ps (estimate +2 ps), on paths that did not
-                      change: the memory interface's read return (drain_single_reg
-                      into return_poison_reg, -237.2 ps), partition 3's state
-                      (-195.0 ps), the level decoder's context update (-182.1 ps)
-                      and partition 2's tag count (-171.1 ps). Paths that did not
-                      change moved by up to 100 ps between runs. On the current
-                      RTL, with the preemption units, ``make synth`` gives -160.5 ps
-                      (estimate +42 ps, 1,266,586 cells, 268,269 registers, one
-                      run), its worst paths partition 3's tag read into its
-                      coded-group flag (-160.5 ps), partition 2's state into the
-                      forwarding register of bank 2 (-117.7 ps) and the bypass bins
-                      of the decoders into their estimate updates (-86.5 ps). An
-                      earlier run on the RTL before the latest changes of partitions
-                      1 and 4, the watchdog, the header wait and the scheduler's
-                      write abort and DESC charge gave -158.4 ps (estimate -72 ps),
-                      worst on the reservation's channel in jk_sched_admit into the
-                      claim, a path that those changes did not touch. ``make
-                      synth-unit UNIT=jk_pe_lvl`` gives
-                      -4.2 ps on the current RTL, in the level partition's emitter,
-                      and gave -9.1 ps before the change of its terminate result.
-                      ``make synth-unit UNIT=jk_se`` gave -120.8 ps (estimate +50
-                      ps) from the start input into the streams' line issue, which
-                      the resume added, and ``make synth-unit UNIT=jk_sched`` -101.9
-                      ps (estimate +26 ps) from the retire's visible sequence into
-                      the admission's head, each one run on commit 9583e0d.
-                      These paths have had no attempt. Two changes were taken back:
-                      kept count steps in jk_fifo moved the partition queues' late
-                      pop onto the stored count (-173.6 ps), and a held copy in the
-                      RAM wrapper took the forwarded-data enable of bank 2 (-51.7
-                      ps) off the late read enable but put a select in front of the
-                      decoders' bank data (-143.1 ps). The reservation's channel
-                      into the claim was not attempted, because the preemption
-                      policy was changing the reservation's block choice there at
-                      the time. The ideal-clock report takes wire loads by fan-out
-                      and leaves the nets of high fan-out unbuffered, and the whole
-                      e2c4 layouts of the release's RTL and of the current RTL met
-                      setup and hold at both corners (``make pnr``).
+7     missed target   7     missed target   7     missed target   The default build
+                      misses 533 MHz at the slow corner. On the release's RTL ``make
+                      synth`` gave -132.4 ps in the synthesis timer's ideal-clock
+                      report and +94 ps in its layout estimate (1,101,350 cells,
+                      227,571 registers, run twice with the same result). Two
+                      attempts have been made at the clock since, each on the worst
+                      paths of its time, and the miss is kept with those figures.
+                      The first closed the deficit update loop of jk_sched_share
+                      (+24.6 ps in ``make synth-unit UNIT=jk_sched``, which gives
+                      -91.4 ps in the admission) and the bank-3 address path of
+                      partition 3 (no path into jk_ctx among the 200 worst of ``make
+                      synth-unit UNIT=jk_se``). The second took the next paths. The
+                      consumed-bit count of jk_ad reads its own copy of the bin
+                      count, and the stream forms its offered and end counts through
+                      written-out borrow networks, which moved the stream's offered
+                      count from +100.5 to +234.2 ps and its end flag from +88.4 to
+                      +156.7 ps in ``make synth-unit UNIT=jk_se``. jk_regs decodes
+                      the read channel as the address is taken and ORs the channels'
+                      words, which moved the read data from +234.6 to +350.3 ps in
+                      ``make synth-unit UNIT=jk_regs``. ``make equiv-unit`` proved
+                      jk_ad, jk_bsfe and jk_regs, and the bins per cycle of jk_se
+                      and top_e1_frames are unchanged. In the whole design neither
+                      path stayed among the 200 worst end points, but the
+                      ideal-clock slack of a ``make synth`` run with these changes
+                      and a RAM wrapper change that was then taken back was -237.2
+                      ps (estimate +2 ps), on paths that did not change: the memory
+                      interface's read return (drain_single_reg into
+                      return_poison_reg, -237.2 ps), partition 3's state (-195.0
+                      ps), the level decoder's context update (-182.1 ps) and
+                      partition 2's tag count (-171.1 ps). Paths that did not change
+                      moved by up to 100 ps between runs. On the current RTL, with
+                      the preemption units, ``make synth`` gives -277.3 ps (estimate
+                      -38 ps, 1,264,726 cells, 268,218 registers, one run), its
+                      worst paths the memory interface's read return
+                      (drain_single_reg into return_poison_reg, -277.3 ps) and
+                      partition 3's tag read into its coded-group registers (-237.2
+                      ps). Two earlier runs, on the RTL before the latest changes of
+                      partitions 1 and 4, the watchdog and the scheduler's write
+                      abort and DESC charge, and on the RTL with those changes and a
+                      wait of the context load for every header check that was then
+                      taken back (item 37), gave -158.4 ps (estimate -72 ps), worst
+                      on the reservation's channel in jk_sched_admit into the claim,
+                      and -160.5 ps (estimate +42 ps), worst on partition 3's tag
+                      read. None of those changes touched the memory interface or
+                      partition 3. ``make synth-unit UNIT=jk_pe_lvl`` gives -4.2 ps
+                      on the current RTL, in the level partition's emitter, and gave
+                      -9.1 ps before the change of its terminate result. ``make
+                      synth-unit UNIT=jk_se`` gave -120.8 ps (estimate +50 ps) from
+                      the start input into the streams' line issue, which the resume
+                      added, and ``make synth-unit UNIT=jk_sched`` -101.9 ps
+                      (estimate +26 ps) from the retire's visible sequence into the
+                      admission's head, each one run on commit 9583e0d. These paths
+                      have had no attempt. Two changes were taken back: kept count
+                      steps in jk_fifo moved the partition queues' late pop onto the
+                      stored count (-173.6 ps), and a held copy in the RAM wrapper
+                      took the forwarded-data enable of bank 2 (-51.7 ps) off the
+                      late read enable but put a select in front of the decoders'
+                      bank data (-143.1 ps). The reservation's channel into the
+                      claim was not attempted, because the preemption policy was
+                      changing the reservation's block choice there at the time. The
+                      ideal-clock report takes wire loads by fan-out and leaves the
+                      nets of high fan-out unbuffered, and the whole e2c4 layouts of
+                      the release's RTL and of the current RTL met setup and hold at
+                      both corners (``make pnr``).
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
                       few coefficients take up to two cycles more than with one-bin
@@ -627,4 +630,21 @@ Item  Kind            Reason
                       costs good frames less would have the gang's first engine read
                       and check every slice's table entries itself, so that the load
                       waits only for its own reads. It has not been built.
+38    missed target   38    missed target   38    missed target   38    failing test
+                      ``make equiv`` did not decide jk_sched (NUM_ENGINES 8,
+                      NUM_CHANNELS 16, 156,561 cells). Its proof ran out of its
+                      1,800 s budget on four threads beside the layout (35 compare
+                      points undecided), and again alone with ``make equiv-unit
+                      UNIT=jk_sched`` on eight threads, beside a ``make ci`` run for
+                      its last ten minutes (63 points undecided, among them
+                      channel_bins_reg and frame.gang_watchdog_slice_reg). An
+                      undecided proof counts as a failure. The release's jk_sched
+                      (107,646 cells) was proved in 64 s, and the unit has not been
+                      proved since the preemption units were added to it. The
+                      scheduler's RTL is proved inside the whole e2c4 build by
+                      ``make pnr``, at two engines and four channels, and the five
+                      scheduler proofs of ``make formal`` pass. A third run with a
+                      budget of 5,400 s, at a lower priority beside the layout's
+                      proofs and ``make ci`` for most of its time, left 3 compare
+                      points undecided (bits of retire.pool_used_reg) after 5,388 s.
 ====  ==============  ==============================================================
