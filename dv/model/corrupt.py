@@ -6,7 +6,7 @@
 import struct
 from dataclasses import dataclass, replace
 
-from .coder import PARTITIONS
+from .coder import CTX_GREATER0, CTX_GREATER1, CTX_MERGE_FLAG, PARTITIONS
 from .errors import (BINCAP, BUDGET, HEADER, LOCATION_FRAME, LOCATION_NONE, LOCATION_SLICE,
                      OK, OVERRUN, READ, TERMINATE, WINDOW)
 from .frame import (MAX_FRAME_WIDTH, RECORD_BYTES, TABLE_OFFSET, Descriptor,
@@ -273,6 +273,18 @@ def bin_capped(case, cap=None):
                     variant.independent = expected_prefix(encoded, BINCAP, p, r, c)
                     return variant
     return variant
+
+
+def long_mvd_prefix(encoder, ones):
+    """Partition 1's bins of an unmerged inter CU whose first motion vector
+    difference begins with an Exp-Golomb prefix of that many ones. Sixteen
+    ones are a SYNTAX error; the caller codes what follows."""
+    encoder.context(CTX_MERGE_FLAG, 0)
+    encoder.context(CTX_GREATER0, 1)
+    encoder.context(CTX_GREATER0, 0)
+    encoder.context(CTX_GREATER1, 1)
+    for _ in range(ones):
+        encoder.bypass(1)
 
 
 def header_variants(case):

@@ -14,8 +14,7 @@ import numpy as np
 
 from dv.model import corrupt
 from dv.model.casefile import ChannelJob, FrameJob, align, build_system
-from dv.model.coder import (CTX_GREATER0, CTX_GREATER1, CTX_MERGE_FLAG, CTX_MERGE_IDX,
-                            PARTITIONS, CtuEncoder, PartitionEncoder)
+from dv.model.coder import CTX_MERGE_IDX, PARTITIONS, CtuEncoder, PartitionEncoder
 from dv.model.errors import BINCAP, HEADER, LOCATION_FRAME, OK, READ, SYNTAX, TERMINATE
 from dv.model.frame import (HEADER_BYTES, IMAGE_BYTES, TABLE_ENTRY_BYTES, TABLE_OFFSET,
                             build_frame, encode_picture, parse_header)
@@ -418,12 +417,7 @@ def syntax_stream(words):
 
 
 def syntax_bins(encoder):
-    encoder.context(CTX_MERGE_FLAG, 0)
-    encoder.context(CTX_GREATER0, 1)
-    encoder.context(CTX_GREATER0, 0)
-    encoder.context(CTX_GREATER1, 1)
-    for _ in range(16):
-        encoder.bypass(1)
+    corrupt.long_mvd_prefix(encoder, 16)
     for _ in range(8):
         encoder.bypass(0)
     encoder.terminate()

@@ -41,9 +41,10 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 sys.path.insert(0, ROOT)
 
 from dv.model.coder import (CONTEXT_BASE, CONTEXT_COUNT, CTX_CHROMA_MODE,  # noqa: E402
-                            CTX_GREATER0, CTX_GREATER1, CTX_MERGE_FLAG, CTX_MPM_FLAG,
+                            CTX_GREATER0, CTX_GREATER1, CTX_MPM_FLAG,
                             CTX_MVP_FLAG, CtuDecoder, CtuEncoder, PartitionDecoder,
                             PartitionEncoder)
+from dv.model.corrupt import long_mvd_prefix  # noqa: E402
 from dv.model.errors import OVERRUN, READ, WINDOW, DecodeError  # noqa: E402
 from dv.model.frame import encode_picture  # noqa: E402
 from dv.model.generate import generate_picture, with_parameters  # noqa: E402
@@ -263,12 +264,7 @@ class Case:
                         seen += 1
                         if seen == nth:
                             seen = -1
-                            encoder.context(CTX_MERGE_FLAG, 0)
-                            encoder.context(CTX_GREATER0, 1)
-                            encoder.context(CTX_GREATER0, 0)
-                            encoder.context(CTX_GREATER1, 1)
-                            for _ in range(ones):
-                                encoder.bypass(1)
+                            long_mvd_prefix(encoder, ones)
                             if ones <= 15:
                                 encoder.bypass(0)
                                 bits = ones + 1

@@ -45,7 +45,7 @@ if ROOT not in sys.path:
 
 from dv.model import corrupt  # noqa: E402
 from dv.model.coder import (CTX_CHROMA_MODE, CTX_GREATER0, CTX_GREATER1,  # noqa: E402
-                            CTX_MERGE_FLAG, CTX_MERGE_IDX, CtuEncoder, PartitionEncoder)
+                            CTX_MERGE_IDX, CtuEncoder, PartitionEncoder)
 from dv.model.errors import (BINCAP, BUDGET, HEADER, LOCATION_SLICE, OK, READ,  # noqa: E402
                              SYNTAX, WINDOW, STATUS_NAMES)
 from dv.model.frame import build_frame, encode_frame, encode_picture, region_bytes  # noqa: E402
@@ -168,12 +168,7 @@ def mvd_prefix_16_shared(picture, nth, name):
         if cu.mode == INTER:
             seen += 1
             if seen == nth:
-                prediction.context(CTX_MERGE_FLAG, 0)
-                prediction.context(CTX_GREATER0, 1)
-                prediction.context(CTX_GREATER0, 0)
-                prediction.context(CTX_GREATER1, 1)
-                for _ in range(16):
-                    prediction.bypass(1)
+                corrupt.long_mvd_prefix(prediction, 16)
                 break
         coder._prediction(prediction, cu)
     if seen != nth:
