@@ -280,10 +280,11 @@ class Case:
         data = encoder.arith.finish()
         self.streams[(self.tested, 1)] = (data, len(data))
 
-    def cap_inside_remaining_mode(self, offset):
-        """Set the bin cap so that it falls inside the first chunk of a
-        remaining intra mode of partition 1, after every bin of the CTUs
-        before it and above partition 0's count in every CTU up to it."""
+    def partition_1_ctus(self, terminate):
+        """Decodes partitions 0 and 1 CTU by CTU and yields, for each CTU, the
+        most bins partition 0 took in one CTU so far and partition 1's bins in
+        that CTU. The terminate bins of the last CTU are decoded only when
+        asked for."""
         words = self.picture.context_words
         rows, columns = ctu_rows(self.height), ctu_columns(self.width)
         props = PropertyMap(self.width, self.height)
@@ -292,47 +293,10 @@ class Case:
         decoders = [PartitionDecoder(p, words, self.streams[(0, p)][0], self.streams[(0, p)][1],
                                      None, None, traces[p]) for p in (0, 1)]
         tree_most = 0
-        prediction_most = 0
         for row in range(rows):
             for column in range(columns):
                 first = row == 0 and column == 0
-                starts = [len(t) for t in traces]
-                cus = []
-                if first:
-                    decoders[0].init()
-                    decoders[1].init()
-                coder._quadtree(decoders[0], column * 64, row * 64, 64, 0, cus)
-                coder._partition_1(decoders[1], {"row": row, "column": column, "cus": cus})
-                tree_most = max(tree_most, len(traces[0]) - starts[0])
-                bins = traces[1][starts[1]:]
-                for index, (kind, context, value) in enumerate(bins):
-                    cap = index + 1 + offset
-                    if (kind, context, value) == ("context", 5, 0) and cap > tree_most and \
-                            cap >= prediction_most:
-                        self.bin_cap = cap
-                        return
-                prediction_most = max(prediction_most, len(bins))
-        raise ValueError(f"{self.name}: no remaining intra mode to cap")
-
-    def cap_on_bin(self, kind, context=None, skip=0, after=None):
-        """Set the bin cap so that bin cap + 1 of partition 1 in a CTU is the
-        (skip + 1)-th bin of that kind (and context) there, optionally right
-        after a context bin of the context after, in the first CTU where
-        partition 0 stays within the cap up to it and partition 1 within it
-        in the CTUs before."""
-        words = self.picture.context_words
-        rows, columns = ctu_rows(self.height), ctu_columns(self.width)
-        props = PropertyMap(self.width, self.height)
-        coder = CtuDecoder(self.width, self.height, props)
-        traces = ([], [])
-        decoders = [PartitionDecoder(p, words, self.streams[(0, p)][0], self.streams[(0, p)][1],
-                                     None, None, traces[p]) for p in (0, 1)]
-        tree_most = 0
-        prediction_most = 0
-        for row in range(rows):
-            for column in range(columns):
-                first = row == 0 and column == 0
-                last = row == rows - 1 and column == columns - 1
+                last = terminate and row == rows - 1 and column == columns - 1
                 starts = [len(t) for t in traces]
                 cus = []
                 if first:
@@ -345,20 +309,44 @@ class Case:
                 if last:
                     decoders[1].terminate()
                 tree_most = max(tree_most, len(traces[0]) - starts[0])
-                bins = traces[1][starts[1]:]
-                found = 0
-                for cap, (bin_kind, bin_context, _) in enumerate(bins):
-                    if bin_kind != kind or (context is not None and bin_context != context):
-                        continue
-                    if after is not None and (cap == 0 or bins[cap - 1][:2] != ("context", after)):
-                        continue
-                    if cap < tree_most or cap < prediction_most:
-                        continue
-                    if found == skip:
-                        self.bin_cap = cap
-                        return
-                    found += 1
-                prediction_most = max(prediction_most, len(bins))
+                yield tree_most, traces[1][starts[1]:]
+
+    def cap_inside_remaining_mode(self, offset):
+        """Set the bin cap so that it falls inside the first chunk of a
+        remaining intra mode of partition 1, after every bin of the CTUs
+        before it and above partition 0's count in every CTU up to it."""
+        prediction_most = 0
+        for tree_most, bins in self.partition_1_ctus(terminate=False):
+            for index, (kind, context, value) in enumerate(bins):
+                cap = index + 1 + offset
+                if (kind, context, value) == ("context", 5, 0) and cap > tree_most and \
+                        cap >= prediction_most:
+                    self.bin_cap = cap
+                    return
+            prediction_most = max(prediction_most, len(bins))
+        raise ValueError(f"{self.name}: no remaining intra mode to cap")
+
+    def cap_on_bin(self, kind, context=None, skip=0, after=None):
+        """Set the bin cap so that bin cap + 1 of partition 1 in a CTU is the
+        (skip + 1)-th bin of that kind (and context) there, optionally right
+        after a context bin of the context after, in the first CTU where
+        partition 0 stays within the cap up to it and partition 1 within it
+        in the CTUs before."""
+        prediction_most = 0
+        for tree_most, bins in self.partition_1_ctus(terminate=True):
+            found = 0
+            for cap, (bin_kind, bin_context, _) in enumerate(bins):
+                if bin_kind != kind or (context is not None and bin_context != context):
+                    continue
+                if after is not None and (cap == 0 or bins[cap - 1][:2] != ("context", after)):
+                    continue
+                if cap < tree_most or cap < prediction_most:
+                    continue
+                if found == skip:
+                    self.bin_cap = cap
+                    return
+                found += 1
+            prediction_most = max(prediction_most, len(bins))
         raise ValueError(f"{self.name}: no {kind} bin to cap")
 
     # Expected values
