@@ -20,6 +20,7 @@ module jk_bsfe #(
     input  wire [  2:0] slice_index,
     input  wire [  1:0] slices_log2,
     input  wire [  6:0] rows,
+    input  wire         first,
     /* verilator lint_off SYMRSVDWORD */  // name fixed by the slice engine contract
     input  wire         abort,
     /* verilator lint_on SYMRSVDWORD */
@@ -79,7 +80,8 @@ module jk_bsfe #(
   localparam [2:0] STATE_REPORT = 3'd5;
   localparam [2:0] STATE_DONE = 3'd6;
 
-  localparam [2:0] HEADER_BEATS = 3'd4;
+  localparam [3:0] SLICE_BEATS = 4'd4;
+  localparam ENTRIES_PER_BEAT = 4;
   localparam [15:0] WIDTH_LIMIT = `JK_MAX_FRAME_WIDTH;
   localparam [31:0] MAX_WIDTH_VALUE = MAX_WIDTH;
   localparam [15:0] WIDTH_BUILD_LIMIT = MAX_WIDTH_VALUE[15:0];
@@ -96,14 +98,17 @@ module jk_bsfe #(
   reg [  2:0] slice_index_reg;
   reg [  1:0] slices_log2_reg;
   reg [  6:0] rows_reg;
+  reg         first_reg;
 
-  // Requests: the header line, then one or two beats of the table
-  reg [  1:0] request_index_reg;
+  // Requests: the header line, then the slice's one or two table beats, or
+  // for the gang's first slice every line of the table
+  reg [  2:0] request_index_reg;
   reg         request_valid_reg;
   reg [ 39:0] request_address_reg;
   reg         request_beats_reg;
-  reg [  2:0] in_flight_reg;
-  reg [  2:0] beat_count_reg;
+  reg [ 39:6] request_line_reg;
+  reg [  3:0] in_flight_reg;
+  reg [  3:0] beat_count_reg;
 
   // Header fields and table entries of this slice
   reg [ 31:0] magic_reg;
@@ -128,6 +133,11 @@ module jk_bsfe #(
   reg [ 27:0] entry_beats_reg          [0:STREAMS-1];
   reg [  4:0] entry_nonempty_reg;
   reg [  4:0] entry_placement_bad_reg;
+
+  // Table scan of the first slice
+  reg         scan_valid_reg;
+  reg         scan_end_valid_reg;
+  reg         table_bad_reg;
   reg         header_done_reg;
   reg         header_error_reg;
 
@@ -193,16 +203,61 @@ module jk_bsfe #(
     table_address_reg <= frame_line[39:5] + {31'd0, table_beat};
     table_next_reg    <= table_address_reg + 35'd1;
   end
-  wire [1:0] request_last = table_pair ? 2'd1 : 2'd2;
+
+  // The first slice reads lines 1 to 5 of the frame, as far as the table's
+  // 40 S bytes reach: the last of them is one beat for two or four slices
+  reg [2:0] first_last;
+  reg       first_last_single;
+  reg [3:0] header_beats;
+  always @(*) begin
+    case (slices_log2_reg)
+      2'd0: begin
+        first_last        = 3'd1;
+        first_last_single = 1'b0;
+        header_beats      = 4'd4;
+      end
+      2'd1: begin
+        first_last        = 3'd2;
+        first_last_single = 1'b1;
+        header_beats      = 4'd5;
+      end
+      2'd2: begin
+        first_last        = 3'd3;
+        first_last_single = 1'b1;
+        header_beats      = 4'd7;
+      end
+      default: begin
+        first_last        = 3'd5;
+        first_last_single = 1'b0;
+        header_beats      = 4'd12;
+      end
+    endcase
+    if (!first_reg) begin
+      header_beats = SLICE_BEATS;
+    end
+  end
+
+  wire [2:0] request_last = first_reg ? first_last : (table_pair ? 3'd1 : 3'd2);
+  wire request_pair = (request_index_reg == 3'd0) ||
+      (first_reg ? ((request_index_reg != first_last) || !first_last_single) : table_pair);
 
   wire request_accept = request_valid_reg && m_header_read_ready;
-  wire [2:0] accepted_beats = request_beats_reg ? 3'd2 : 3'd1;
+  wire [3:0] accepted_beats = request_beats_reg ? 4'd2 : 4'd1;
+  wire request_issue = (state_reg == STATE_READ) && !abort &&
+      (!request_valid_reg || request_accept) && (request_index_reg <= request_last);
 
   // ===========================================================================
   // Returned beats
   // ===========================================================================
   wire header_return = return_valid_reg && return_mine_reg && (return_kind_reg == `JK_READ_HEADER);
   wire header_capture = header_return && (state_reg == STATE_READ);
+  wire last_beat = beat_count_reg == header_beats - 4'd1;
+
+  // The slice's own entries are in its two table beats, which are beats 2
+  // and 3 of its reads unless it reads the whole table
+  wire [3:0] own_beat = first_reg ? table_beat : 4'd2;
+  wire own_first_beat = beat_count_reg == own_beat;
+  wire own_second_beat = beat_count_reg == own_beat + 4'd1;
   wire [2:0] entry_word[0:STREAMS-1];
 
   genvar word;
@@ -255,7 +310,7 @@ module jk_bsfe #(
   wire idle_slice_bad = idle_slice_reg && (|entry_nonempty_reg);
 
   // Streams start with header_done, so their ports are live when it rises
-  wire check_error = header_bad_reg || entries_bad || idle_slice_bad;
+  wire check_error = header_bad_reg || entries_bad || idle_slice_bad || table_bad_reg;
   wire stream_start = (state_reg == STATE_REPORT) && !abort && !check_error_reg;
 
   // ===========================================================================
@@ -264,9 +319,9 @@ module jk_bsfe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= STATE_IDLE;
-      request_index_reg <= 2'd0;
+      request_index_reg <= 3'd0;
       request_valid_reg <= 1'b0;
-      beat_count_reg    <= 3'd0;
+      beat_count_reg    <= 4'd0;
       header_done_reg   <= 1'b0;
       header_error_reg  <= 1'b0;
       poison_seen_reg   <= 1'b0;
@@ -281,26 +336,27 @@ module jk_bsfe #(
           STATE_IDLE: begin
             if (start) begin
               state_reg         <= STATE_READ;
-              request_index_reg <= 2'd0;
-              beat_count_reg    <= 3'd0;
+              request_index_reg <= 3'd0;
+              beat_count_reg    <= 4'd0;
               header_done_reg   <= 1'b0;
               header_error_reg  <= 1'b0;
               poison_seen_reg   <= 1'b0;
             end
           end
           STATE_READ: begin
-            if ((!request_valid_reg || request_accept) && (request_index_reg <= request_last)) begin
+            if (request_issue) begin
               request_valid_reg <= 1'b1;
-              request_index_reg <= request_index_reg + 2'd1;
-              request_beats_reg <= (request_index_reg == 2'd0) || table_pair;
-              request_address_reg <= (request_index_reg == 2'd0) ? frame_line :
-                  (request_index_reg == 2'd1) ? {table_address_reg, 5'd0} :
+              request_index_reg <= request_index_reg + 3'd1;
+              request_beats_reg <= request_pair;
+              request_address_reg <= (request_index_reg == 3'd0) ? frame_line :
+                  first_reg ? {request_line_reg, 6'd0} :
+                  (request_index_reg == 3'd1) ? {table_address_reg, 5'd0} :
                   {table_next_reg, 5'd0};
             end
             if (header_capture) begin
-              beat_count_reg  <= beat_count_reg + 3'd1;
+              beat_count_reg  <= beat_count_reg + 4'd1;
               poison_seen_reg <= poison_seen_reg || return_poison_reg;
-              if (beat_count_reg == HEADER_BEATS - 3'd1) begin
+              if (last_beat) begin
                 state_reg <= STATE_SUM;
               end
             end
@@ -322,8 +378,8 @@ module jk_bsfe #(
           default: begin
             if (start) begin
               state_reg         <= STATE_READ;
-              request_index_reg <= 2'd0;
-              beat_count_reg    <= 3'd0;
+              request_index_reg <= 3'd0;
+              beat_count_reg    <= 4'd0;
               header_done_reg   <= 1'b0;
               header_error_reg  <= 1'b0;
               poison_seen_reg   <= 1'b0;
@@ -336,10 +392,17 @@ module jk_bsfe #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_flight_reg <= 3'd0;
+      in_flight_reg <= 4'd0;
     end else begin
-      in_flight_reg <= in_flight_reg + (request_accept ? accepted_beats : 3'd0) -
-          (header_return ? 3'd1 : 3'd0);
+      in_flight_reg <= in_flight_reg + (request_accept ? accepted_beats : 4'd0) -
+          (header_return ? 4'd1 : 4'd0);
+    end
+  end
+
+  // Line of the first slice's next table read, set as the header line issues
+  always @(posedge clk) begin
+    if (request_issue) begin
+      request_line_reg <= ((request_index_reg == 3'd0) ? frame_line_reg : request_line_reg) + 34'd1;
     end
   end
 
@@ -351,11 +414,13 @@ module jk_bsfe #(
       slice_index_reg <= 3'd0;
       slices_log2_reg <= 2'd0;
       rows_reg        <= 7'd0;
+      first_reg       <= 1'b0;
     end else if (frame_capture) begin
       channel_reg     <= channel;
       slice_index_reg <= slice_index;
       slices_log2_reg <= slices_log2;
       rows_reg        <= rows;
+      first_reg       <= first;
     end
   end
 
@@ -373,7 +438,7 @@ module jk_bsfe #(
   always @(posedge clk) begin
     if (header_capture) begin
       case (beat_count_reg)
-        3'd0: begin
+        4'd0: begin
           magic_reg            <= return_data_reg[31:0];
           format_reg           <= return_data_reg[63:32];
           size_reg             <= return_data_reg[95:64];
@@ -381,12 +446,12 @@ module jk_bsfe #(
           image_high_reg       <= return_data_reg[159:128];
           reserved_nonzero_reg <= |return_data_reg[255:160];
         end
-        3'd1: begin
+        4'd1: begin
           reserved_nonzero_reg <= reserved_nonzero_reg || (|return_data_reg);
         end
         default: begin
           for (entry_index = 0; entry_index < STREAMS; entry_index = entry_index + 1) begin
-            if (entry_word[entry_index][2] == beat_count_reg[0]) begin
+            if (entry_word[entry_index][2] ? own_second_beat : own_first_beat) begin
               entry_reg[entry_index] <= return_data_reg[{entry_word[entry_index][1:0], 6'd0}+:64];
             end
           end
@@ -442,6 +507,101 @@ module jk_bsfe #(
         entry_nonempty_reg[flag_index] <= entry_reg[flag_index][63:32] != 32'd0;
         entry_placement_bad_reg[flag_index] <= (entry_reg[flag_index][5:0] != 6'd0) ||
             (entry_reg[flag_index][31:0] < {22'd0, table_end});
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Table scan of the first slice
+  // ===========================================================================
+  // The gang's first slice checks the entries of every slice, so that a frame
+  // whose later slice fails its table check ends before its image is read.
+  // Each table beat holds four entries. The slice and partition of its first
+  // entry step by four entries a beat.
+  reg [3:0] scan_slice_reg;
+  reg [2:0] scan_partition_reg;
+  wire table_capture = header_capture && first_reg && (beat_count_reg >= 4'd2);
+  wire [3:0] slice_count = 4'd1 << slices_log2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_slice_reg     <= 4'd0;
+      scan_partition_reg <= 3'd0;
+    end else if (frame_capture) begin
+      scan_slice_reg     <= 4'd0;
+      scan_partition_reg <= 3'd0;
+    end else if (table_capture) begin
+      if (scan_partition_reg == 3'd0) begin
+        scan_partition_reg <= 3'd4;
+      end else begin
+        scan_slice_reg     <= scan_slice_reg + 4'd1;
+        scan_partition_reg <= scan_partition_reg - 3'd1;
+      end
+    end
+  end
+
+  // Entry checks in three steps: the low half of offset + L with the flags,
+  // the high half, then the compare with the frame length
+  wire [ENTRIES_PER_BEAT-1:0] scan_entry_bad;
+
+  genvar scan;
+  generate
+    for (scan = 0; scan < ENTRIES_PER_BEAT; scan = scan + 1) begin : g_scan
+      localparam [3:0] STEP = scan;
+      wire [ 3:0] partition_sum = {1'b0, scan_partition_reg} + STEP;
+      wire [ 3:0] slice = scan_slice_reg + {3'd0, partition_sum >= 4'd5};
+      wire [31:0] offset = return_data_reg[64*scan+:32];
+      wire [31:0] length = return_data_reg[64*scan+32+:32];
+      wire        in_table = slice < slice_count;
+      wire        idle = {3'd0, slice} >= rows_field;
+      wire        misplaced = (offset[5:0] != 6'd0) || (offset < {22'd0, table_end});
+
+      reg         used_reg;
+      reg         placement_bad_reg;
+      reg  [16:0] end_low_reg;
+      reg  [15:0] offset_high_reg;
+      reg  [15:0] length_high_reg;
+      reg         end_used_reg;
+      reg         end_placement_bad_reg;
+      reg  [32:0] end_reg;
+
+      always @(posedge clk) begin
+        if (table_capture) begin
+          used_reg          <= in_table && (length != 32'd0);
+          placement_bad_reg <= idle || misplaced;
+          end_low_reg       <= {1'b0, offset[15:0]} + {1'b0, length[15:0]};
+          offset_high_reg   <= offset[31:16];
+          length_high_reg   <= length[31:16];
+        end
+        if (scan_valid_reg) begin
+          end_used_reg <= used_reg;
+          end_placement_bad_reg <= placement_bad_reg;
+          end_reg <= {
+            {1'b0, offset_high_reg} + {1'b0, length_high_reg} + {16'd0, end_low_reg[16]},
+            end_low_reg[15:0]
+          };
+        end
+      end
+
+      assign scan_entry_bad[scan] = end_used_reg &&
+          (end_placement_bad_reg || (end_reg > {1'b0, frame_length_reg}));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_valid_reg     <= 1'b0;
+      scan_end_valid_reg <= 1'b0;
+      table_bad_reg      <= 1'b0;
+    end else if (frame_capture) begin
+      scan_valid_reg     <= 1'b0;
+      scan_end_valid_reg <= 1'b0;
+      table_bad_reg      <= 1'b0;
+    end else begin
+      scan_valid_reg     <= table_capture;
+      scan_end_valid_reg <= scan_valid_reg;
+      if (scan_end_valid_reg && (|scan_entry_bad)) begin
+        table_bad_reg <= 1'b1;
       end
     end
   end
@@ -562,7 +722,7 @@ module jk_bsfe #(
   assign width = width_field;
   assign height = height_field;
   assign image_address = {image_high_reg[7:0], image_low_reg};
-  assign reads_idle = !request_valid_reg && (in_flight_reg == 3'd0) && (&stream_idle);
+  assign reads_idle = !request_valid_reg && (in_flight_reg == 4'd0) && (&stream_idle);
 
   assign m_header_read_valid = request_valid_reg;
   assign m_header_read_address = request_address_reg;

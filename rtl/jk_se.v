@@ -448,6 +448,7 @@ module jk_se #(
       .slice_index             (start_slice_index),
       .slices_log2             (start_slices_log2),
       .rows                    (start_rows),
+      .first                   (start_first),
       .abort                   (bsfe_abort),
       .header_done             (bsfe_header_done),
       .header_error            (bsfe_header_error),

@@ -19,8 +19,10 @@ module jk_bsfe_checker (
     input wire        m_header_read_beats,
     input wire [ 3:0] m_header_read_channel,
     input wire        header_return,
-    input wire [ 2:0] header_in_flight,
-    input wire [ 2:0] header_beats_taken,
+    input wire [ 3:0] header_in_flight,
+    input wire [ 3:0] header_beats_taken,
+    input wire        first,
+    input wire [ 1:0] slices_log2,
     input wire        stream_restore_valid,
     input wire        restore_wait,
     input wire        restart
@@ -69,12 +71,23 @@ module jk_bsfe_checker (
   else $error("jk_bsfe: header read at %h", m_header_read_address);
 
   header_return_expected :
-  assert property (header_return |-> header_in_flight != 3'd0)
+  assert property (header_return |-> header_in_flight != 4'd0)
   else $error("jk_bsfe: header beat with no header read outstanding");
 
-  header_four_beats :
-  assert property ({1'b0, header_in_flight} + {1'b0, header_beats_taken} <= 4'd4)
-  else $error("jk_bsfe: more than four header beats");
+  // Two header beats and the slice's two table beats, or for the gang's
+  // first slice every beat up to byte 64 + 40 S of the table
+  wire [8:0] table_bytes = 9'd40 << slices_log2;
+  wire [8:0] table_beats = (table_bytes + 9'd31) >> 5;
+  wire [4:0] header_beat_limit = first ? 5'd2 + table_beats[4:0] : 5'd4;
+
+  header_beat_bound :
+  assert property ({1'b0, header_in_flight} + {1'b0, header_beats_taken} <= header_beat_limit)
+  else
+    $error(
+        "jk_bsfe: %0d header beats read or in flight, limit %0d",
+        header_in_flight + header_beats_taken,
+        header_beat_limit
+    );
 
   error_with_done :
   assert property (header_error |-> header_done)
@@ -224,6 +237,8 @@ bind jk_bsfe jk_bsfe_checker u_jk_bsfe_checker (
     .header_return        (header_return),
     .header_in_flight     (in_flight_reg),
     .header_beats_taken   (beat_count_reg),
+    .first                (first_reg),
+    .slices_log2          (slices_log2_reg),
     .stream_restore_valid (stream_restore_valid),
     .restore_wait         (restore_wait_reg),
     .restart              (restart_reg)

@@ -48,6 +48,7 @@ module tb_jk_bsfe;
   logic [  2:0] slice_index = '0;
   logic [  1:0] slices_log2 = '0;
   logic [  6:0] rows = '0;
+  logic         first = 1'b0;
   logic         abort = 1'b0;
   logic         header_done;
   logic         header_error;
@@ -97,6 +98,7 @@ module tb_jk_bsfe;
       .slice_index             (slice_index),
       .slices_log2             (slices_log2),
       .rows                    (rows),
+      .first                   (first),
       .abort                   (abort),
       .header_done             (header_done),
       .header_error            (header_error),

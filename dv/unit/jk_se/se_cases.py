@@ -654,8 +654,9 @@ def main_cases():
 
 
 def gang_header_cases():
-    """Another engine's table entries fail while this first engine's pass:
-    the engine must read no image and ask for no load turn."""
+    """A later slice's table entries fail while the frame header and slice
+    0's entries pass: the gang's first engine must end HEADER without reading
+    its image or asking for a load turn."""
     cases = []
     four = frame_case(320, 320, 4, 19, "typical", "four")
     idle = frame_case(128, 128, 4, 20, "typical", "idle")

@@ -952,7 +952,9 @@ module tb_jk_se #(
     end
 
     // Status and location
-    check("header_error", longint'(header_error), longint'(cs.expect_mode == EXPECT_HEADER));
+    // The gang's first engine checks the table entries of every slice
+    check("header_error", longint'(header_error),
+          longint'(cs.expect_mode == EXPECT_HEADER || cs.expect_mode == EXPECT_GANG_HEADER));
     check("header_done", longint'(header_done), 1);
     case (cs.expect_mode)
       EXPECT_NONE, EXPECT_HEADER, EXPECT_ABORT: check("error_valid", longint'(error_valid), 0);
