@@ -13,10 +13,14 @@ hexadecimal words separated by white space:
 
     cases
     per case:
-      frame_address frame_length slice_index slices_log2 rows
+      frame_address frame_length slice_index slices_log2 rows first
       header_error width height image_address mode abort_after
       five pairs (offset, length) of the slice's table entries
       resume restore_delay and five bit counts C
+
+first is 1 for the gang's first slice, which reads the whole length table
+and fails on any slice's entry, so its header_error is the model's result for
+the whole frame. A slice with first 0 expects only its own checks.
 
 mode 0 runs random latency and backpressure, mode 1 a fixed 200-cycle
 latency with every read taken at once and every valid bit consumed, which is
@@ -34,8 +38,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 
-from dv.model.frame import (Descriptor, encode_frame, header_errors,  # noqa: E402
-                            parse_header, table_end)
+from dv.model.frame import (HEADER_BYTES, TABLE_OFFSET, Descriptor,  # noqa: E402
+                            encode_frame, header_errors, parse_header, table_end)
 from dv.model.generate import generate_picture  # noqa: E402
 
 SEED = 0x42534645
@@ -55,6 +59,11 @@ MODE_THROUGHPUT = 1
 
 # Bits the testbench consumes past 8 x L
 TAIL_BITS = 64
+
+# Words of a case: first, header_error and resume
+FIRST_WORD = 5
+ERROR_WORD = 6
+RESUME_WORD = 22
 
 
 class Image:
@@ -79,7 +88,10 @@ class Image:
             self.data[(address + i) % MEMORY_BYTES] = value
 
     def poison_beat(self, address, kind):
-        self.poison[address // BEAT] = kind
+        self.poison[(address % MEMORY_BYTES) // BEAT] = kind
+
+    def poisoned(self, beat):
+        return (beat % (MEMORY_BYTES // BEAT)) in self.poison
 
 
 def slice_problems(frame, length, slice_index, slices_log2, rows):
@@ -92,18 +104,38 @@ def slice_problems(frame, length, slice_index, slices_log2, rows):
     return header_errors(fields, descriptor, MAX_WIDTH)
 
 
+def frame_problems(image, frame_address, frame, length, slices_log2, rows):
+    """The model's checks of the whole frame's header and table, and the
+    poison of the reads that fetch them."""
+    fields = parse_header(frame[:HEADER_BYTES])
+    end = table_end(fields["slices"])
+    problems = []
+    if length < end:
+        problems.append("frame length below the table end")
+    read = range(frame_address // BEAT, (frame_address + end + BEAT - 1) // BEAT)
+    if any(image.poisoned(b) for b in read):
+        problems.append("header or table read poisoned")
+    fields = parse_header(frame[:HEADER_BYTES], frame[TABLE_OFFSET:end])
+    descriptor = Descriptor(frame_address, length, 1 << slices_log2, rows)
+    return problems + header_errors(fields, descriptor, MAX_WIDTH)
+
+
 def make_case(image, frame_address, frame, slice_index, slices_log2, rows, length=None,
-              mode=MODE_RANDOM, abort_after=0, restore=None):
+              mode=MODE_RANDOM, abort_after=0, restore=None, first=0):
     length = len(frame) if length is None else length
-    problems = slice_problems(frame, length, slice_index, slices_log2, rows)
-    beats = [frame_address // BEAT, frame_address // BEAT + 1]
-    table_beat = (64 + 40 * slice_index) // BEAT
-    beats += [frame_address // BEAT + table_beat, frame_address // BEAT + table_beat + 1]
-    poisoned = any(b in image.poison for b in beats)
+    if first:
+        problems = frame_problems(image, frame_address, frame, length, slices_log2, rows)
+        poisoned = False
+    else:
+        problems = slice_problems(frame, length, slice_index, slices_log2, rows)
+        beats = [frame_address // BEAT, frame_address // BEAT + 1]
+        table_beat = (64 + 40 * slice_index) // BEAT
+        beats += [frame_address // BEAT + table_beat, frame_address // BEAT + table_beat + 1]
+        poisoned = any(image.poisoned(b) for b in beats)
     fields = parse_header(frame[:64])
     entries = [struct.unpack_from("<II", frame, 64 + 8 * (5 * slice_index + p))
                for p in range(PARTITIONS)]
-    words = [frame_address, length, slice_index, slices_log2, rows,
+    words = [frame_address, length, slice_index, slices_log2, rows, first,
              int(bool(problems) or poisoned), fields["width"], fields["height"],
              fields["context_address"], mode, abort_after]
     for offset, size in entries:
@@ -155,6 +187,97 @@ def edit(frame, offset, fmt, value):
     return bytes(data)
 
 
+def set_entry(frame, slice_index, partition, offset, length):
+    data = bytearray(frame)
+    struct.pack_into("<II", data, TABLE_OFFSET + 8 * (5 * slice_index + partition), offset,
+                     length)
+    return bytes(data)
+
+
+def table_beats(slices):
+    """Beats 0 to the one holding the table's last byte, read by a first slice."""
+    return (table_end(slices) + BEAT - 1) // BEAT
+
+
+def own_beats(slice_index):
+    """The header line and the two beats holding the slice's own entries."""
+    table_beat = (TABLE_OFFSET + 40 * slice_index) // BEAT
+    return {0, 1, table_beat, table_beat + 1}
+
+
+def later_slice_faults(image, cases, slices):
+    """Table faults in every later slice of an S-slice frame, seen by slice 0
+    as the first slice (a HEADER error of the frame) and with first 0 (no error
+    of its own), and by the faulty slice itself."""
+    log_slices = slices.bit_length() - 1
+    full = picture_frame(64, 64 * slices, slices, 60 + slices, "typical")
+    short = picture_frame(64, 64, slices, 70 + slices, "typical")
+    length = len(full.data)
+    placed = min(offset for entries in full.table for offset, size in entries if size)
+    short_placed = min(offset for entries in short.table for offset, size in entries if size)
+    below = (table_end(slices) - 1) // 64 * 64
+
+    def add_views(frame, rows, faulty=None, expect_first=True):
+        address = image.place(frame)
+        first_case = make_case(image, address, frame, 0, log_slices, rows, first=1)
+        own_case = make_case(image, address, frame, 0, log_slices, rows)
+        if first_case[ERROR_WORD] != int(expect_first) or own_case[ERROR_WORD] != 0:
+            raise ValueError(f"{slices}-slice frame: the model does not see the intended fault")
+        cases.extend([first_case, own_case])
+        if faulty is not None:
+            cases.append(make_case(image, address, frame, faulty, log_slices, rows))
+        return address
+
+    # A one-slice frame's own faults fail with first set or not
+    if slices == 1:
+        for offset, size in ((placed + 8, 16), (below, 16), (placed, length - placed + 1)):
+            frame = set_entry(full.data, 0, 2, offset, size)
+            address = image.place(frame)
+            for first in (1, 0):
+                cases.append(make_case(image, address, frame, 0, 0, full.rows, first=first))
+                if not cases[-1][ERROR_WORD]:
+                    raise ValueError("one-slice frame: the model does not see the fault")
+
+    # The clean frame, and the longest substream that still ends in the frame
+    add_views(full.data, full.rows, expect_first=False)
+    add_views(set_entry(full.data, slices - 1, 4, placed, length - placed), full.rows,
+              slices - 1, expect_first=False)
+    for k in range(1, slices):
+        kinds = [
+            (placed + (32 if k % 2 else 8), 16),                        # offset % 64
+            (below, 16),                                                # offset in the table
+            (placed, length - placed + 1),                              # one byte past the end
+        ]
+        for kind, (offset, size) in enumerate(kinds):
+            add_views(set_entry(full.data, k, (k + kind) % PARTITIONS, offset, size), full.rows,
+                      k)
+        # L > 0 in a slice that owns no row
+        add_views(set_entry(short.data, k, (k + 3) % PARTITIONS, short_placed, 16), short.rows,
+                  k)
+
+    # Poisoned beats that hold only later slices' entries, both kinds, and a
+    # poisoned beat past the table that no header read reaches
+    for beat in range(max(own_beats(0)) + 1, table_beats(slices)):
+        kinds = (POISON_READ, POISON_WINDOW) if beat == table_beats(slices) - 1 else (
+            (POISON_WINDOW if beat % 2 else POISON_READ),)
+        for kind in kinds:
+            address = image.place(full.data)
+            image.poison_beat(address + BEAT * beat, kind)
+            cases.append(make_case(image, address, full.data, 0, log_slices, full.rows,
+                                   first=1))
+            cases.append(make_case(image, address, full.data, 0, log_slices, full.rows))
+            if not cases[-2][ERROR_WORD] or cases[-1][ERROR_WORD]:
+                raise ValueError(f"{slices}-slice frame: beat {beat} poison not seen")
+    beyond = table_beats(slices)
+    if BEAT * beyond < placed:
+        address = image.place(full.data)
+        image.poison_beat(address + BEAT * beyond, POISON_READ)
+        case = make_case(image, address, full.data, 0, log_slices, full.rows, first=1)
+        if case[ERROR_WORD]:
+            raise ValueError(f"{slices}-slice frame: beat {beyond} is read")
+        cases.append(case)
+
+
 def main():
     rng = random.Random(SEED)
     out_dir = Path(sys.argv[1])
@@ -178,8 +301,9 @@ def main():
     for width, height, slices, seed, params, layout in layouts:
         encoded = picture_frame(width, height, slices, seed, params, **layout)
         log_slices = slices.bit_length() - 1
+        address = add(encoded.data, 0, log_slices, encoded.rows, first=1)
         for s in range(slices):
-            add(encoded.data, s, log_slices, encoded.rows)
+            cases.append(make_case(image, address, encoded.data, s, log_slices, encoded.rows))
 
     # Poisoned substream beats, both kinds
     encoded = picture_frame(256, 128, 1, 26, "fine")
@@ -207,6 +331,7 @@ def main():
         raise ValueError("high frame overlaps the placed frames")
     image.place_wrapped(HIGH_FRAME, encoded.data)
     cases.append(make_case(image, HIGH_FRAME, encoded.data, 0, 0, encoded.rows))
+    cases.append(make_case(image, HIGH_FRAME, encoded.data, 0, 0, encoded.rows, first=1))
 
     # Resumed slices: every stream restarts at its own bit count, of every
     # kind, and is checked from there as a continuous stream
@@ -225,7 +350,8 @@ def main():
                 counts = restore_counts(rng, lengths, chosen)
                 delay = rng.choice([1, 2, 5, 40])
                 cases.append(make_case(image, address, encoded.data, s, log_slices,
-                                       encoded.rows, restore=(delay, counts)))
+                                       encoded.rows, restore=(delay, counts),
+                                       first=int(s == 0 and round_index == 1)))
     # Poisoned beats seen from a restart, and a resume aborted before its restore
     encoded = picture_frame(256, 128, 1, 49, "fine")
     address = image.place(encoded.data)
@@ -276,7 +402,8 @@ def main():
         edit(edit(clean, entry(1, 2), "<I", 0xFFC0), entry(1, 2) + 4, "<I", 0x50),
     ]
     for frame in edits:
-        add(frame, 1, 1, rows)
+        address = add(frame, 1, 1, rows)
+        cases.append(make_case(image, address, frame, 0, 1, rows, first=1))
     # The same edits seen from slice 0 are no error of its own when they are in slice 1
     for frame in edits[-5:]:
         add(frame, 0, 1, rows)
@@ -300,14 +427,21 @@ def main():
     for s, p in ((5, 1), (1, 0)):
         add(edit(edit(few.data, entry(s, p), "<I", placed), entry(s, p) + 4, "<I", 64), s, 3,
             few.rows)
-    add(edit(edit(few.data, entry(5, 1), "<I", placed), entry(5, 1) + 4, "<I", 64), 6, 3,
-        few.rows)
+    frame = edit(edit(few.data, entry(5, 1), "<I", placed), entry(5, 1) + 4, "<I", 64)
+    address = add(frame, 6, 3, few.rows)
+    cases.append(make_case(image, address, frame, 0, 3, few.rows, first=1))
     # Poisoned header and table reads
     for beat_offset, kind in ((0, POISON_READ), (32, POISON_WINDOW), (96, POISON_READ),
                               (128, POISON_WINDOW)):
         address = image.place(clean)
         image.poison_beat(address + beat_offset, kind)
         cases.append(make_case(image, address, clean, 1, 1, rows))
+        cases.append(make_case(image, address, clean, 0, 1, rows))
+        cases.append(make_case(image, address, clean, 0, 1, rows, first=1))
+
+    # Later slices' table faults seen by the first slice
+    for slices in (1, 2, 4, 8):
+        later_slice_faults(image, cases, slices)
 
     # Output
     lines = []
@@ -321,9 +455,11 @@ def main():
         f"{len(image.poison):x}\n" + "".join(f"{b:x} {k:x}\n" for b, k in image.poison.items()))
     (out_dir / "cases.txt").write_text(
         f"{len(cases):x}\n" + "\n".join(" ".join(f"{w:x}" for w in c) for c in cases) + "\n")
-    errors = sum(c[5] for c in cases)
-    resumes = sum(c[21] for c in cases)
-    print(f"gen.py: {len(cases)} cases, {errors} with a header error, {resumes} resumed")
+    errors = sum(c[ERROR_WORD] for c in cases)
+    resumes = sum(c[RESUME_WORD] for c in cases)
+    firsts = sum(c[FIRST_WORD] for c in cases)
+    print(f"gen.py: {len(cases)} cases, {firsts} first slices, {errors} with a header error, "
+          f"{resumes} resumed")
 
 
 if __name__ == "__main__":

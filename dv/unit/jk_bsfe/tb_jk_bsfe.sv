@@ -21,6 +21,7 @@ module tb_jk_bsfe;
   localparam int LatencyLow = 50;
   localparam int LatencyHigh = 400;
   localparam int LatencyFixed = 200;
+  localparam int HeaderBeatsMax = 16;
   localparam longint TailBits = 64;
 
   // Cycles from a consume to the bit count and to the remaining-bits sum,
@@ -178,6 +179,8 @@ module tb_jk_bsfe;
   } read_t;
 
   read_t  reads      [Requesters] [$];
+  read_t  header_requests[$];
+  int     header_returned;
   int     beats_sent [Requesters];
   int     stream_out [   Streams];
   int     mode;
@@ -216,6 +219,7 @@ module tb_jk_bsfe;
         end
         check_alignment(request, -1);
         reads[0].push_back(request);
+        header_requests.push_back(request);
       end
       for (int p = 0; p < Streams; p++) begin
         if (m_stream_read_valid[p] && m_stream_read_ready[p]) begin
@@ -269,6 +273,7 @@ module tb_jk_bsfe;
       return_poison        <= poison_kind[beat_index(32*beat)] != 2'd0;
       return_poison_window <= poison_kind[beat_index(32*beat)] == 2'(PoisonWindow);
       beats_sent[pick]++;
+      if (pick == 0) header_returned++;
       if (beats_sent[pick] == reads[pick][0].beats) begin
         beats_sent[pick] = 0;
         void'(reads[pick].pop_front());
@@ -296,6 +301,7 @@ module tb_jk_bsfe;
   int     case_slice;
   int     case_slices_log2;
   int     case_rows;
+  int     case_first;
   int     expect_error;
   int     expect_width;
   int     expect_height;
@@ -311,6 +317,7 @@ module tb_jk_bsfe;
 
   int     file;
   int     cases_run = 0;
+  int     header_checked = 0;
   longint bits_checked = 0;
 
   function automatic logic [63:0] read_word();
@@ -327,6 +334,7 @@ module tb_jk_bsfe;
     case_slice       = int'(read_word());
     case_slices_log2 = int'(read_word());
     case_rows        = int'(read_word());
+    case_first       = int'(read_word());
     expect_error     = int'(read_word());
     expect_width     = int'(read_word());
     expect_height    = int'(read_word());
@@ -373,6 +381,70 @@ module tb_jk_bsfe;
       first_read[p] = 1'b0;
     end
   endfunction
+
+  // ===========================================================================
+  // Header reads
+  // ===========================================================================
+  // A first slice reads beats 0 to ceil((64 + 40 S) / 32) - 1 as line reads,
+  // the last one a single beat when the table ends in the first half of its
+  // line. Any other slice reads the header line and the two beats holding its
+  // 40 bytes at 64 + 40 s.
+  function automatic int header_beat_total();
+    return case_first != 0 ? (64 + 40 * (1 << case_slices_log2) + 31) / 32 : 4;
+  endfunction
+
+  function automatic logic expected_header_beat(int beat);
+    int own;
+    own = (64 + 40 * case_slice) / 32;
+    if (case_first != 0) return beat < header_beat_total();
+    return beat == 0 || beat == 1 || beat == own || beat == own + 1;
+  endfunction
+
+  task automatic check_header_reads();
+    int     reads_of      [HeaderBeatsMax];
+    longint relative;
+    int     beat;
+    int     total;
+    logic   shape;
+    total = 0;
+    for (int b = 0; b < HeaderBeatsMax; b++) reads_of[b] = 0;
+    foreach (header_requests[i]) begin
+      relative = header_requests[i].address - case_address;
+      total += header_requests[i].beats;
+      if (case_first != 0) begin
+        shape = relative % 64 == 0 && (header_requests[i].beats == 2 ||
+                                       relative / 32 == header_beat_total() - 1);
+        if (!shape) begin
+          $error("tb_jk_bsfe: case %0d: first slice header read of %0d beats at %h", cases_run,
+                 header_requests[i].beats, header_requests[i].address);
+          errors++;
+        end
+      end
+      for (int k = 0; k < header_requests[i].beats; k++) begin
+        if (relative < 0 || relative / 32 + k >= HeaderBeatsMax) begin
+          $error("tb_jk_bsfe: case %0d: header read at %h outside the header and table",
+                 cases_run, header_requests[i].address);
+          errors++;
+        end else begin
+          beat = int'(relative / 32) + k;
+          reads_of[beat]++;
+        end
+      end
+    end
+    for (int b = 0; b < HeaderBeatsMax; b++) begin
+      if (reads_of[b] != int'(expected_header_beat(b))) begin
+        $error("tb_jk_bsfe: case %0d: header beat %0d read %0d times, expected %0d", cases_run,
+               b, reads_of[b], expected_header_beat(b));
+        errors++;
+      end
+    end
+    if (total != header_beat_total() || header_returned != total) begin
+      $error("tb_jk_bsfe: case %0d: %0d header beats requested and %0d returned, expected %0d",
+             cases_run, total, header_returned, header_beat_total());
+      errors++;
+    end
+    header_checked++;
+  endtask
 
   // ===========================================================================
   // Consumers, one a partition
@@ -530,9 +602,12 @@ module tb_jk_bsfe;
     slice_index   <= 3'(case_slice);
     slices_log2   <= 2'(case_slices_log2);
     rows          <= 7'(case_rows);
+    first         <= case_first != 0;
     stream_resume <= resume != 0;
     start         <= 1'b1;
     restored = 1'b0;
+    header_requests.delete();
+    header_returned = 0;
     for (int p = 0; p < Streams; p++) begin
       set_position(p, 0);
       done_cycle[p]   = 0;
@@ -542,6 +617,7 @@ module tb_jk_bsfe;
     end
     @(negedge clk);
     start         <= 1'b0;
+    first         <= 1'b0;
     stream_resume <= 1'b0;
     start_cycle = cycle;
 
@@ -558,8 +634,14 @@ module tb_jk_bsfe;
     end
     header_cycle = cycle;
     if (header_error !== 1'(expect_error)) begin
-      $error("tb_jk_bsfe: case %0d at %h slice %0d: header_error %0d, expected %0d", cases_run,
-             case_address, case_slice, header_error, expect_error);
+      $error("tb_jk_bsfe: case %0d at %h slice %0d first %0d: header_error %0d, expected %0d",
+             cases_run, case_address, case_slice, case_first, header_error, expect_error);
+      errors++;
+    end
+    // The result covers every header beat, so none is still out
+    if (header_returned != header_beat_total()) begin
+      $error("tb_jk_bsfe: case %0d: header_done after %0d of %0d header beats", cases_run,
+             header_returned, header_beat_total());
       errors++;
     end
     if (expect_error == 0 && (int'(width) != expect_width || int'(height) != expect_height ||
@@ -685,6 +767,8 @@ module tb_jk_bsfe;
     for (int i = 0; i < case_total; i++) begin
       read_case();
       run_case();
+      while (!reads_idle) @(negedge clk);
+      check_header_reads();
       cases_run++;
     end
     $fclose(file);
@@ -692,7 +776,8 @@ module tb_jk_bsfe;
     while (!reads_idle) @(negedge clk);
     $display("tb_jk_bsfe: %0d cases, %0d bits checked, %0d counts checked", cases_run,
              bits_checked, counts_checked);
-    if (errors == 0 && cases_run == case_total && bits_checked > 0 && counts_checked > 0) begin
+    if (errors == 0 && cases_run == case_total && bits_checked > 0 && counts_checked > 0 &&
+        header_checked == case_total) begin
       $display("TEST PASSED");
     end
     $finish;
