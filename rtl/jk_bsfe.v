@@ -133,13 +133,13 @@ module jk_bsfe #(
   reg [ 27:0] entry_beats_reg          [0:STREAMS-1];
   reg [  4:0] entry_nonempty_reg;
   reg [  4:0] entry_placement_bad_reg;
+  reg         header_done_reg;
+  reg         header_error_reg;
 
   // Table scan of the first slice
   reg         scan_valid_reg;
   reg         scan_end_valid_reg;
   reg         table_bad_reg;
-  reg         header_done_reg;
-  reg         header_error_reg;
 
   // Resume: the streams of nonzero length wait for their bit counts
   reg         resume_reg;
@@ -204,8 +204,9 @@ module jk_bsfe #(
     table_next_reg    <= table_address_reg + 35'd1;
   end
 
-  // The first slice reads lines 1 to 5 of the frame, as far as the table's
-  // 40 S bytes reach: the last of them is one beat for two or four slices
+  // The first slice goes on to read every line that holds table bytes, up to
+  // line 5. For two or four slices the table ends in the first beat of its
+  // last line, which is then read alone.
   reg [2:0] first_last;
   reg       first_last_single;
   reg [3:0] header_beats;
