@@ -5,7 +5,7 @@
 """Cases of the bin cap, of a header that fails after its first slice and of
 stop points in a slice's last CTU.
 
-The header test lists the context images that no read may touch in tb.cfg:
+The header tests list the context images that no read may touch in tb.cfg:
 unread_ranges gives their number, and unread_base_K and unread_bytes_K the
 byte address and size of range K.
 """
@@ -17,7 +17,7 @@ from dv.model.casefile import ChannelJob, FrameJob, align, build_system
 from dv.model.coder import CTX_MERGE_IDX, PARTITIONS, CtuEncoder, PartitionEncoder
 from dv.model.errors import BINCAP, HEADER, LOCATION_FRAME, OK, READ, SYNTAX, TERMINATE
 from dv.model.frame import (HEADER_BYTES, IMAGE_BYTES, TABLE_ENTRY_BYTES, TABLE_OFFSET,
-                            build_frame, encode_picture, parse_header)
+                            build_frame, encode_picture, parse_header, table_end)
 from dv.model.generate import default_context_words, generate_picture, with_parameters
 from dv.model.ring import GRANULE, unpack_descriptor
 from dv.model.syntax import (INTER, SCANS, SKIP, CodingTreeUnit, CodingUnit, Picture,
@@ -393,6 +393,139 @@ def test_header_last_slice():
         options[f"unread_base_{k}"] = base
         options[f"unread_bytes_{k}"] = size
     options["unread_ranges"] = len(failing)
+    return system, options
+
+
+# Faults of the table sweep, each in the entries of slice k of S
+TABLE_FAULTS = ("idle_length", "offset_alignment", "offset_in_table", "length_past_end",
+                "length_wraps", "entries_poisoned")
+TABLE_SWEEP_SHIFTS = (8, 32, 1)
+TABLE_SWEEP_WIDTHS = (64, 128, 64, 192)
+TABLE_SWEEP_CHANNELS = ((8,), (2, 4))
+TABLE_SWEEP_GOOD_CHANNELS = 3
+
+
+def table_sweep_shape(slices, k, fault, turn):
+    """Width, height and slice count of a frame whose slice k owns no row
+    for the idle fault and at least one row for the others."""
+    if fault == "idle_length":
+        rows = 1 + turn % k
+    else:
+        rows = k + 1 + turn % (slices + 2 - k)
+    return TABLE_SWEEP_WIDTHS[turn % len(TABLE_SWEEP_WIDTHS)], 64 * rows, slices
+
+
+def coded_entry(case, s, turn, fits=lambda offset, length: True):
+    """Partition, offset and length of a coded entry of slice s, the turn
+    choosing among those that fit."""
+    entries = [(p,) + case.table_entry(s, p) for p in range(PARTITIONS)]
+    coded = [entry for entry in entries if entry[2] > 0 and fits(*entry[1:])]
+    if not coded:
+        raise ValueError(f"slice {s} has no coded entry that fits")
+    return coded[turn % len(coded)]
+
+
+def table_fault(k, fault, turn, expected):
+    """A variant that breaks the entries of slice k, with the header and
+    every other slice's entries valid. It sets expected["problem"] to the
+    text of the one problem that the model must find."""
+
+    def variant(case, rng):
+        slices, length = case.encoded.slices, case.descriptor.length
+        changed = case.copy(f"slice{k}_of_{slices}_{fault}")
+        if fault == "idle_length":
+            assert case.encoded.rows <= k
+            _, offset, _ = coded_entry(case, 0, turn, lambda o, n: o + 2 <= length)
+            p = turn % PARTITIONS
+            changed.set_table_entry(k, p, offset, 2)
+            expected["problem"] = f"slice {k} owns no row but partition {p} has length"
+        elif fault == "offset_alignment":
+            shift = TABLE_SWEEP_SHIFTS[turn % len(TABLE_SWEEP_SHIFTS)]
+            p, offset, size = coded_entry(case, k, turn, lambda o, n: o + shift + n <= length)
+            changed.set_table_entry(k, p, offset + shift, size)
+            expected["problem"] = f"slice {k} partition {p} offset {offset + shift}"
+        elif fault == "offset_in_table":
+            below = list(range(0, table_end(slices), 64))
+            p, _, size = coded_entry(case, k, turn)
+            offset = below[-1 - turn % len(below)]
+            changed.set_table_entry(k, p, offset, size)
+            expected["problem"] = f"slice {k} partition {p} offset {offset}"
+        elif fault == "length_past_end":
+            p, offset, _ = coded_entry(case, k, turn)
+            changed.set_table_entry(k, p, offset, length - offset + 1)
+            expected["problem"] = f"slice {k} partition {p} ends past the frame"
+        elif fault == "length_wraps":
+            # offset + L wraps in 32 bits to byte 64, inside the frame
+            p, offset, _ = coded_entry(case, k, turn)
+            changed.set_table_entry(k, p, offset, (1 << 32) - offset + 64)
+            expected["problem"] = f"slice {k} partition {p} ends past the frame"
+        else:
+            # First beat that starts at or after slice k's first entry
+            start = align(TABLE_OFFSET + TABLE_ENTRY_BYTES * PARTITIONS * k, 32)
+            assert start < table_end(slices)
+            changed.memory.poison_beat(case.descriptor.address + start, READ)
+            expected["problem"] = "table read poisoned"
+        return changed
+
+    return variant
+
+
+def table_sweep_frames(slice_counts, seed):
+    """Good and failing frames of one channel: every (S, k, fault) once,
+    each failing frame after a good frame of S slices, in shuffled order."""
+    rng = np.random.default_rng(seed)
+    sweep = [(slices, k, fault) for slices in slice_counts for k in range(1, slices)
+             for fault in TABLE_FAULTS]
+    frames, wanted = [], []
+    for turn, index in enumerate(rng.permutation(len(sweep))):
+        slices, k, fault = sweep[index]
+        good_shape = (TABLE_SWEEP_WIDTHS[(turn + 1) % len(TABLE_SWEEP_WIDTHS)],
+                      64 * (1 + turn % (slices + 1)), slices)
+        frames.append(FrameJob(picture(*good_shape, seed * 100 + 2 * turn, "coarse")))
+        wanted.append(None)
+        shape = table_sweep_shape(slices, k, fault, turn)
+        expected = {"fault": (slices, k, fault), "problem": None}
+        frames.append(FrameJob(picture(*shape, seed * 100 + 2 * turn + 1),
+                               table_fault(k, fault, turn, expected)))
+        wanted.append(expected)
+    return frames, wanted
+
+
+def test_header_table_sweep():
+    """2-, 4- and 8-slice frames whose header and slice-0 entries are valid
+    and whose slice k fails its entries, for every k from 1 to S - 1 and
+    every table fault, each after a good frame of its channel. Two channels
+    carry the sweep, three channels of good 1-, 2- and 4-slice frames run
+    beside. No read may touch a failing frame's context image."""
+    jobs, wanted = [], []
+    for c, slice_counts in enumerate(TABLE_SWEEP_CHANNELS):
+        frames, faults = table_sweep_frames(slice_counts, 66 + c)
+        jobs.append(ChannelJob(frames))
+        wanted.append(faults)
+    for c in range(TABLE_SWEEP_GOOD_CHANNELS):
+        shapes = [(128, 128, 1), (192, 128, 2), (256, 256, 4)]
+        jobs.append(ChannelJob([FrameJob(picture(*shapes[(c + k) % 3], 6700 + 10 * c + k))
+                                for k in range(6)]))
+    system = build_system(jobs, seed=66)
+    options = {"backpressure": 20}
+    ranges = 0
+    for c, faults in enumerate(wanted):
+        for outcome, expected in zip(system.outcomes[c], faults):
+            if expected is None:
+                assert outcome.status == OK, (c, outcome.index, outcome.detail)
+                continue
+            seen = (outcome.status, outcome.partition, outcome.detail)
+            assert seen == (HEADER, LOCATION_FRAME, expected["problem"]), \
+                (c, outcome.index, expected["fault"], seen)
+            assert not any(outcome.records) and not any(outcome.ctus) and outcome.bins == 0
+            base, size = context_image_range(system, c, outcome.index)
+            options[f"unread_base_{ranges}"] = base
+            options[f"unread_bytes_{ranges}"] = size
+            ranges += 1
+        assert len(system.outcomes[c]) == len(faults)
+    for c in range(len(wanted), len(jobs)):
+        assert set(statuses(system, c)) == {OK}
+    options["unread_ranges"] = ranges
     return system, options
 
 

@@ -1800,6 +1800,7 @@ TESTS = {
     "top_bincap_merge_index": cases_stream_rules.test_bincap_merge_index,
     "top_bincap_sweep": cases_stream_rules.test_bincap_sweep,
     "top_header_last_slice": cases_stream_rules.test_header_last_slice,
+    "top_header_table_sweep": cases_stream_rules.test_header_table_sweep,
     "top_partition1_stop": cases_stream_rules.test_partition1_stop,
 }
 
