@@ -23,6 +23,8 @@ module jk_bsfe_checker (
     input wire [ 3:0] header_beats_taken,
     input wire        first,
     input wire [ 1:0] slices_log2,
+    input wire        checking,
+    input wire        scan_pending,
     input wire        stream_restore_valid,
     input wire        restore_wait,
     input wire        restart
@@ -75,19 +77,33 @@ module jk_bsfe_checker (
   else $error("jk_bsfe: header beat with no header read outstanding");
 
   // Two header beats and the slice's two table beats, or for the gang's
-  // first slice every beat up to byte 64 + 40 S of the table
+  // first slice every beat up to byte 64 + 40 S of the frame
   wire [8:0] table_bytes = 9'd40 << slices_log2;
   wire [8:0] table_beats = (table_bytes + 9'd31) >> 5;
   wire [4:0] header_beat_limit = first ? 5'd2 + table_beats[4:0] : 5'd4;
+  wire [4:0] header_beats_seen = {1'b0, header_in_flight} + {1'b0, header_beats_taken};
 
   header_beat_bound :
-  assert property ({1'b0, header_in_flight} + {1'b0, header_beats_taken} <= header_beat_limit)
+  assert property (header_beats_seen <= header_beat_limit)
   else
     $error(
         "jk_bsfe: %0d header beats read or in flight, limit %0d",
-        header_in_flight + header_beats_taken,
+        header_beats_seen,
         header_beat_limit
     );
+
+  header_beats_all_read :
+  assert property ($rose(header_done) |-> header_beats_seen == header_beat_limit &&
+                   header_in_flight == 4'd0)
+  else
+    $error(
+        "jk_bsfe: header done after %0d of %0d header beats", header_beats_taken, header_beat_limit
+    );
+
+  // The scan of the last table beat has settled when the checks are gathered
+  scan_settled_at_check :
+  assert property (checking |-> !scan_pending)
+  else $error("jk_bsfe: table scan still pending when the header checks are gathered");
 
   error_with_done :
   assert property (header_error |-> header_done)
@@ -239,6 +255,8 @@ bind jk_bsfe jk_bsfe_checker u_jk_bsfe_checker (
     .header_beats_taken   (beat_count_reg),
     .first                (first_reg),
     .slices_log2          (slices_log2_reg),
+    .checking             (state_reg == STATE_COMPARE),
+    .scan_pending         (scan_valid_reg || scan_end_valid_reg),
     .stream_restore_valid (stream_restore_valid),
     .restore_wait         (restore_wait_reg),
     .restart              (restart_reg)
