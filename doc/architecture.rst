@@ -219,6 +219,18 @@ load status at the frame start and begin their load with the gang's first
 image beat, so a frame that ends before its load, such as one with a HEADER
 error, leaves no engine waiting.
 
+Before the first engine asks for its load turn, its jk_bsfe reads the frame
+header and every line of the length table and checks the entries of every
+slice, so that a frame which fails its table check in any slice never reads
+its image. The table beats come back in order, and each carries four entries.
+A three-step pipeline beside the header checks registers the low half of
+offset + L with the placement, idle-slice and in-table flags of each entry,
+then the high half, then compares the end with the frame length, so the last
+beat's result is ready when the header checks report. The other engines read
+only the header and the two beats of their own entries. For an 8-slice frame
+the first engine's header phase takes six reads instead of two, which costs
+the frame the slowest of six read latencies before its load turn.
+
 The beats are staged once for the whole block in jk_ctx_stage, which keeps a
 FIFO per bank and broadcasts one context per bank and cycle to the banks of
 every engine in the beats' engine mask. The banks of partitions 2 and 3 (64

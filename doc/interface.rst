@@ -1051,11 +1051,15 @@ cycles of the return of their descriptor reads.
 
 The context image of a frame is read once for its gang, as sixteen 64-byte
 reads issued by the gang's first engine. At the gang's start every engine of
-the gang clears its load status. The first engine then reads and checks its
-slice header, which takes one header read through the memory interface, works
-out the slice geometry and requests a turn at the context staging unit. The
-other engines start their load with the first image beat. A frame whose header
-fails requests no turn and leaves every engine of its gang idle.
+the gang clears its load status. The first engine then reads the frame header
+and the whole partition length table, checks the header and the entries of
+every slice of the frame, works out the slice geometry and requests a turn at
+the context staging unit. It reads the header and table one 64-byte line at a
+time through the memory interface, in two to six reads (4, 5, 7 or 12 beats of
+32 bytes for 1, 2, 4 or 8 slices). Every other engine reads the frame header and
+the two beats that hold its own entries, and checks only those. The other
+engines start their load with the first image beat. A frame whose header or
+length table fails requests no turn and leaves every engine of its gang idle.
 
 Turns are given in the order of the requests, the lowest first engine first
 for requests made in the same cycle. A load issues its reads only during its
@@ -1111,7 +1115,8 @@ back, so a load ends about 250 cycles after its first memory read at a
 200-cycle read latency. With no other traffic on the read return, each load
 ahead adds about 235 cycles to the wait, because the next load's reads reach
 memory only as the data of the load ahead returns. The wait from the gang's
-start to the request includes the header read and is reported separately.
+start to the request includes the header and table reads and is reported
+separately.
 
 10.6 Disable
 ------------
