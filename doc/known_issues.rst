@@ -27,72 +27,54 @@ target, not built or weakness.
 ====  ==============  ==============================================================
 Item  Kind            Reason
 ====  ==============  ==============================================================
-1     failing test    top_fairness fails in Verilator on channel 0. The weight-1
-                      channels' worst windows of 100 frames were 5.84 % and 4.86 %
-                      over their share and those of the weight-2 and weight-4
-                      channels 0.45 % and 1.12 % (``make test-all`` on the release
-                      commit), so only channel 0 exceeds the tolerance of 5 %. In
-                      the team simulator the same test passes (3.35, 4.79, 1.04 and
-                      1.32 %). Its line in the test list takes, in Verilator only,
-                      the fairness error of channel 0 above its share and no other
-                      error. The held-credit rule of section 10.2 of the interface
-                      specification is built as written. The test prints the bound
-                      of that rule computed from its own frames, one largest frame
-                      of the channel with the idle engines of its reservation plus
-                      one quantum over the window's engine-cycles: 2.77, 2.89, 4.24
-                      and 4.74 % for the four channels. The weight-1 channels exceed
-                      it, because the other channels' lag in a window also moves the
-                      window's total. Adding every channel's largest frame, each
-                      weighted by its share, gives 8.18, 8.53, 8.06 and 8.73 %, and
-                      every measured figure stays under that. In this test one
-                      8-slice frame with its reservation costs about a quarter of a
-                      weight-1 channel's window, so the miss comes from the size of
-                      the frames, which preemption at row boundaries, a later
-                      feature, would shrink. An earlier share monitor run (dv/debug)
-                      found no missed grant and no wrong cut. Moving the takeover's
-                      idle charge and picking the most-owed channel were the two
-                      attempts at the figure, and the second was not kept.
-2     failing test    top_desc_flood fails in Verilator on its rate check against a
-                      control run: channel 2 ran 5.42 % faster than in a run of the
-                      same three channels without the flood, against 5 %. Its line
-                      in the test list takes, in Verilator only, the isolation error
-                      of channel 2 faster than the control run and no other error.
-                      In the team simulator the rates held within -2.06 to +0.55 %,
-                      and the test passes there. In both simulators the engines were
-                      in use 0.957 and 0.964 of the backlogged interval against the
-                      test's 0.85, and all 900 DESC frames that the generator sends
-                      were taken and retired, at most 423 cycles after being taken
-                      from the head (466 and 467 after their check), against 2,000
-                      (``make test`` in Verilator on the current RTL, and a run of
-                      the test alone in the team simulator). The three channels are
-                      backlogged, so each one's rate depends on the order in which
-                      they run dry. Two attempts to pace them below their share
-                      failed and were not kept. Counting channel 0's weight, their
-                      shares are 1.6, 1.6 and 3.2 engines, 0.80 of the engines,
-                      below the 0.85 that the test needs. Leaving it out, because
-                      channel 0 uses no engine, gives 2, 2 and 4 engines, and one
-                      doorbell per channel every 1,649 cycles (91 % of the share at
-                      the 3,000 cycles a slice that section 3.10 of the Top-Level
-                      Test Plan assumes) held the rates within 0.2 % in both
-                      simulators, but the engines were in use only 0.55 of the
-                      interval, each channel's share followed its own load (6.6 to
-                      12.1 % from its weight in its windows of 100 frames, a check
-                      that passes when backlogged), and channel 0's 900 descriptors
-                      ran out after about 139,000 cycles, before any paced channel
-                      had a whole window. A slice held its engine for 1,630 to 1,930
-                      cycles at that load and 2,100 to 2,300 cycles near 95 % engine
-                      use, not 3,000, and the reference model gives no engine time
-                      to pace from. With 1,200 descriptors, doorbells every 1,150
-                      cycles gave 0.94 to 0.95 engine use, but channel 1 missed its
-                      share by 5.25 % in Verilator and moved 4.14 % in the team
-                      simulator, and every 1,000 cycles channels 1 and 2 moved -7.74
-                      and +7.02 %. So no interval held every check in both
-                      simulators. The DESC cases of the scheduler unit test place a
-                      DESC frame behind a good head of 8, 4 or 1 slices that waits
-                      for a block (design review row 4.1): in both simulators it was
-                      taken 10 to 13 cycles after the head's commit, charged exactly
-                      one quantum, became visible after the head and retired 10 to
-                      44 cycles after its take.
+1     failing test    top_fairness fails in Verilator on channels 0 and 1, whose
+                      worst windows of 100 frames were 5.73 % and 5.14 % over their
+                      share, and those of the weight-2 and weight-4 channels 2.96 %
+                      and 2.82 % (``make test``). In the team simulator channel 1
+                      was 5.23 % over and channel 0 4.80 % (a run of the test
+                      alone). Its line in the test list takes, in Verilator only,
+                      the fairness errors of channels 0 and 1 above their share and
+                      no other error. The held-credit rule of section 10.2 of the
+                      interface specification is built as written. The test prints
+                      the bound of that rule computed from its own frames, one
+                      largest frame of the channel with the idle engines of its
+                      reservation plus one quantum over the window's engine-cycles:
+                      3.24, 2.99, 4.73 and 5.24 % for the four channels. The
+                      weight-1 channels exceed it, because the other channels' lag
+                      in a window also moves the window's total. Adding every
+                      channel's largest frame, each weighted by its share, gives
+                      9.91, 8.93, 8.99 and 9.61 %, and every measured figure stays
+                      under that. In this test one 8-slice frame with its
+                      reservation costs about a quarter of a weight-1 channel's
+                      window, so the miss comes from the size of the frames, which
+                      preemption at row boundaries, a later feature, would shrink.
+                      The figures move by about half a percent with the timing of
+                      the gangs' starts: before the first engine read the whole
+                      length table (item 42) they were 5.84 and 4.86 % for channels
+                      0 and 1. An earlier share monitor run (dv/debug) found no
+                      missed grant and no wrong cut. Moving the takeover's idle
+                      charge and picking the most-owed channel were the two attempts
+                      at the figure, and the second was not kept.
+2     weakness        top_desc_flood passes with little margin. In Verilator the
+                      three backlogged channels ran within -2.21 to -1.01 % of a run
+                      of the same channels without the flood, against 5 %, but each
+                      one's rate depends on the order in which they run dry, and a
+                      change of the gangs' start timing alone has moved channel 2 to
+                      5.42 % faster (``make test``). The engines were in use 0.967
+                      and 0.948 of the backlogged interval in the two runs against
+                      the test's 0.85, and all 900 DESC frames that the generator
+                      sends were taken and retired within 2,000 cycles of their
+                      take. Pacing the channels below their share does not give a
+                      stable measure: one doorbell per channel every 1,649 cycles
+                      held the rates within 0.2 % but kept the engines in use only
+                      0.55 of the interval, and with 1,200 descriptors doorbells
+                      every 1,150 and 1,000 cycles moved channels 1 and 2 by up to
+                      7.74 %. The DESC cases of the scheduler unit test place a DESC
+                      frame behind a good head of 8, 4 or 1 slices that waits for a
+                      block (design review row 4.1): in both simulators it was taken
+                      10 to 13 cycles after the head's commit, charged exactly one
+                      quantum, became visible after the head and retired 10 to 44
+                      cycles after its take.
 3     weakness        Context loads end within 300 cycles of their first memory read
                       with little margin: the worst at the top level is 288 cycles
                       in top_ctx_two_gangs in Verilator and 286 in the team
@@ -104,46 +86,37 @@ Item  Kind            Reason
                       where the 300-cycle check is not applied, loads of ``make
                       throughput-full`` took up to 311 cycles (Verilator) and 313
                       (team simulator).
-4     failing test    top_isolation_loaded fails its premise that the engines are
-                      loaded. It paces four healthy channels of mixed gang widths at
-                      one frame every 4,400 cycles beside a faulty and a stopped
-                      channel. Their rates stayed within -1.43 to +1.70 %
-                      (Verilator) and +1.28 to +2.07 % (team simulator) of the clean
-                      run, and the worst bad frame retired 813 and 730 cycles after
-                      its final error, but the engines were owned only 83.6 % and
-                      82.8 % of the clean run against the test's own 85 % (``make
-                      test`` in Verilator on the current RTL, and a run of the test
-                      alone in the team simulator). Most idle time is the drain of
-                      channel 0's 8-slice reservations while healthy gangs finish,
-                      and the figure moves by several percent with the order of the
-                      drains. Three other pacings were run in the team simulator:
-                      one 8-slice frame of channel 0 in nine gave 86.6 %, one in
-                      thirteen 84.4 %, and one in nine with larger frames on
-                      channels 2 and 3 gave 83.9 %, so none gave margin and none was
-                      kept. top_isolation, whose healthy channels are backlogged,
-                      checks instead that each keeps at least 95 % of its weight's
-                      share of the engine-cycles spent while they have work.
-                      Channels 2 and 3 took 0.3015 and 0.3181 (Verilator) and 0.3074
-                      and 0.3195 (team simulator) against a floor of 0.2375, and
-                      their rates against the clean run, +20.41 % and +15.77 % in
-                      Verilator, are printed without a check, because a race at the
-                      end of the clean run sets them. A trace of top_isolation
-                      showed free engines idle for about 300 cycles while channel 2
-                      had frames waiting, and the held-credit rule of section 10.2
-                      of the interface specification makes that wait. Channel 3 had
-                      taken both of its fetched heads and held credit for 305 cycles
-                      while its next descriptor was fetched, channel 2's ready
-                      2-slice head fitted free engines 6 and 7 but had a deficit of
-                      -3,920, and no grant is made while a channel holds credit.
-                      Channel 3's two running gangs used up its grant every 128
-                      cycles, and only then was a grant made. Such a wait lasts at
-                      most the hold, which ends when the fetch returns (one
-                      descriptor read of up to 400 cycles in this test, then the
-                      check and the head age). A monitor over the whole run found no
-                      channel with credit and a ready head that fitted the free
-                      engines waiting more than 21 cycles. top_isolation_paced
-                      passes within -0.40 to +0.44 % (Verilator) and -0.96 to +0.41
-                      % (team simulator).
+4     weakness        top_isolation_loaded passes its premise that the engines are
+                      loaded with little margin. It paces four healthy channels of
+                      mixed gang widths at one frame every 4,400 cycles beside a
+                      faulty and a stopped channel, and needs the engines owned 85 %
+                      of the clean run. They were owned 85.88 % in Verilator (``make
+                      test``), and their rates stayed within +1.66 to +3.45 % of the
+                      clean run. Most idle time is the drain of channel 0's 8-slice
+                      reservations while healthy gangs finish, and the figure moves
+                      by several percent with the order of the drains: the same test
+                      gave 83.6 % (Verilator) and 82.8 % (team simulator) with the
+                      gangs' start timing of before item 42. Three other pacings
+                      were run in the team simulator: one 8-slice frame of channel 0
+                      in nine gave 86.6 %, one in thirteen 84.4 %, and one in nine
+                      with larger frames on channels 2 and 3 gave 83.9 %, so none
+                      gave margin and none was kept. top_isolation, whose healthy
+                      channels are backlogged, checks instead that each keeps at
+                      least 95 % of its weight's share of the engine-cycles spent
+                      while they have work. Channels 2 and 3 took 0.3015 and 0.3181
+                      (Verilator) and 0.3074 and 0.3195 (team simulator) against a
+                      floor of 0.2375, and their rates against the clean run, +20.41
+                      % and +15.77 % in Verilator, are printed without a check,
+                      because a race at the end of the clean run sets them. A trace
+                      of top_isolation showed free engines idle for about 300 cycles
+                      while channel 2 had frames waiting, and the held-credit rule
+                      of section 10.2 of the interface specification makes that
+                      wait. Such a wait lasts at most the hold, which ends when the
+                      fetch returns. A monitor over the whole run found no channel
+                      with credit and a ready head that fitted the free engines
+                      waiting more than 21 cycles. top_isolation_paced passes within
+                      -0.40 to +0.44 % (Verilator) and -0.96 to +0.41 % (team
+                      simulator).
 5     weakness        Planted faults M018 and M024 of the mutant table are waived.
                       M024 is equivalent while the position it changes is defined
                       (shown by induction at depth 6), and M018 only delays
@@ -175,69 +148,67 @@ Item  Kind            Reason
                       gate-level runs (``make gates``) use no cell delays, and the
                       reset check from unknown values only looks for unknown
                       outputs, so it cannot catch a known but wrong one.
-7     missed target   7     missed target   7     missed target   The default build
-                      misses 533 MHz at the slow corner. On the release's RTL ``make
-                      synth`` gave -132.4 ps in the synthesis timer's ideal-clock
-                      report and +94 ps in its layout estimate (1,101,350 cells,
-                      227,571 registers, run twice with the same result). Two
-                      attempts have been made at the clock since, each on the worst
-                      paths of its time, and the miss is kept with those figures.
-                      The first closed the deficit update loop of jk_sched_share
-                      (+24.6 ps in ``make synth-unit UNIT=jk_sched``, which gives
-                      -91.4 ps in the admission) and the bank-3 address path of
-                      partition 3 (no path into jk_ctx among the 200 worst of ``make
-                      synth-unit UNIT=jk_se``). The second took the next paths. The
-                      consumed-bit count of jk_ad reads its own copy of the bin
-                      count, and the stream forms its offered and end counts through
-                      written-out borrow networks, which moved the stream's offered
-                      count from +100.5 to +234.2 ps and its end flag from +88.4 to
-                      +156.7 ps in ``make synth-unit UNIT=jk_se``. jk_regs decodes
-                      the read channel as the address is taken and ORs the channels'
-                      words, which moved the read data from +234.6 to +350.3 ps in
-                      ``make synth-unit UNIT=jk_regs``. ``make equiv-unit`` proved
-                      jk_ad, jk_bsfe and jk_regs, and the bins per cycle of jk_se
-                      and top_e1_frames are unchanged. In the whole design neither
-                      path stayed among the 200 worst end points, but the
-                      ideal-clock slack of a ``make synth`` run with these changes
-                      and a RAM wrapper change that was then taken back was -237.2
-                      ps (estimate +2 ps), on paths that did not change: the memory
-                      interface's read return (drain_single_reg into
-                      return_poison_reg, -237.2 ps), partition 3's state (-195.0
-                      ps), the level decoder's context update (-182.1 ps) and
-                      partition 2's tag count (-171.1 ps). Paths that did not change
-                      moved by up to 100 ps between runs. On the current RTL, with
-                      the preemption units, ``make synth`` gives -277.3 ps (estimate
-                      -38 ps, 1,264,726 cells, 268,218 registers, one run), its
-                      worst paths the memory interface's read return
-                      (drain_single_reg into return_poison_reg, -277.3 ps) and
-                      partition 3's tag read into its coded-group registers (-237.2
-                      ps). Two earlier runs, on the RTL before the latest changes of
-                      partitions 1 and 4, the watchdog and the scheduler's write
-                      abort and DESC charge, and on the RTL with those changes and a
-                      wait of the context load for every header check that was then
-                      taken back (item 37), gave -158.4 ps (estimate -72 ps), worst
-                      on the reservation's channel in jk_sched_admit into the claim,
-                      and -160.5 ps (estimate +42 ps), worst on partition 3's tag
-                      read. None of those changes touched the memory interface or
-                      partition 3. ``make synth-unit UNIT=jk_pe_lvl`` gives -4.2 ps
-                      on the current RTL, in the level partition's emitter, and gave
-                      -9.1 ps before the change of its terminate result. ``make
-                      synth-unit UNIT=jk_se`` gave -120.8 ps (estimate +50 ps) from
-                      the start input into the streams' line issue, which the resume
-                      added, and ``make synth-unit UNIT=jk_sched`` -101.9 ps
-                      (estimate +26 ps) from the retire's visible sequence into the
-                      admission's head, each one run on commit 9583e0d. These paths
-                      have had no attempt. Two changes were taken back: kept count
-                      steps in jk_fifo moved the partition queues' late pop onto the
-                      stored count (-173.6 ps), and a held copy in the RAM wrapper
-                      took the forwarded-data enable of bank 2 (-51.7 ps) off the
-                      late read enable but put a select in front of the decoders'
-                      bank data (-143.1 ps). The reservation's channel into the
-                      claim was not attempted, because the preemption policy was
-                      changing the reservation's block choice there at the time. The
-                      ideal-clock report takes wire loads by fan-out and leaves the
-                      nets of high fan-out unbuffered, and the whole e2c4 layouts of
-                      the release's RTL and of the current RTL met setup and hold at
+7     missed target   The default build misses 533 MHz at the slow corner. On the
+                      release's RTL ``make synth`` gave -132.4 ps in the synthesis
+                      timer's ideal-clock report and +94 ps in its layout estimate
+                      (1,101,350 cells, 227,571 registers, run twice with the same
+                      result). Two attempts have been made at the clock since, each
+                      on the worst paths of its time, and the miss is kept with
+                      those figures. The first closed the deficit update loop of
+                      jk_sched_share (+24.6 ps in ``make synth-unit UNIT=jk_sched``,
+                      which gives -91.4 ps in the admission) and the bank-3 address
+                      path of partition 3 (no path into jk_ctx among the 200 worst
+                      of ``make synth-unit UNIT=jk_se``). The second took the next
+                      paths. The consumed-bit count of jk_ad reads its own copy of
+                      the bin count, and the stream forms its offered and end counts
+                      through written-out borrow networks, which moved the stream's
+                      offered count from +100.5 to +234.2 ps and its end flag from
+                      +88.4 to +156.7 ps in ``make synth-unit UNIT=jk_se``. jk_regs
+                      decodes the read channel as the address is taken and ORs the
+                      channels' words, which moved the read data from +234.6 to
+                      +350.3 ps in ``make synth-unit UNIT=jk_regs``. ``make
+                      equiv-unit`` proved jk_ad, jk_bsfe and jk_regs, and the bins
+                      per cycle of jk_se and top_e1_frames are unchanged. In the
+                      whole design neither path stayed among the 200 worst end
+                      points, but the ideal-clock slack of a ``make synth`` run with
+                      these changes and a RAM wrapper change that was then taken
+                      back was -237.2 ps (estimate +2 ps), on paths that did not
+                      change: the memory interface's read return (drain_single_reg
+                      into return_poison_reg, -237.2 ps), partition 3's state
+                      (-195.0 ps), the level decoder's context update (-182.1 ps)
+                      and partition 2's tag count (-171.1 ps). Paths that did not
+                      change moved by up to 100 ps between runs. On the current RTL
+                      ``make synth`` gives -169.2 ps (estimate -51 ps, 1,277,701
+                      cells, 271,389 registers, one run), its worst paths engine 0's
+                      header sequence into its streams' line issue (state_reg into
+                      issue_beats_left_reg, -169.2 ps) and partition 3's tag read
+                      into its coded-group registers (-158.4 ps). Three earlier runs
+                      on the RTL of the last few changes gave -277.3 ps (estimate
+                      -38 ps), worst on the memory interface's read return
+                      (drain_single_reg into return_poison_reg), -158.4 ps (estimate
+                      -72 ps), worst on the reservation's channel in jk_sched_admit
+                      into the claim, and -160.5 ps (estimate +42 ps), worst on
+                      partition 3's tag read, although none of those changes touched
+                      the memory interface or partition 3. ``make synth-unit
+                      UNIT=jk_pe_lvl`` gives -4.2 ps on the current RTL, in the
+                      level partition's emitter, and gave -9.1 ps before the change
+                      of its terminate result. ``make synth-unit UNIT=jk_se`` gave
+                      -120.8 ps (estimate +50 ps) from the start input into the
+                      streams' line issue, which the resume added, and ``make
+                      synth-unit UNIT=jk_sched`` -101.9 ps (estimate +26 ps) from
+                      the retire's visible sequence into the admission's head, each
+                      one run on commit 9583e0d. These paths have had no attempt.
+                      Two changes were taken back: kept count steps in jk_fifo moved
+                      the partition queues' late pop onto the stored count (-173.6
+                      ps), and a held copy in the RAM wrapper took the
+                      forwarded-data enable of bank 2 (-51.7 ps) off the late read
+                      enable but put a select in front of the decoders' bank data
+                      (-143.1 ps). The reservation's channel into the claim was not
+                      attempted, because the preemption policy was changing the
+                      reservation's block choice there at the time. The ideal-clock
+                      report takes wire loads by fan-out and leaves the nets of high
+                      fan-out unbuffered, and the whole e2c4 layouts of the
+                      release's RTL and of the current RTL met setup and hold at
                       both corners (``make pnr``).
 8     weakness        The level run's request bound follows a result by two cycles,
                       because its parse reads only the carry register. Groups with
@@ -603,35 +574,7 @@ Item  Kind            Reason
                       which the error becomes final, so their bound from the port
                       events of that table is stated from the design and not
                       measured.
-37    failing test    37    failing test    An 8-, 4- or 2-slice frame whose header
-                      and slice-0 length-table entries are valid but whose later
-                      slice's entries fail (a slice without rows given a length of
-                      2, a substream offset off the 64-byte grid, a substream past
-                      the frame, or the beat of those entries answered SLVERR) ends
-                      HEADER with zero counts, but the gang's first engine has
-                      already taken a load turn and read the 16 lines of the context
-                      image, against section 10.5 of the interface specification.
-                      top_header_last_slice fails on its unread_range check and the
-                      five cases of jk_se_gang_header fail on their image-read and
-                      load-turn counts, as their lines in the test list say. A mend
-                      was built and taken back: each engine raised a header_passed
-                      register once its own checks passed, jk_gang registered the
-                      AND of these over each gang (from a member mask registered
-                      from the owner table and gang sizes), and the first engine
-                      waited in its size step until the AND was set or the frame
-                      stop at the first CTU arrived. It passed both tests, but made
-                      every good multi-slice frame wait for the slowest of its
-                      engines' header reads, up to 350 cycles a frame at 50 to 400
-                      cycles of read latency (the wait of each frame was not
-                      measured), which moved top_fairness (channel 1 5.1 % over its
-                      share), top_stall_holder_eight (channel 1 7.01 % faster than
-                      its control run) and top_isolation_loaded (channel 4 needing
-                      1.510 engines against 1.440) past their limits. A mend that
-                      costs good frames less would have the gang's first engine read
-                      and check every slice's table entries itself, so that the load
-                      waits only for its own reads. It has not been built.
-38    missed target   38    missed target   38    missed target   38    failing test
-                      ``make equiv`` did not decide jk_sched (NUM_ENGINES 8,
+38    missed target   ``make equiv`` did not decide jk_sched (NUM_ENGINES 8,
                       NUM_CHANNELS 16, 156,561 cells). Its proof ran out of its
                       1,800 s budget on four threads beside the layout (35 compare
                       points undecided), and again alone with ``make equiv-unit
@@ -647,4 +590,66 @@ Item  Kind            Reason
                       budget of 5,400 s, at a lower priority beside the layout's
                       proofs and ``make ci`` for most of its time, left 3 compare
                       points undecided (bits of retire.pool_used_reg) after 5,388 s.
+39    failing test    top_wide_header_errors fails in Verilator: channel 2 took
+                      0.3085 of the engine-cycles spent over the backlogged interval
+                      against a floor of 0.3167 (95 % of 0.3333), while channel 1
+                      took 0.3935 (``make test``). In the team simulator the two
+                      took 0.3696 and 0.3237 and the test passes. Its line in the
+                      test list takes, in Verilator only, the fairness error of
+                      channel 2 below its share and no other error. Each narrow
+                      channel sends ten frames, so the interval is the test's one
+                      window, and one 4-slice frame is about 6 % of it. The bound
+                      that the test prints for the held-credit rule over this window
+                      is 18.01 % for channel 2, and the requirement's figure is
+                      taken over windows of 100 frames. The check is therefore
+                      stricter than the requirement, and the rule of section 10.5 of
+                      the interface specification that moved it (item 42) is kept.
+                      With the gangs' start timing of before that rule the channels
+                      took 0.3600 and 0.3610.
+40    failing test    top_rewind_stopped fails its premise in the team simulator: no
+                      descriptor fetch of channel 0 was in flight when the channel
+                      stopped, where the test needs one. The test holds the
+                      channel's later descriptor reads 5,000 cycles in the testbench
+                      memory, so that a fetch is out at the stop. In the team
+                      simulator the context load of a frame ahead of the stop took
+                      4,730 cycles after its first memory read, which is the hold,
+                      and every later load waited for its turn behind it. The held
+                      read and an image read share one AXI ID (the memory interface
+                      gives a read a free ID, or else an ID with one read
+                      outstanding), and the memory returns the reads of an ID in
+                      order, so the stop came only after the held read had returned.
+                      The rest of the test, the rewind and the frames after it,
+                      passes in both simulators, and the line in the test list
+                      takes, in the team simulator only, this premise error and no
+                      other. The cause is also a weakness of the design: one slow
+                      read delays a context load that shares its ID, and with it
+                      every load queued behind that one. The same test passed in
+                      both simulators with the gangs' start timing of before item
+                      42, whose extra header reads changed the IDs' sharing.
+41    weakness        The gang's first engine checks the length-table entries of
+                      every slice from its own reads, and every other engine checks
+                      its own entries from its own reads of the same bytes. A beat
+                      that fails (SLVERR, DECERR or a refusal) only on another
+                      engine's read still ends the frame HEADER, but the first
+                      engine, whose read of those bytes passed, has by then asked
+                      for its load turn and read the context image. The testbench
+                      memory fails a beat by its address, so every read of those
+                      bytes fails and the case is never run.
+42    weakness        The first engine of a gang reads the frame header and the
+                      whole length table before it asks for its load turn (interface
+                      specification, section 10.5), two to six line reads where its
+                      own entries took two. In top_fairness, whose reads return
+                      after a short latency, the time from an 8-slice gang's start
+                      to its load request rose from a mean of 57 to 91 cycles (most
+                      76 to 103), and smaller gangs changed by no more than 4
+                      cycles, as measured with a probe of the load request against
+                      the gang start that was not kept. Read from the memory
+                      interface's design, the rise comes from the round robin of its
+                      header requesters, which grants the first engine one of its
+                      six reads a round beside the other engines' header reads, and
+                      from the return of its twelve beats among theirs, but this was
+                      not measured. Serving the header reads of gangs' first engines
+                      ahead of the other header reads could take much of it back,
+                      and has not been built. The shift moved the fairness and
+                      isolation figures of items 1, 2, 4, 39 and 40.
 ====  ==============  ==============================================================
