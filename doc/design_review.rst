@@ -190,7 +190,9 @@ The faults of the second review are given below. All six held for the plan.
      - Scheduler unit test (``jk_sched``), full-width reservation case with
        the idle engine-cycles charged, and ``top_wide_header_errors``
        (8-slice frames with header errors among long 4-slice frames of two
-       other channels, whose narrow channels keep their share).
+       other channels, whose narrow channels keep their share). The latter
+       fails in Verilator with one narrow channel at 92.6 % of its share over
+       the test's one window of ten frames (Known issues document, item 39).
    * - 2.3
      - Disabling the channel that holds the reservation leaves the
        reservation in place and stops every other channel.

@@ -27,54 +27,62 @@ target, not built or weakness.
 ====  ==============  ==============================================================
 Item  Kind            Reason
 ====  ==============  ==============================================================
-1     failing test    top_fairness fails in Verilator on channels 0 and 1, whose
-                      worst windows of 100 frames were 5.73 % and 5.14 % over their
-                      share, and those of the weight-2 and weight-4 channels 2.96 %
-                      and 2.82 % (``make test``). In the team simulator channel 1
-                      was 5.23 % over and channel 0 4.80 % (a run of the test
-                      alone). Its line in the test list takes, in Verilator only,
-                      the fairness errors of channels 0 and 1 above their share and
-                      no other error. The held-credit rule of section 10.2 of the
-                      interface specification is built as written. The test prints
-                      the bound of that rule computed from its own frames, one
-                      largest frame of the channel with the idle engines of its
-                      reservation plus one quantum over the window's engine-cycles:
-                      3.24, 2.99, 4.73 and 5.24 % for the four channels. The
-                      weight-1 channels exceed it, because the other channels' lag
-                      in a window also moves the window's total. Adding every
-                      channel's largest frame, each weighted by its share, gives
-                      9.91, 8.93, 8.99 and 9.61 %, and every measured figure stays
-                      under that. In this test one 8-slice frame with its
-                      reservation costs about a quarter of a weight-1 channel's
-                      window, so the miss comes from the size of the frames, which
-                      preemption at row boundaries, a later feature, would shrink.
-                      The figures move by about half a percent with the timing of
-                      the gangs' starts: before the first engine read the whole
-                      length table (item 42) they were 5.84 and 4.86 % for channels
-                      0 and 1. An earlier share monitor run (dv/debug) found no
-                      missed grant and no wrong cut. Moving the takeover's idle
-                      charge and picking the most-owed channel were the two attempts
-                      at the figure, and the second was not kept.
-2     weakness        top_desc_flood passes with little margin. In Verilator the
-                      three backlogged channels ran within -2.21 to -1.01 % of a run
-                      of the same channels without the flood, against 5 %, but each
-                      one's rate depends on the order in which they run dry, and a
-                      change of the gangs' start timing alone has moved channel 2 to
-                      5.42 % faster (``make test``). The engines were in use 0.967
-                      and 0.948 of the backlogged interval in the two runs against
-                      the test's 0.85, and all 900 DESC frames that the generator
-                      sends were taken and retired within 2,000 cycles of their
-                      take. Pacing the channels below their share does not give a
-                      stable measure: one doorbell per channel every 1,649 cycles
-                      held the rates within 0.2 % but kept the engines in use only
-                      0.55 of the interval, and with 1,200 descriptors doorbells
-                      every 1,150 and 1,000 cycles moved channels 1 and 2 by up to
-                      7.74 %. The DESC cases of the scheduler unit test place a DESC
-                      frame behind a good head of 8, 4 or 1 slices that waits for a
-                      block (design review row 4.1): in both simulators it was taken
-                      10 to 13 cycles after the head's commit, charged exactly one
-                      quantum, became visible after the head and retired 10 to 44
-                      cycles after its take.
+1     failing test    top_fairness fails on its weight-1 channels. In Verilator
+                      channels 0 and 1 had worst windows of 100 frames 5.73 % and
+                      5.14 % over their share, and those of the weight-2 and
+                      weight-4 channels 2.96 % and 2.82 % (``make test``). In the
+                      team simulator channel 1 was 5.23 % over and channel 0 4.80 %
+                      (a run of the test alone), where the test passed before (item
+                      42). Its line in the test list takes, in both simulators, the
+                      fairness errors of channels 0 and 1 above their share and no
+                      other error, and ``make test`` runs it in Verilator only. The
+                      held-credit rule of section 10.2 of the interface
+                      specification is built as written. The test prints the bound
+                      of that rule computed from its own frames, one largest frame
+                      of the channel with the idle engines of its reservation plus
+                      one quantum over the window's engine-cycles: 3.24, 2.99, 4.73
+                      and 5.24 % for the four channels. The weight-1 channels exceed
+                      it, because the other channels' lag in a window also moves the
+                      window's total. Adding every channel's largest frame, each
+                      weighted by its share, gives 9.91, 8.93, 8.99 and 9.61 %, and
+                      every measured figure stays under that. In this test one
+                      8-slice frame with its reservation costs about a quarter of a
+                      weight-1 channel's window, so the miss comes from the size of
+                      the frames, which preemption at row boundaries, a later
+                      feature, would shrink. The figures move by about half a
+                      percent with the timing of the gangs' starts: before the first
+                      engine read the whole length table (item 42) they were 5.84
+                      and 4.86 % for channels 0 and 1. An earlier share monitor run
+                      (dv/debug) found no missed grant and no wrong cut. Moving the
+                      takeover's idle charge and picking the most-owed channel were
+                      the two attempts at the figure, and the second was not kept.
+2     failing test    top_desc_flood fails in the team simulator on its rate check
+                      against a control run: channel 2 ran 5.16 % slower than in a
+                      run of the same three channels without the flood, against 5 %
+                      (a run of the test alone, as ``make test-all`` runs it). Its
+                      line in the test list takes, in the team simulator only, the
+                      isolation error of channel 2 slower than the control run and
+                      no other error. In Verilator the three backlogged channels ran
+                      within -2.21 to -1.01 % of the control run and the test passes
+                      (``make test``). Each channel's rate depends on the order in
+                      which the three run dry, and a change of the gangs' start
+                      timing alone (item 42) moved the figures by several percent:
+                      before it channel 2 ran 5.42 % faster in Verilator, and the
+                      team simulator passed. The engines were in use 0.967 and 0.948
+                      of the backlogged interval in Verilator against the test's
+                      0.85, and all 900 DESC frames that the generator sends were
+                      taken and retired within 2,000 cycles of their take. Pacing
+                      the channels below their share does not give a stable measure:
+                      one doorbell per channel every 1,649 cycles held the rates
+                      within 0.2 % but kept the engines in use only 0.55 of the
+                      interval, and with 1,200 descriptors doorbells every 1,150 and
+                      1,000 cycles moved channels 1 and 2 by up to 7.74 %. The DESC
+                      cases of the scheduler unit test place a DESC frame behind a
+                      good head of 8, 4 or 1 slices that waits for a block (design
+                      review row 4.1): in both simulators it was taken 10 to 13
+                      cycles after the head's commit, charged exactly one quantum,
+                      became visible after the head and retired 10 to 44 cycles
+                      after its take.
 3     weakness        Context loads end within 300 cycles of their first memory read
                       with little margin: the worst at the top level is 288 cycles
                       in top_ctx_two_gangs in Verilator and 286 in the team
