@@ -111,10 +111,10 @@ Item  Kind            Reason
                       gave margin and none was kept. top_isolation, whose healthy
                       channels are backlogged, checks instead that each keeps at
                       least 95 % of its weight's share of the engine-cycles spent
-                      while they have work. Channels 2 and 3 took 0.3015 and 0.3181
-                      (Verilator) and 0.3074 and 0.3195 (team simulator) against a
-                      floor of 0.2375, and their rates against the clean run, +20.41
-                      % and +15.77 % in Verilator, are printed without a check,
+                      while they have work. Channels 2 and 3 took 0.3162 and 0.3205
+                      (Verilator) and 0.2990 and 0.3282 (team simulator) against a
+                      floor of 0.2375, and their rates against the clean run, +20.99
+                      % and +22.74 % in Verilator, are printed without a check,
                       because a race at the end of the clean run sets them. A trace
                       of top_isolation showed free engines idle for about 300 cycles
                       while channel 2 had frames waiting, and the held-credit rule
@@ -598,6 +598,9 @@ Item  Kind            Reason
                       budget of 5,400 s, at a lower priority beside the layout's
                       proofs and ``make ci`` for most of its time, left 3 compare
                       points undecided (bits of retire.pool_used_reg) after 5,388 s.
+                      A fourth run, ``make equiv`` on the current RTL with three
+                      threads beside ``make ci``, ran out of its 1,800 s budget
+                      after 1,790 s.
 39    failing test    top_wide_header_errors fails in Verilator: channel 2 took
                       0.3085 of the engine-cycles spent over the backlogged interval
                       against a floor of 0.3167 (95 % of 0.3333), while channel 1
