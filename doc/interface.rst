@@ -1059,7 +1059,11 @@ time through the memory interface, in two to six reads (4, 5, 7 or 12 beats of
 32 bytes for 1, 2, 4 or 8 slices). Every other engine reads the frame header and
 the two beats that hold its own entries, and checks only those. The other
 engines start their load with the first image beat. A frame whose header or
-length table fails requests no turn and leaves every engine of its gang idle.
+length table fails requests no turn and leaves every engine of its gang idle,
+unless a beat fails only on the read of an engine other than the first. Each
+read has a response of its own, so the first engine's read of that beat can
+pass, and the first engine may then have read the image before the frame ends
+HEADER.
 
 Turns are given in the order of the requests, the lowest first engine first
 for requests made in the same cycle. A load issues its reads only during its

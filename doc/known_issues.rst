@@ -637,13 +637,9 @@ Item  Kind            Reason
                       every load queued behind that one. The same test passed in
                       both simulators with the gangs' start timing of before item
                       42, whose extra header reads changed the IDs' sharing.
-41    weakness        The gang's first engine checks the length-table entries of
-                      every slice from its own reads, and every other engine checks
-                      its own entries from its own reads of the same bytes. A beat
-                      that fails (SLVERR, DECERR or a refusal) only on another
-                      engine's read still ends the frame HEADER, but the first
-                      engine, whose read of those bytes passed, has by then asked
-                      for its load turn and read the context image. The testbench
+41    weakness        The image read of a frame whose header or table beat fails
+                      only on the read of an engine other than the first is given in
+                      the interface specification, section 10.5. The testbench
                       memory fails a beat by its address, so every read of those
                       bytes fails and the case is never run.
 42    weakness        The first engine of a gang reads the frame header and the
