@@ -54,6 +54,8 @@ from dv.top.cases_poisoned_reads import test_poisoned_reads  # noqa: E402
 from dv.top.cases_system_rules import (test_desc_weight_zero,  # noqa: E402
                                       test_reset_one_edge, test_watchdog_wavefront,
                                       test_write_abort)
+from dv.top.cases_reset_answer import (test_reset_after_answer,  # noqa: E402
+                                       test_reset_after_answer_e1)
 
 import cases_stream_rules  # noqa: E402
 
@@ -181,6 +183,9 @@ OPTIONS = {
                                     # without the save-area fault
     "cycles_channel": -1,           # channel whose CYCLES must stay below
     "cycles_limit": 0,              # this many engine-cycles
+    "reset_after_answer": 0,        # trials of a one-edge reset 1 to 4 edges
+                                    # after a completion write's OKAY answer
+    "reset_answer_limit": 20000,    # cycles allowed to reach that answer
 }
 
 
@@ -1796,6 +1801,8 @@ TESTS = {
     "top_write_abort": test_write_abort,
     "top_desc_weight_zero": test_desc_weight_zero,
     "top_reset_one_edge": test_reset_one_edge,
+    "top_reset_after_answer": test_reset_after_answer,
+    "top_reset_after_answer_e1": test_reset_after_answer_e1,
     # Bin cap, header and stop-point rules at the ports
     "top_bincap_merge_index": cases_stream_rules.test_bincap_merge_index,
     "top_bincap_sweep": cases_stream_rules.test_bincap_sweep,

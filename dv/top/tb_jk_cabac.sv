@@ -1334,6 +1334,8 @@ module tb_jk_cabac;
     configure_memory();
   endtask
 
+`include "jk_tb_reset_answer.svh"
+
   // ===========================================================================
   // Register script: accesses in order, each against the model
   // ===========================================================================
@@ -1433,6 +1435,8 @@ module tb_jk_cabac;
     // Reset in mid-traffic, then everything again from a fresh start
     if (get("reset_pulses") > 0) begin
       reset_pulses();
+    end else if (get("reset_after_answer") > 0) begin
+      reset_after_answer();
     end else if (get("reset_busy") != 0) begin
       start_traffic();
       `JK_TB_MONITORED(reset_when_busy();)
