@@ -91,8 +91,15 @@ module jk_ad_checker (
   assert property (decode_fire |=> m_bin_valid)
   else $error("jk_ad: decoded request without a result");
 
+  // A reset of one edge is already past at the next edge, so the checks that
+  // look back leave that edge out and the result and bank write are checked
+  // at their reset values
+  result_reset_to_none :
+  assert property (!$past(rst_n) |-> !m_bin_valid)
+  else $error("jk_ad: result after a reset");
+
   result_from_decode :
-  assert property (m_bin_valid |-> $past(decode_fire))
+  assert property (m_bin_valid && $past(rst_n) |-> $past(decode_fire))
   else $error("jk_ad: result without a decoded request");
 
   not_fire_and_drop :
@@ -106,8 +113,13 @@ module jk_ad_checker (
   ##1 bits_valid == 6'd32 && !stopped |-> decode_fire)
   else $error("jk_ad: request with a full window did not decode at once");
 
+  write_reset_to_none :
+  assert property (!$past(rst_n) |-> !bank_write_enable)
+  else $error("jk_ad: bank write after a reset");
+
   write_after_context :
-  assert property (bank_write_enable |-> $past(decode_fire && decode_kind == `JK_BIN_CONTEXT))
+  assert property (bank_write_enable && $past(rst_n) |->
+                   $past(decode_fire && decode_kind == `JK_BIN_CONTEXT))
   else $error("jk_ad: bank write without a context bin");
 
   result_count :

@@ -111,8 +111,14 @@ module jk_ctx_checker #(
   assert property (received <= 6'd32)
   else $error("jk_ctx: %0d beats in one load", received);
 
+  // A reset of one edge is already past at the next edge, so the rise of
+  // done leaves that edge out and done is checked at its reset value
+  done_reset_low :
+  assert property (!$past(rst_n) |-> !load_done)
+  else $error("jk_ctx: load done after a reset");
+
   done_after_all_beats :
-  assert property ($rose(load_done) |-> received == 6'd32)
+  assert property ($rose(load_done) && $past(rst_n) |-> received == 6'd32)
   else $error("jk_ctx: load done after %0d beats", received);
 
   error_with_done :

@@ -49,8 +49,14 @@ module jk_ctx_stage_checker #(
   assert property ($onehot0(load_grant))
   else $error("jk_ctx_stage: grant %b to more than one engine", load_grant);
 
+  // A reset of one edge is already past at the next edge, so the checks that
+  // look back leave that edge out and the grant is checked at its reset value
+  grant_reset_to_none :
+  assert property (!$past(rst_n) |-> load_grant == '0)
+  else $error("jk_ctx_stage: grant %b after a reset", load_grant);
+
   grant_to_requester :
-  assert property (busy && !$past(busy) |-> |(load_grant & $past(load_request)))
+  assert property (busy && !$past(busy) && $past(rst_n) |-> |(load_grant & $past(load_request)))
   else $error("jk_ctx_stage: grant %b to an engine that did not request", load_grant);
 
   grant_held :
@@ -58,7 +64,7 @@ module jk_ctx_stage_checker #(
   else $error("jk_ctx_stage: grant withdrawn before the last image beat");
 
   grant_with_room :
-  assert property (busy && !$past(busy) |-> $past(room))
+  assert property (busy && !$past(busy) && $past(rst_n) |-> $past(room))
   else $error("jk_ctx_stage: turn given without room for a whole image");
 
   grant_ends_at_last_beat :
@@ -83,12 +89,16 @@ module jk_ctx_stage_checker #(
   assert property (pending <= 2'd2)
   else $error("jk_ctx_stage: %0d loads wait to be written", pending);
 
+  writes_reset_to_none :
+  assert property (!$past(rst_n) |-> image_write_enable == '0 && !image_written)
+  else $error("jk_ctx_stage: bank write or written pulse after a reset");
+
   writes_in_load :
-  assert property (|image_write_enable |-> $past(busy || pending != 2'd0))
+  assert property (|image_write_enable && $past(rst_n) |-> $past(busy || pending != 2'd0))
   else $error("jk_ctx_stage: bank write outside a load");
 
   written_after_all_beats :
-  assert property (image_written |-> $past(pending != 2'd0))
+  assert property (image_written && $past(rst_n) |-> $past(pending != 2'd0))
   else $error("jk_ctx_stage: image written before its last beat");
 
   written_pulse :
