@@ -153,15 +153,29 @@ module jk_sched_checker #(
           engine_owned[e] |-> engine_owned[base] && engine_gang_base[base*3+:3] == base &&
           engine_gang_size_log2[base*2+:2] == size)
       else $error("engine %0d disagrees with its gang base", e);
-      // Gang routes hold while the engine is owned
+      // Gang routes hold while the engine is owned. A reset of one edge is
+      // already past when the next edge reads the table from before it, so
+      // that edge checks the empty table of the reset instead.
       assert property (@(posedge clk) engine_owned[e] && $past(
           engine_owned[e]
+      ) && $past(
+          rst_n
       ) |-> $stable(
           engine_gang_base[e*3+:3]
       ) && $stable(
           engine_gang_size_log2[e*2+:2]
       ))
       else $error("gang of engine %0d changed while owned", e);
+      assert property (@(posedge clk)
+          !$past(rst_n) |-> !engine_owned[e] && base == 3'd0 && size == 2'd0)
+      else
+        $error(
+            "engine %0d after a reset: owned %b, gang at %0d of 2^%0d",
+            e,
+            $sampled(engine_owned[e]),
+            $sampled(base),
+            $sampled(size)
+        );
       // Engines start only when owned, together with their record region
       assert property (@(posedge clk) start_valid[e] |-> engine_owned[e])
       else $error("engine %0d started while free", e);
@@ -347,13 +361,23 @@ module jk_sched_checker #(
       else
         $error("deficit flags of channel %0d are %b (positive) and %b (over a quantum) at %0d",
                c, deficit_positive[c], deficit_over_quantum[c], value);
-      // A channel without backlog keeps at most one quantum
+      // A channel without backlog keeps at most one quantum. The two edges
+      // after a reset read backlog from before it, and the first of them
+      // checks the reset values instead.
       assert property (@(posedge clk) !backlogged[c] && $past(
           !backlogged[c]
       ) && $past(
           !backlogged[c], 2
+      ) && $past(
+          rst_n, 1
+      ) && $past(
+          rst_n, 2
       ) |-> value <= QUANTUM)
       else $error("deficit of idle channel %0d is %0d", c, value);
+      assert property (@(posedge clk) !$past(rst_n) |-> value == 0 && !backlogged[c])
+      else
+        $error("deficit of channel %0d is %0d after a reset, backlog %b", c, $sampled(value),
+               $sampled(backlogged[c]));
     end
   endgenerate
 
@@ -387,9 +411,15 @@ module jk_sched_checker #(
       bits_enough[b] = gang_bits > reference_bits_needed(engine_gang_size_log2[b*2+:2]);
     end
   end
+  // Cleared with the unit, so that a request after a reset is matched only
+  // with bits counted after it
   always @(posedge clk) begin
-    bits_enough_reg[1] <= bits_enough;
-    for (m = 2; m <= 4; m = m + 1) bits_enough_reg[m] <= bits_enough_reg[m-1];
+    if (!rst_n) begin
+      for (m = 1; m <= 4; m = m + 1) bits_enough_reg[m] <= {NUM_ENGINES{1'b0}};
+    end else begin
+      bits_enough_reg[1] <= bits_enough;
+      for (m = 2; m <= 4; m = m + 1) bits_enough_reg[m] <= bits_enough_reg[m-1];
+    end
   end
 
   // A lapsed request is not made again for the same frame

@@ -33,20 +33,31 @@ module jk_sched_frame_checker #(
   genvar e;
   generate
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin : gen_engine
+      // A reset of one edge is already past when the next edge reads the
+      // owner table and the slice ends from before it, so that edge checks
+      // the reset values of the broadcasts instead
+      assert property (@(posedge clk)
+          !$past(rst_n) |-> !frame_abort[e] && !frame_stop_valid[e] && !gang_ready[e])
+      else
+        $error(
+            "engine %0d after a reset: abort %b, stop %b, gang ready %b",
+            e,
+            $sampled(frame_abort[e]),
+            $sampled(frame_stop_valid[e]),
+            $sampled(gang_ready[e])
+        );
+
       // Only engines of a live gang are released, aborted or stopped
       assert property (@(posedge clk) engine_release[e] |-> engine_owned[e])
       else $error("engine %0d released while free", e);
-      assert property (@(posedge clk) frame_abort[e] |-> $past(
-          engine_owned[e]
-      ))
+      assert property (@(posedge clk) frame_abort[e] && $past(rst_n) |-> $past(engine_owned[e]))
       else $error("engine %0d aborted while free", e);
-      assert property (@(posedge clk) frame_stop_valid[e] |-> $past(
-          engine_owned[e]
-      ))
+      assert property (@(posedge clk)
+          frame_stop_valid[e] && $past(rst_n) |-> $past(engine_owned[e]))
       else $error("stop broadcast to free engine %0d", e);
 
       // A gang is ready only once its first engine has stopped
-      assert property (@(posedge clk) gang_ready[e] |-> $past(slice_done[e]))
+      assert property (@(posedge clk) gang_ready[e] && $past(rst_n) |-> $past(slice_done[e]))
       else $error("gang at engine %0d ready before its engines stopped", e);
       // and is released only after it was ready
       assert property (@(posedge clk) gang_ready[e] |=> !engine_release[e])
