@@ -102,10 +102,7 @@ module jk_cabac_axi_checker #(
   // ===========================================================================
   // Known outputs
   // ===========================================================================
-  // Reported where an unknown value appears, not in every cycle it stays.
-  // The edge after a reset edge would compare with outputs from before the
-  // reset, so it is left to reset_quiet, which checks the handshake outputs
-  // there.
+  // Reported where an unknown value appears, not in every cycle it stays
   wire [10:0] control_outputs = {
     m_axi_arvalid,
     m_axi_awvalid,
@@ -121,8 +118,7 @@ module jk_cabac_axi_checker #(
   };
 
   outputs_known :
-  assert property ($past(rst_n) |->
-      !$isunknown(control_outputs) || $isunknown($past(control_outputs)))
+  assert property (!$isunknown(control_outputs) || $isunknown($past(control_outputs)))
   else
     $error(
         "jk_cabac: unknown output: arvalid %b awvalid %b wvalid %b rready %b bready %b awready %b wready %b arready %b bvalid %b rvalid %b irq %b",
