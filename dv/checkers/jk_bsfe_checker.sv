@@ -92,9 +92,13 @@ module jk_bsfe_checker (
         header_beat_limit
     );
 
+  header_done_reset_clear :
+  assert property (!$past(rst_n) |-> !header_done)
+  else $error("jk_bsfe: header done at the edge after a reset");
+
   header_beats_all_read :
-  assert property ($rose(header_done) |-> header_beats_seen == header_beat_limit &&
-                   header_in_flight == 4'd0)
+  assert property ($rose(header_done) && $past(rst_n) |->
+                   header_beats_seen == header_beat_limit && header_in_flight == 4'd0)
   else
     $error(
         "jk_bsfe: header done after %0d of %0d header beats", header_beats_taken, header_beat_limit
@@ -118,8 +122,12 @@ module jk_bsfe_checker (
   assert property (stream_restore_valid |-> restore_wait)
   else $error("jk_bsfe: stream restore without a resumed slice waiting for it");
 
+  restart_reset_clear :
+  assert property (!$past(rst_n) |-> !restart)
+  else $error("jk_bsfe: streams restarted at the edge after a reset");
+
   restart_after_restore :
-  assert property (restart |-> $past(stream_restore_valid && restore_wait))
+  assert property (restart && $past(rst_n) |-> $past(stream_restore_valid && restore_wait))
   else $error("jk_bsfe: streams restarted without a restore");
 
 endmodule
@@ -208,9 +216,15 @@ module jk_bsfe_stream_checker (
   assert property (bits_valid <= 6'd32)
   else $error("jk_bsfe_stream: %0d bits offered", bits_valid);
 
+  active_reset_clear :
+  assert property (!$past(rst_n) |-> !active)
+  else $error("jk_bsfe_stream: stream active at the edge after a reset");
+
   // The window holds every bit of the words it has, up to 32
   valid_from_words :
   assert property (active && $past(
+      rst_n
+  ) && $past(
       active
   ) |-> bits_valid == ((words >= 2'd2) ? 6'd32 : (words == 2'd1) ? 6'd32 - {1'b0, offset} : 6'd0))
   else

@@ -35,9 +35,10 @@ module jk_gang_checker #(
   wire rst_n = unit_rst_n && reset_seen_reg;
   default disable iff (!$sampled(rst_n));
 
-  // The routes follow the owner table one cycle later
+  // The routes follow the owner table one cycle later, and a reset puts
+  // every engine in a gang of its own for the edge after it
   `define JK_GANG_SETTLED(e) \
-  (engine_owned[e] && $past(engine_owned[e]) && \
+  (engine_owned[e] && $past(rst_n) && $past(engine_owned[e]) && \
    $past(engine_gang_base[e*3+:3]) == engine_gang_base[e*3+:3] && \
    $past(engine_gang_size_log2[e*2+:2]) == engine_gang_size_log2[e*2+:2])
 
@@ -51,6 +52,11 @@ module jk_gang_checker #(
       wire [2:0] next = (e + 1 == base + size) ? base : e + 1;
       wire [2:0] count = queue_count[e*3+:3];
       wire [2:0] next_count = queue_count[next*3+:3];
+
+      routes_reset :
+      assert property (@(posedge clk) !$past(rst_n) |->
+                       count == 3'd0 && s_neighbor_ready[e] && m_neighbor_to_line_buffer[e])
+      else $error("route or queue of engine %0d not at its reset value after a reset", e);
 
       // A sender's ready comes from its receiver's queue alone
       assert property (@(posedge clk)

@@ -199,8 +199,14 @@ module jk_rec_checker #(
   assert property (completion_answer_valid |-> outstanding != 4'd0)
   else $error("jk_rec: completion answer with no line in flight");
 
+  // The answer sampled at a reset edge is dropped, so the edge after a
+  // reset checks the cleared flag instead
+  answer_reset_clear :
+  assert property (!$past(rst_n) |-> !completion_done)
+  else $error("jk_rec: completion_done set after a reset");
+
   answer_passed :
-  assert property (completion_done == $past(completion_answer_valid))
+  assert property ($past(rst_n) |-> completion_done == $past(completion_answer_valid))
   else $error("jk_rec: completion_done does not follow the answer");
 
   // Each taken entry is written as one line of eight words, in the order the

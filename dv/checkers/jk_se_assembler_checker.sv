@@ -88,8 +88,12 @@ module jk_se_assembler_checker (
   assert property (s_level_ready && (state_reg == STATE_LEVEL) |-> s_level_valid)
   else $error("jk_se_assembler: partition 4 record taken while none offered");
 
+  lane_end_reset :
+  assert property (!$past(rst_n) |-> !m_lane_end && lane_end_sent_reg)
+  else $error("jk_se_assembler: lane end not at its reset value after a reset");
+
   lane_end_once :
-  assert property (m_lane_end |-> $past(!lane_end_sent_reg) && lane_end_sent_reg)
+  assert property (m_lane_end && $past(rst_n) |-> $past(!lane_end_sent_reg) && lane_end_sent_reg)
   else $error("jk_se_assembler: second lane end in one slice");
 
   discard_sticky :

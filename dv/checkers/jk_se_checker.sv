@@ -310,8 +310,20 @@ module jk_se_checker (
   wire [16:0] stop_key = {stop_row, stop_column, stop_rank};
   wire [16:0] error_key = {error_row, error_column, error_rank};
 
+  // A reset clears the stop point and the engine error, so the edge after a
+  // reset checks them cleared instead of moved
+  stop_reset_clear :
+  assert property (!$past(rst_n) |-> !stop_valid)
+  else $error("jk_se: stop point set after a reset");
+
+  error_reset_clear :
+  assert property (!$past(rst_n) |-> !error_valid)
+  else $error("jk_se: engine error set after a reset");
+
   stop_only_earlier :
   assert property (disable iff (!$sampled(rst_n) || $sampled(start_valid)) $past(
+      rst_n
+  ) && $past(
       stop_valid
   ) && !$past(
       start_valid
@@ -326,6 +338,8 @@ module jk_se_checker (
 
   error_only_earlier :
   assert property (disable iff (!$sampled(rst_n) || $sampled(start_valid)) $past(
+      rst_n
+  ) && $past(
       error_valid
   ) && !$past(
       start_valid
@@ -366,8 +380,12 @@ module jk_se_checker (
                    suspend_request && first_engine |-> ##[0:4] suspend_answer_valid)
   else $error("jk_se: suspension request not answered within four cycles");
 
+  answer_reset_clear :
+  assert property (!$past(rst_n) |-> !suspend_answer_valid)
+  else $error("jk_se: suspension answer at the edge after a reset");
+
   answer_after_request :
-  assert property (suspend_answer_valid |-> $past(suspend_request) && first_engine)
+  assert property (suspend_answer_valid && $past(rst_n) |-> $past(suspend_request) && first_engine)
   else $error("jk_se: suspension answer without a request");
 
   answer_pulse :
@@ -405,8 +423,12 @@ module jk_se_checker (
   assert property (m_lane_valid && m_lane_save |-> lane_end_hold)
   else $error("jk_se: save word without a suspension");
 
+  done_reset_clear :
+  assert property (!$past(rst_n) |-> !suspend_done)
+  else $error("jk_se: suspension done at the edge after a reset");
+
   done_after_end :
-  assert property (suspend_done |-> $past(m_lane_end) && saving)
+  assert property (suspend_done && $past(rst_n) |-> $past(m_lane_end) && saving)
   else $error("jk_se: suspension done before the lane ended");
 
   suspend_done_pulse :

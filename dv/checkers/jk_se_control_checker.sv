@@ -60,13 +60,24 @@ module jk_se_control_checker (
   localparam [3:0] STATE_SAVE = 4'd10;
   localparam [3:0] STATE_SUSPENDED = 4'd11;
 
+  // The edge after a reset sees the reset state and no start, so the checks
+  // below that read the edge before leave it out
+  state_reset_to_idle :
+  assert property (!$past(rst_n) |-> state_reg == STATE_IDLE && !started_reg)
+  else $error("jk_se_control: state %0d after a reset", state_reg);
+
+  start_reset_clear :
+  assert property (!$past(rst_n) |-> !slice_start && !save_start)
+  else $error("jk_se_control: slice or save started at the edge after a reset");
+
   start_from_load :
-  assert property (slice_start |-> ($past(state_reg) == STATE_LOAD ||
-                                    $past(state_reg) == STATE_RESIZE) && state_reg == STATE_RUN)
+  assert property (slice_start && $past(rst_n) |->
+                   ($past(state_reg) == STATE_LOAD || $past(state_reg) == STATE_RESIZE) &&
+                   state_reg == STATE_RUN)
   else $error("jk_se_control: slice started outside the image load");
 
   start_once :
-  assert property (slice_start |-> $past(!started_reg))
+  assert property (slice_start && $past(rst_n) |-> $past(!started_reg))
   else $error("jk_se_control: slice started twice");
 
   skip_or_start :
@@ -103,8 +114,8 @@ module jk_se_control_checker (
   else $error("jk_se_control: slice done while working");
 
   save_from_run :
-  assert property (save_start |-> $past(state_reg) == STATE_RUN && state_reg == STATE_SAVE &&
-                   $past(boundary_valid))
+  assert property (save_start && $past(rst_n) |-> $past(state_reg) == STATE_RUN &&
+                   state_reg == STATE_SAVE && $past(boundary_valid))
   else $error("jk_se_control: save started outside a suspension");
 
   save_ends :
@@ -116,12 +127,12 @@ module jk_se_control_checker (
   else $error("jk_se_control: restore outside a resume");
 
   resume_starts_after_restore :
-  assert property (slice_start && resume_reg |-> $past(state_reg) == STATE_RESIZE)
+  assert property (slice_start && resume_reg && $past(rst_n) |-> $past(state_reg) == STATE_RESIZE)
   else $error("jk_se_control: resumed slice started before its restore");
 
   restore_done_in_restore :
-  assert property (state_reg == STATE_RESIZE |-> $past(state_reg) == STATE_RESTORE &&
-                   $past(restore_done))
+  assert property (state_reg == STATE_RESIZE && $past(rst_n) |->
+                   $past(state_reg) == STATE_RESTORE && $past(restore_done))
   else $error("jk_se_control: slice resized without a restore");
 
   issue_once :
