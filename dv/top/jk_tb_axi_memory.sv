@@ -66,6 +66,13 @@ module jk_tb_axi_memory (
   longint stop_cycles = 0;
   int write_error_id = -1;
   int write_error_index = 0;
+  // One write in each run of write_error_period writes of AWIDs 0 to
+  // write_error_last_id fails, at a drawn place in the run, with SLVERR or
+  // DECERR drawn too; 0 for none. Runs carry on across resets.
+  int write_error_period = 0;
+  int write_error_last_id = 0;
+  int write_error_left = 0;
+  int write_error_place = 0;
 
   // Output rings, and the save areas of channels with PREEMPT set: the only
   // places a write may land
@@ -119,6 +126,7 @@ module jk_tb_axi_memory (
   longint write_beats;
   longint read_errors;
   longint write_errors;
+  longint write_decerrs;
   longint held_reads;
   int errors;
 
@@ -429,6 +437,7 @@ module jk_tb_axi_memory (
   // Apply one burst; returns the response
   function automatic logic [1:0] apply_write(write_address_t request);
     bit fail = 1'b0;
+    logic [1:0] answer = SLVERR;
     for (int beat = 0; beat < request.beats; beat++) begin
       longint line = (request.address + BEAT_BYTES * beat) >>> 6;
       if (failing_lines.exists(line)) fail = 1'b1;
@@ -437,6 +446,20 @@ module jk_tb_axi_memory (
       fail = 1'b1;
       $display("memory: SLVERR injected on write %0d of ID %0d at %h", write_error_index,
                request.id, request.address);
+    end
+    // No draw is taken while the period is 0, so other runs keep their
+    // sequence
+    if (write_error_period != 0 && request.id <= write_error_last_id) begin
+      if (write_error_left == 0) begin
+        write_error_left  = write_error_period;
+        write_error_place = int'($urandom_range(write_error_period - 1, 0));
+      end
+      write_error_left--;
+      if (write_error_left == write_error_place) begin
+        fail   = 1'b1;
+        answer = $urandom_range(1, 0) != 0 ? DECERR : SLVERR;
+        if (answer == DECERR) write_decerrs++;
+      end
     end
     writes_of_id[request.id]++;
     if (fail && save_area_of(request.address) >= 0) begin
@@ -481,7 +504,7 @@ module jk_tb_axi_memory (
       end
     end
     if (fail) write_errors++;
-    return fail ? SLVERR : OKAY;
+    return fail ? answer : OKAY;
   endfunction
 
   function automatic int pick_response();
@@ -509,6 +532,7 @@ module jk_tb_axi_memory (
       response_serial  = 0;
       response_current = -1;
       foreach (writes_of_id[k]) writes_of_id[k] = 0;
+      write_decerrs = 0;
       s_axi_awready <= 1'b0;
       s_axi_wready <= 1'b0;
       s_axi_bvalid <= 1'b0;
