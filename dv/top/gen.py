@@ -51,6 +51,7 @@ from dv.model.register_rules import (ENABLE, IDLE, LOCKED, PREEMPT, REFUSED,  # 
                                      SAVE_GRANULES, RegisterModel)
 from dv.model.ring import GRANULE  # noqa: E402
 from dv.top.cases_poisoned_reads import test_poisoned_reads  # noqa: E402
+from dv.top import cases_reset_traffic  # noqa: E402
 from dv.top.cases_system_rules import (test_desc_weight_zero,  # noqa: E402
                                       test_reset_one_edge, test_watchdog_wavefront,
                                       test_write_abort)
@@ -181,6 +182,17 @@ OPTIONS = {
                                     # without the save-area fault
     "cycles_channel": -1,           # channel whose CYCLES must stay below
     "cycles_limit": 0,              # this many engine-cycles
+    # One-edge resets at random points of traffic
+    "reset_traffic": 0,             # resets before the checked run
+    "reset_traffic_delay_min": 0,   # cycles from the start of the traffic to
+    "reset_traffic_delay_max": 0,   # the drawn point of each reset
+    "reset_traffic_limit": 20000,   # cycles from there to an engine that holds
+                                    # a stop point
+    "reset_traffic_write_error_period": 0,  # one record or completion write in
+                                    # each run of this many fails while the
+                                    # resets are placed, 0 for none
+    "reset_traffic_quiet_cycles": 200,  # cycles after each reset in which no
+                                    # memory request may be seen
 }
 
 
@@ -1796,6 +1808,8 @@ TESTS = {
     "top_write_abort": test_write_abort,
     "top_desc_weight_zero": test_desc_weight_zero,
     "top_reset_one_edge": test_reset_one_edge,
+    "top_reset_mid_traffic": cases_reset_traffic.test_reset_mid_traffic,
+    "top_reset_mid_traffic_e1": cases_reset_traffic.test_reset_mid_traffic_e1,
     # Bin cap, header and stop-point rules at the ports
     "top_bincap_merge_index": cases_stream_rules.test_bincap_merge_index,
     "top_bincap_sweep": cases_stream_rules.test_bincap_sweep,

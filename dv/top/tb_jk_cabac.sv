@@ -830,6 +830,7 @@ module tb_jk_cabac;
   // ===========================================================================
   int frames_consumed = 0;
   int consumers_done = 0;
+  bit scoreboard_off = 1'b0;
   longint consumer_written[int];
   longint channel_last_visible[int];
   longint first_doorbell_cycle = 0;
@@ -968,9 +969,11 @@ module tb_jk_cabac;
       end
       last_visible_cycle = cycle;
       channel_last_visible[channel] = cycle;
-      preempt_frame_visible(channel, f);
-      check_frame(channel, f, index);
-      frames_checked++;
+      if (!scoreboard_off) begin
+        preempt_frame_visible(channel, f);
+        check_frame(channel, f, index);
+        frames_checked++;
+      end
       frames_consumed++;
       repeat (int'(get("consumer_delay"))) @(posedge clk);
       if (epoch != my_epoch) return;
@@ -1230,6 +1233,7 @@ module tb_jk_cabac;
 
 `include "jk_tb_preempt_checks.svh"
 `include "jk_tb_abort_checks.svh"
+`include "jk_tb_reset_traffic.svh"
 
   // ===========================================================================
   // Static register checks, right after reset
@@ -1438,6 +1442,8 @@ module tb_jk_cabac;
       `JK_TB_MONITORED(reset_when_busy();)
       identity_checks();
       relay_case();
+    end else if (get("reset_traffic") != 0) begin
+      reset_traffic();
     end else if (get("reset_after_frames") > 0) begin
       start_traffic();
       while (longint'(frames_consumed) < get("reset_after_frames")) @(posedge clk);
