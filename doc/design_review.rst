@@ -392,8 +392,11 @@ The faults found are given below.
      - ``top_reset_first_access`` (an access on each port in the first
        cycle allowed and one cycle before) in both simulators, and
        ``top_reset_pulses`` (pulses of one and three cycles in mid-traffic
-       on both ports) in both simulators. The reset monitor checks every
-       reset of every top-level test.
+       on both ports) in both simulators. ``top_reset_after_answer`` and
+       ``top_reset_mid_traffic`` with their one-engine builds (one-edge
+       resets after a completion answer, and at stop points among failing
+       writes, with every bound checker) in both simulators. The reset
+       monitor checks every reset of every top-level test.
    * - 4.5
      - A channel that sends only bad descriptors is charged a quantum per
        DESC frame while refills give back a fraction of that, so its deficit
