@@ -56,6 +56,7 @@ from dv.top.cases_system_rules import (test_desc_weight_zero,  # noqa: E402
                                       test_write_abort)
 
 import cases_stream_rules  # noqa: E402
+import cases_reset_sweep  # noqa: E402
 
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
@@ -103,6 +104,9 @@ OPTIONS = {
                                     # were seen
     "reset_pulse_cycles": 3,        # length of the odd pulses
     "reset_pulse_limit": 20000,     # cycles allowed to reach a pulse's cycle
+    "reset_sweep": 0,               # resets in turn, reset k reset_delay plus
+    "reset_sweep_step": 0,          # k times this many cycles after
+                                    # reset_after_frames frames were seen
     "load_check": 0,                # each context load within 300 cycles
     "error_when_full": 0,           # an engine must report an error while a
                                     # neighbor FIFO is full
@@ -1796,6 +1800,12 @@ TESTS = {
     "top_write_abort": test_write_abort,
     "top_desc_weight_zero": test_desc_weight_zero,
     "top_reset_one_edge": test_reset_one_edge,
+    # One-edge resets in mid-traffic with every checker bound
+    "top_reset_one_edge_busy": cases_reset_sweep.test_reset_one_edge_busy,
+    "top_reset_one_edge_pulses": cases_reset_sweep.test_reset_one_edge_pulses,
+    "top_reset_one_edge_e6c3w1920": cases_reset_sweep.test_reset_one_edge_e6c3w1920,
+    "top_reset_one_edge_e3c4w2000": cases_reset_sweep.test_reset_one_edge_e3c4w2000,
+    "top_reset_one_edge_e4c16w8192": cases_reset_sweep.test_reset_one_edge_e4c16w8192,
     # Bin cap, header and stop-point rules at the ports
     "top_bincap_merge_index": cases_stream_rules.test_bincap_merge_index,
     "top_bincap_sweep": cases_stream_rules.test_bincap_sweep,

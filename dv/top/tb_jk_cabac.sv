@@ -1230,6 +1230,7 @@ module tb_jk_cabac;
 
 `include "jk_tb_preempt_checks.svh"
 `include "jk_tb_abort_checks.svh"
+`include "jk_tb_reset_sweep.svh"
 
   // ===========================================================================
   // Static register checks, right after reset
@@ -1438,6 +1439,8 @@ module tb_jk_cabac;
       `JK_TB_MONITORED(reset_when_busy();)
       identity_checks();
       relay_case();
+    end else if (get("reset_sweep") > 0) begin
+      reset_sweep();
     end else if (get("reset_after_frames") > 0) begin
       start_traffic();
       while (longint'(frames_consumed) < get("reset_after_frames")) @(posedge clk);
