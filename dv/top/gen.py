@@ -59,6 +59,7 @@ from dv.top.cases_reset_answer import (test_reset_after_answer,  # noqa: E402
                                        test_reset_after_answer_e1)
 
 import cases_stream_rules  # noqa: E402
+import cases_reset_sweep  # noqa: E402
 
 # Testbench options and their defaults; each can be overridden by a plusarg
 # +name=value. Latencies are in cycles, backpressure in percent of cycles.
@@ -106,6 +107,9 @@ OPTIONS = {
                                     # were seen
     "reset_pulse_cycles": 3,        # length of the odd pulses
     "reset_pulse_limit": 20000,     # cycles allowed to reach a pulse's cycle
+    "reset_sweep": 0,               # resets in turn, reset k reset_delay plus
+    "reset_sweep_step": 0,          # k times this many cycles after
+                                    # reset_after_frames frames were seen
     "load_check": 0,                # each context load within 300 cycles
     "error_when_full": 0,           # an engine must report an error while a
                                     # neighbor FIFO is full
@@ -1817,6 +1821,12 @@ TESTS = {
     "top_reset_after_answer_e1": test_reset_after_answer_e1,
     "top_reset_mid_traffic": cases_reset_traffic.test_reset_mid_traffic,
     "top_reset_mid_traffic_e1": cases_reset_traffic.test_reset_mid_traffic_e1,
+    # One-edge resets in mid-traffic with every checker bound
+    "top_reset_one_edge_busy": cases_reset_sweep.test_reset_one_edge_busy,
+    "top_reset_one_edge_pulses": cases_reset_sweep.test_reset_one_edge_pulses,
+    "top_reset_one_edge_e6c3w1920": cases_reset_sweep.test_reset_one_edge_e6c3w1920,
+    "top_reset_one_edge_e3c4w2000": cases_reset_sweep.test_reset_one_edge_e3c4w2000,
+    "top_reset_one_edge_e4c16w8192": cases_reset_sweep.test_reset_one_edge_e4c16w8192,
     # Bin cap, header and stop-point rules at the ports
     "top_bincap_merge_index": cases_stream_rules.test_bincap_merge_index,
     "top_bincap_sweep": cases_stream_rules.test_bincap_sweep,
