@@ -659,4 +659,16 @@ Item  Kind            Reason
                       ahead of the other header reads could take much of it back,
                       and has not been built. The shift moved the fairness and
                       isolation figures of items 1, 2, 4, 39 and 40.
+43    weakness        The bound checks of the suspension path (the suspension answer
+                      and done of jk_se, the save and restore steps of
+                      jk_se_control) look back across a reset only from edges at
+                      which the unit's reset copy was high, as every bound check
+                      does, but no test places a one-edge reset during a suspension,
+                      a save or a restore, because no suspension is requested yet
+                      (item 29). Their reset-value checks were seen to fire in the
+                      unit tests only on scratch copies of the RTL with changed
+                      reset values. The partitions take a reset that jk_se holds for
+                      one more edge, so a one-edge reset of the block reaches their
+                      checkers as a reset of two edges, and their one-edge case is
+                      run only by the partition reset at each frame start.
 ====  ==============  ==============================================================
