@@ -340,7 +340,15 @@ Item  Kind            Reason
                       of section 9.4 of the Top-Level Test Plan, so a difference
                       between the simulators in the other top-level tests is found
                       only by ``make test-all``, which runs outside CI and was not
-                      run on the current commit.
+                      run on the current commit. On a newer eight-core machine, a
+                      clean clone of commit 8927000 with an empty home folder took
+                      2,554 s (42.6 minutes, a miss of the aim of half an hour) with
+                      14,975 s of processor time: the tests 1,665 s (10,298 s), the
+                      mutants 874 s (3,994 s) and the proofs 408 s beside the tests.
+                      Commit b9dabf8, before the nine one-edge reset tests, took
+                      2,531 s on the same machine, against 1,404 s on the earlier
+                      one, and the new tests ran for 582 s of the tests' run time
+                      over both simulators.
 16    weakness        The write-forward select of the one-read one-write RAM wrapper
                       (forward_reg in jk_ram_1r1w) has no reset, because the wrapper
                       has no reset input. It only chooses between forwarded and
