@@ -11,7 +11,7 @@ options, as the tests of gen.py do.
 
 from dv.model.casefile import ChannelJob, FrameJob, build_system
 from dv.model.errors import OK
-from dv.model.generate import generate_picture
+from dv.top.cases_system_rules import picture, statuses
 
 # Trials of the reset, each at one of four edges after the answer
 TRIALS = 16
@@ -21,14 +21,6 @@ ANSWER_LIMIT = 20000
 
 # Channels that run frames, at most
 CHANNELS_MOST = 4
-
-
-def picture(width, height, slices, seed, preset="typical"):
-    return generate_picture(width, height, slices, seed=seed, params=preset)
-
-
-def statuses(system, channel=0):
-    return [o.status for o in system.outcomes[channel]]
 
 
 def answer_jobs(channels, slices_most, seed):

@@ -13,8 +13,8 @@ testbench options, as the tests of gen.py do.
 
 from dv.model.casefile import ChannelJob, FrameJob, build_system
 from dv.model.errors import OK
-from dv.model.generate import generate_picture
 from dv.model.ring import largest_gang
+from dv.top.cases_system_rules import picture
 
 SHORTEST_RESET = {"reset_cycles": 1}
 
@@ -27,10 +27,6 @@ SWEEP_STEP = 37
 SWEEP_ERROR_FRAMES = 3
 ERROR_WIDTH = 128
 LONG_HEIGHT = 384
-
-
-def picture(width, height, slices, seed, preset="typical"):
-    return generate_picture(width, height, slices, seed=seed, params=preset)
 
 
 def statuses(system):
